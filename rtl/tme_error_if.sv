@@ -1,0 +1,14 @@
+// Decisions and errors of one word for adaptation.
+interface tme_error_if #(
+    parameter int P   = 8,
+    parameter int Y_W = 12
+);
+  logic                      valid;
+  tme_pkg::tag_t             tag;
+  logic          [  2*P-1:0] decision;
+  logic          [      1:0] previous;
+  logic          [P*Y_W-1:0] error;
+
+  modport source(output valid, output tag, output decision, output previous, output error);
+  modport sink(input valid, input tag, input decision, input previous, input error);
+endinterface
