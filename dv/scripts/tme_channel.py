@@ -1,0 +1,546 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import sys
+import time
+import tomllib
+from pathlib import Path
+
+import numpy as np
+
+CASES_FILE = Path(__file__).resolve().parents[1] / "tests" / "cases" / "records.toml"
+
+GRAY = np.array([0, 1, 3, 2])      # bit pair b1 b0 -> symbol index
+OSNR_REFERENCE_HZ = 12.5e9
+SPEED_OF_LIGHT = 299792458.0
+CENTRE_SEARCH_SYMBOLS = 8
+
+REQUIRED_KEYS = {
+    "pam4", "symbols", "seed", "prbs_taps", "prbs_state", "baud_gbd", "oversample",
+    "extinction_db", "tx_bw", "wavelength_nm", "gamma", "dgd_symbols", "osnr_db",
+    "obpf_bw", "obpf_order", "thermal_rel", "afe_filter", "afe_order", "afe_bw",
+    "afe_offset", "phase_offset", "sps", "adc_w", "outer_fraction", "peak_fraction", "clip_gain",
+    "clip_offset",
+}
+DISPERSION_KEYS = {"cd_ps_nm", "beta2l_ps2"}
+OPTIONAL_KEYS = {"description"}
+
+
+# PARAMETERS
+
+def load_cases(path):
+    with open(path, "rb") as handle:
+        cases = tomllib.load(handle)
+    for name, params in cases.items():
+        check_params(name, params)
+    return cases
+
+
+def check_params(name, params):
+    keys = set(params)
+    missing = REQUIRED_KEYS - keys
+    unknown = keys - REQUIRED_KEYS - DISPERSION_KEYS - OPTIONAL_KEYS
+    if missing or unknown:
+        raise ValueError(f"case {name}: missing {sorted(missing)}, unknown {sorted(unknown)}")
+    if len(keys & DISPERSION_KEYS) != 1:
+        raise ValueError(f"case {name}: give exactly one of cd_ps_nm and beta2l_ps2")
+    if params["sps"] not in (1, 2):
+        raise ValueError(f"case {name}: sps must be 1 or 2")
+    if not 6 <= params["adc_w"] <= 8:
+        raise ValueError(f"case {name}: adc_w must be 6 to 8")
+    if params["oversample"] % 2 or params["oversample"] < 4:
+        raise ValueError(f"case {name}: oversample must be even and at least 4")
+    if not 0.0 <= params["gamma"] <= 1.0:
+        raise ValueError(f"case {name}: gamma must lie in [0, 1]")
+    if params["afe_filter"] not in ("bessel", "gaussian"):
+        raise ValueError(f"case {name}: afe_filter must be bessel or gaussian")
+
+
+def beta2_length(params):
+    """Accumulated beta2*L in ps^2."""
+    if "beta2l_ps2" in params:
+        return float(params["beta2l_ps2"])
+    wavelength = params["wavelength_nm"] * 1e-9
+    dispersion = params["cd_ps_nm"] * 1e-3          # ps/nm -> s/m
+    return -dispersion * wavelength**2 / (2 * math.pi * SPEED_OF_LIGHT) * 1e24
+
+
+# TRANSMITTER
+
+def prbs_bits(count, taps, state):
+    """Fibonacci LFSR b[n] = XOR of b[n - t] over taps; the start state is the first bits."""
+    taps = sorted({int(t) for t in taps})
+    degree = taps[-1]
+    if not 2 <= degree <= 31 or taps[0] < 1:
+        raise ValueError("prbs taps must lie in 1..31")
+    if not 0 < state < (1 << degree):
+        raise ValueError("prbs state must be nonzero and fit the degree")
+
+    total = count + degree
+    bits = np.empty(total, dtype=np.uint8)
+    bits[:degree] = (state >> np.arange(degree)) & 1
+
+    # blocks as long as the shortest tap never read bits not yet written
+    step = taps[0]
+    position = degree
+    while position < total:
+        stop = min(position + step, total)
+        block = bits[position - taps[0]:stop - taps[0]].copy()
+        for tap in taps[1:]:
+            block ^= bits[position - tap:stop - tap]
+        bits[position:stop] = block
+        position = stop
+    return bits[:count]
+
+
+def symbols_from_bits(bits, pam4):
+    if pam4:
+        return GRAY[2 * bits[0::2] + bits[1::2]]
+    return 3 * bits.astype(np.int64)
+
+
+def power_levels(extinction_db):
+    ratio = 10 ** (extinction_db / 10)
+    low = 2 / (1 + ratio)                            # mean of low and high is 1
+    return low + (ratio * low - low) * np.arange(4) / 3
+
+
+# FILTERS
+
+def gaussian_response(freq, f3db):
+    return np.exp((-math.log(math.sqrt(2)) / f3db**2) * (freq * freq))
+
+
+def super_gaussian_response(freq, bandwidth, order):
+    square = (2 / bandwidth * freq) ** 2
+    return np.exp(-math.log(math.sqrt(2)) * square ** int(order))
+
+
+def bessel_response(freq, f3db, order):
+    coeffs = [math.factorial(2 * order - k) / (2 ** (order - k) * math.factorial(k)
+              * math.factorial(order - k)) for k in range(order + 1)]
+    poly = np.polynomial.Polynomial(coeffs)
+
+    def magnitude(omega):
+        return abs(coeffs[0] / poly(1j * omega))
+
+    # bisect for the normalized 3 dB frequency
+    low, high = 0.0, 10.0 * order
+    for _ in range(100):
+        mid = 0.5 * (low + high)
+        if magnitude(mid) > 1 / math.sqrt(2):
+            low = mid
+        else:
+            high = mid
+    omega3 = 0.5 * (low + high)
+    return coeffs[0] / poly(1j * omega3 * freq / f3db)
+
+
+def afe_response(freq, params):
+    bandwidth = params["afe_bw"]
+    if bandwidth <= 0:
+        return np.ones_like(freq, dtype=complex)
+    if params["afe_filter"] == "gaussian":
+        return gaussian_response(freq, bandwidth).astype(complex)
+    return bessel_response(freq, bandwidth, params["afe_order"])
+
+
+# CHANNEL
+
+def ase_sigma(mean_power, params):
+    """Standard deviation per real dimension of the ASE at the simulation rate."""
+    osnr = params["osnr_db"]
+    if math.isinf(osnr):
+        return 0.0
+    sample_rate = params["oversample"] * params["baud_gbd"] * 1e9
+    noise_density = mean_power / (4 * OSNR_REFERENCE_HZ * 10 ** (osnr / 10))
+    return math.sqrt(noise_density * sample_rate)
+
+
+def optical_fields(params, symbols, rng):
+    """Received field in both principal states, without and with ASE.
+
+    Every filter is applied circularly over the whole record, so a record is one
+    period of a repeating transmission and its first symbols carry ISI from its
+    last ones.
+    """
+    oversample = params["oversample"]
+    length = len(symbols) * oversample
+    freq = np.fft.fftfreq(length, d=1 / oversample).astype(np.float32)   # in baud units
+
+    # intensity modulation
+    power = np.repeat(power_levels(params["extinction_db"]).astype(np.float32)[symbols], oversample)
+    if params["tx_bw"] > 0:
+        rfreq = np.fft.rfftfreq(length, d=1 / oversample).astype(np.float32)
+        power = np.fft.irfft(np.fft.rfft(power) * gaussian_response(rfreq, params["tx_bw"]), length)
+        power = np.maximum(power, 0.0)
+    mean_power = float(power.mean(dtype=np.float64))
+    spectrum = np.fft.fft(np.sqrt(power))
+
+    # fibre and optical filter
+    symbol_time = 1e12 / (params["baud_gbd"] * 1e9)                       # ps
+    omega = (2 * math.pi / symbol_time) * freq                             # rad/ps
+    obpf = super_gaussian_response(freq, params["obpf_bw"], params["obpf_order"])
+    common = spectrum * obpf
+    if beta2_length(params) != 0:
+        common *= np.exp(1j * (0.5 * beta2_length(params) * omega * omega)).astype(np.complex64)
+    delay = np.exp(1j * (math.pi * params["dgd_symbols"]) * freq).astype(np.complex64)
+    gamma = params["gamma"]
+    along_x = common * (math.sqrt(gamma) * delay)
+    along_y = common * (math.sqrt(1 - gamma) * np.conj(delay))
+    clean = (np.fft.ifft(along_x), np.fft.ifft(along_y))
+
+    # ASE in both polarizations, drawn in the frequency domain
+    scale = np.float32(ase_sigma(mean_power, params) * math.sqrt(length))
+    noisy = []
+    for along in (along_x, along_y):
+        noise = np.empty(length, dtype=np.complex64)
+        noise.real = rng.standard_normal(length, dtype=np.float32)
+        noise.imag = rng.standard_normal(length, dtype=np.float32)
+        noise *= scale * obpf
+        noisy.append(np.fft.ifft(along + noise))
+    return clean, tuple(noisy), mean_power
+
+
+def detect(fields):
+    field_x, field_y = fields
+    return field_x.real**2 + field_x.imag**2 + field_y.real**2 + field_y.imag**2
+
+
+# CDR
+
+def eye_centre(intensity_spectrum, levels, oversample):
+    """Sampling offset in symbols at the peak of the pulse response seen by the CDR."""
+    length = len(levels) * oversample
+    level_spectrum = np.fft.fft(levels - levels.mean())
+    folded = level_spectrum[np.arange(len(intensity_spectrum)) % len(levels)]
+    pulse = np.fft.irfft(intensity_spectrum * np.conj(folded), length)
+
+    span = CENTRE_SEARCH_SYMBOLS * oversample
+    offsets = np.arange(-span, span + 1)
+    window = pulse[offsets % length]
+    peak = int(np.argmax(window))
+    fraction = 0.0
+    if 0 < peak < len(window) - 1:
+        before, at, after = window[peak - 1], window[peak], window[peak + 1]
+        curvature = before - 2 * at + after
+        if curvature < 0:
+            fraction = 0.5 * (before - after) / curvature
+    return (offsets[peak] + fraction) / oversample
+
+
+def sample(intensity_spectrum, length, oversample, offset):
+    rfreq = np.fft.rfftfreq(length, d=1 / oversample)
+    shifted = np.fft.irfft(intensity_spectrum * np.exp(2j * math.pi * rfreq * offset), length)
+    return shifted[0::oversample], shifted[oversample // 2::oversample]
+
+
+# RECORD
+
+def make_record(params, symbols_count=None, adc_w=None, sps=None):
+    params = dict(params)
+    if symbols_count is not None:
+        params["symbols"] = symbols_count
+    if adc_w is not None:
+        params["adc_w"] = adc_w
+    if sps is not None:
+        params["sps"] = sps
+    check_params("override", params)
+
+    count = params["symbols"]
+    oversample = params["oversample"]
+    length = count * oversample
+    pam4 = bool(params["pam4"])
+    rng = np.random.default_rng(params["seed"])
+
+    bits = prbs_bits(count * (2 if pam4 else 1), params["prbs_taps"], params["prbs_state"])
+    symbols = symbols_from_bits(bits, pam4)
+    levels = power_levels(params["extinction_db"])[symbols]
+
+    clean_fields, noisy_fields, mean_power = optical_fields(params, symbols, rng)
+    clean = detect(clean_fields)
+    noisy = detect(noisy_fields)
+    if params["thermal_rel"] > 0:
+        sigma = params["thermal_rel"] * clean.mean() * math.sqrt(oversample)
+        noisy = noisy + sigma * rng.standard_normal(length)
+
+    # electrical front end
+    rfreq = np.fft.rfftfreq(length, d=1 / oversample)
+    afe = afe_response(rfreq, params)
+    clean_spectrum = np.fft.rfft(clean) * afe
+    noisy_spectrum = np.fft.rfft(noisy) * afe
+
+    # fixed sampling phase
+    centre = eye_centre(clean_spectrum, levels, oversample)
+    offset = centre + params["phase_offset"]
+    clean_centre, _ = sample(clean_spectrum, length, oversample, offset)
+    noisy_centre, noisy_half = sample(noisy_spectrum, length, oversample, offset)
+
+    # AGC on the outer symbol means, AC coupled
+    top = 2 ** (params["adc_w"] - 1)
+    outer = params["outer_fraction"] * top
+    mean_low = noisy_centre[symbols == 0].mean()
+    mean_high = noisy_centre[symbols == 3].mean()
+    middle = 0.5 * (mean_low + mean_high)
+    gain = 2 * outer / (mean_high - mean_low)
+
+    # Heavy ISI pulls the outer means inward, so the gain is capped to keep the
+    # noiseless peaks inside peak_fraction of full scale.
+    swing = max(np.abs(clean_centre - middle).max(), 1e-12)
+    peak_gain = params["peak_fraction"] * top / swing
+    limited = peak_gain < gain
+    gain = min(gain, peak_gain)
+
+    def to_lsb(values):
+        scaled = (values - middle) * gain + params["afe_offset"] * 2 ** (params["adc_w"] - 1)
+        return scaled * params["clip_gain"] + params["clip_offset"]
+
+    # ADC
+    columns = [noisy_centre] if params["sps"] == 1 else [noisy_centre, noisy_half]
+    codes = [np.clip(np.rint(to_lsb(column)), -top, top - 1).astype(np.int64) for column in columns]
+
+    clean_lsb = to_lsb(clean_centre)
+    used = [0, 1, 2, 3] if pam4 else [0, 3]
+    eye = [float(clean_lsb[symbols == upper].min() - clean_lsb[symbols == lower].max())
+           for lower, upper in zip(used[:-1], used[1:])]
+    derived = {
+        "beta2l_ps2_used": round(beta2_length(params), 4) + 0.0,
+        "mean_power": round(mean_power, 6),
+        "ase_sigma": ase_sigma(mean_power, params),
+        "centre_symbols": round(float(centre), 5),
+        "agc_gain_lsb": round(float(gain * params["clip_gain"]), 4),
+        "agc_peak_limited": int(limited),
+        "noiseless_level_lsb": [round(float(clean_lsb[symbols == s].mean()), 2) for s in used],
+        "noiseless_eye_lsb": [round(value, 2) for value in eye],
+    }
+    return params, symbols, codes, derived
+
+
+def format_value(value):
+    if isinstance(value, bool):
+        return str(int(value))
+    if isinstance(value, (list, tuple)):
+        return ",".join(format_value(item) for item in value)
+    if isinstance(value, float):
+        return repr(value) if not math.isinf(value) else "inf"
+    return str(value).replace(" ", "_")
+
+
+def write_record(path, name, params, symbols, codes, derived):
+    header = ["# tme channel record", f"# name {name}"]
+    for key in ("pam4", "sps", "adc_w", "symbols"):
+        header.append(f"# {key} {format_value(params[key])}")
+    for key in sorted(params):
+        if key not in ("pam4", "sps", "adc_w", "symbols", "description"):
+            header.append(f"# {key} {format_value(params[key])}")
+    for key, value in derived.items():
+        header.append(f"# {key} {format_value(value)}")
+    table = np.column_stack([symbols] + codes)
+    with open(path, "w") as handle:
+        handle.write("\n".join(header) + "\n")
+        np.savetxt(handle, table, fmt="%d")
+
+
+# SELF TEST
+
+def self_test(cases):
+    base = dict(cases["clean_pam4"])
+    failures = []
+
+    def check(condition, label):
+        print(("ok    " if condition else "FAIL  ") + label)
+        if not condition:
+            failures.append(label)
+
+    # PRBS period and balance
+    for taps in ([7, 6], [9, 5], [15, 14]):
+        degree = max(taps)
+        period = 2**degree - 1
+        bits = prbs_bits(2 * period + degree, taps, 1)
+        windows = np.zeros(period, dtype=np.int64)
+        for i in range(degree):
+            windows |= bits[i:i + period].astype(np.int64) << i
+        check(np.array_equal(bits[:period + degree], bits[period:2 * period + degree])
+              and len(np.unique(windows)) == period,
+              f"prbs{degree} period {period}")
+        check(int(bits[:period].sum()) == 2 ** (degree - 1), f"prbs{degree} balance")
+
+    # PRBS31 block generator against a bit-serial LFSR
+    state = 0x2AAAAAAB
+    reference = []
+    register = [(state >> i) & 1 for i in range(31)]
+    for _ in range(4000):
+        reference.append(register[0])
+        register = register[1:] + [register[3] ^ register[0]]      # b[n] = b[n-28] ^ b[n-31]
+    long_bits = prbs_bits(1 << 22, [31, 28], state)
+    check(np.array_equal(long_bits[:4000], np.array(reference, dtype=np.uint8)),
+          "prbs31 matches bit-serial LFSR")
+    check(abs(long_bits.mean() - 0.5) < 2e-3, f"prbs31 balance over 2^22 bits ({long_bits.mean():.5f})")
+
+    # Gray map
+    pairs = np.array([0, 0, 0, 1, 1, 1, 1, 0], dtype=np.uint8)
+    check(list(symbols_from_bits(pairs, True)) == [0, 1, 2, 3], "pam4 gray map")
+    check(list(symbols_from_bits(np.array([0, 1], np.uint8), False)) == [0, 3], "nrz map")
+
+    # ASE density in 12.5 GHz over both polarizations
+    params = dict(base, osnr_db=20.0, symbols=16384)
+    symbols = symbols_from_bits(prbs_bits(2 * params["symbols"], [31, 28], 0x7FFFFFFF), True)
+    clean, noisy, mean_power = optical_fields(params, symbols, np.random.default_rng(7))
+    length = len(noisy[0])
+    rate = params["oversample"] * params["baud_gbd"] * 1e9
+    freq = np.fft.fftfreq(length, d=1 / params["oversample"])
+    band = np.abs(freq) < 0.25
+    density = sum(np.mean(np.abs(np.fft.fft(noisy[i] - clean[i])[band]) ** 2) for i in (0, 1)) / (length * rate)
+    measured = 10 * math.log10(mean_power / (density * OSNR_REFERENCE_HZ))
+    check(abs(measured - 20.0) < 0.1, f"ase density meets osnr 20 dB ({measured:.2f} dB)")
+
+    out_band = (np.abs(freq) > 2.5) & (np.abs(freq) < 3.5)
+    obpf = super_gaussian_response(freq, params["obpf_bw"], params["obpf_order"])
+    ratio = sum(np.mean(np.abs(np.fft.fft(noisy[i] - clean[i])[out_band]) ** 2) for i in (0, 1))
+    ratio /= density * length * rate
+    expected = np.mean(obpf[out_band] ** 2)
+    check(abs(ratio / expected - 1) < 0.2, f"ase shaped by the optical filter ({ratio:.4f}, {expected:.4f})")
+
+    # first-order PMD adds the intensities of the two principal states
+    params = dict(base, osnr_db=math.inf, cd_ps_nm=40.0, symbols=8192)
+    shift = params["oversample"] // 4
+    reference = detect(optical_fields(dict(params, dgd_symbols=0.0), symbols[:8192], np.random.default_rng(1))[0])
+    for gamma in (0.5, 0.2):
+        fields = optical_fields(dict(params, gamma=gamma, dgd_symbols=0.5), symbols[:8192],
+                                np.random.default_rng(1))[0]
+        expected = gamma * np.roll(reference, -shift) + (1 - gamma) * np.roll(reference, shift)
+        error = np.abs(detect(fields) - expected).max()
+        check(error < 1e-4, f"pmd gamma={gamma} dgd=0.5 splits the intensity ({error:.1e})")
+
+    # thermal noise level after a Gaussian AFE
+    quiet = dict(base, osnr_db=math.inf, afe_filter="gaussian", afe_bw=0.5, symbols=32768)
+    _, _, reference_codes, derived = make_record(quiet)
+    _, _, codes, _ = make_record(dict(quiet, thermal_rel=0.05))
+    noise_bandwidth = 0.5 * 0.5 * math.sqrt(math.pi / math.log(2))
+    expected = 0.05 * derived["mean_power"] * math.sqrt(noise_bandwidth / 0.5) * derived["agc_gain_lsb"]
+    measured = np.std(codes[0] - reference_codes[0])
+    check(abs(measured / expected - 1) < 0.05, f"thermal rms {measured:.2f} LSB, expected {expected:.2f}")
+
+    # AFE responses
+    for order in (2, 3, 4, 5):
+        response = bessel_response(np.array([0.0, 0.01, 0.5, 0.51, 1.0]), 1.0, order)
+        delay = -np.diff(np.unwrap(np.angle(response)))[[0, 2]] / (2 * math.pi * 0.01)
+        check(abs(abs(response[4]) - 1 / math.sqrt(2)) < 1e-6 and abs(response[0] - 1) < 1e-12
+              and abs(delay[1] / delay[0] - 1) < 0.03,
+              f"bessel order {order} 3 dB point and flat delay ({delay[1] / delay[0]:.4f})")
+    check(abs(gaussian_response(np.array([0.7]), 0.7)[0] - 1 / math.sqrt(2)) < 1e-6, "gaussian 3 dB point")
+
+    # ideal channel lands on the levels
+    ideal = dict(base, osnr_db=math.inf, thermal_rel=0.0, tx_bw=0.0, cd_ps_nm=0.0,
+                 dgd_symbols=0.0, obpf_bw=12.0, afe_filter="gaussian", afe_bw=2.0,
+                 oversample=16, symbols=4096)
+    for pam4 in (1, 0):
+        for width in (6, 8):
+            case = dict(ideal, pam4=pam4, adc_w=width, sps=2)
+            _, symbols, codes, _ = make_record(case)
+            outer = case["outer_fraction"] * 2 ** (width - 1)
+            target = -outer + 2 * outer * symbols / 3
+            error = np.abs(codes[0] - target).max()
+            check(error <= 1.0, f"ideal channel pam4={pam4} adc_w={width} within one code ({error:.2f})")
+
+    # eye centre of a symmetric pulse
+    symmetric = dict(base, osnr_db=math.inf, afe_filter="gaussian", afe_bw=0.6, symbols=16384)
+    eyes = {}
+    for offset in (-0.25, -0.125, 0.0, 0.125, 0.25):
+        _, _, _, derived = make_record(dict(symmetric, phase_offset=offset))
+        eyes[offset] = min(derived["noiseless_eye_lsb"])
+    oversample = symmetric["oversample"]
+    check(abs(derived["centre_symbols"] - (oversample - 1) / (2 * oversample)) < 1e-3,
+          f"symmetric pulse centre at {derived['centre_symbols']}")
+    check(all(eyes[0.0] > eyes[offset] for offset in eyes if offset != 0.0),
+          "eye opening largest at the centre (" + ", ".join(f"{k:g}:{v:.1f}" for k, v in eyes.items()) + ")")
+
+    # PMD with all power in one principal state
+    plain = dict(base, osnr_db=math.inf, cd_ps_nm=30.0, gamma=0.5, dgd_symbols=0.0, symbols=8192)
+    _, _, reference_codes, _ = make_record(plain)
+    for gamma in (0.0, 1.0):
+        _, _, codes, _ = make_record(dict(plain, gamma=gamma, dgd_symbols=1.0))
+        difference = np.abs(codes[0] - reference_codes[0])
+        check(difference.max() <= 1 and np.mean(difference > 0) < 1e-3,
+              f"pmd gamma={gamma:g} equals no pmd (max {difference.max()}, "
+              f"{np.count_nonzero(difference)} differ)")
+    _, _, codes, _ = make_record(dict(plain, gamma=0.5, dgd_symbols=1.0))
+    check(np.abs(codes[0] - reference_codes[0]).max() > 4, "pmd gamma=0.5 dgd=1 differs from no pmd")
+
+    # clipping
+    for width in (6, 8):
+        top = 2 ** (width - 1)
+        _, _, codes, _ = make_record(dict(base, symbols=8192, adc_w=width, clip_gain=1.6, clip_offset=3))
+        samples = codes[0]
+        check(samples.min() == -top and samples.max() == top - 1
+              and np.count_nonzero(samples == top - 1) > 100 and np.count_nonzero(samples == -top) > 100,
+              f"clipping at adc_w={width}")
+
+    # AFE offset
+    _, _, plain_codes, _ = make_record(dict(base, symbols=8192))
+    _, _, offset_codes, _ = make_record(dict(base, symbols=8192, afe_offset=0.1))
+    shift = np.mean(offset_codes[0] - plain_codes[0])
+    check(abs(shift - 12.8) < 0.1, f"afe offset 0.1 of full scale moves codes by {shift:.2f}")
+
+    # sample 0 of sps 2 is the sps 1 sample
+    noisy = dict(base, osnr_db=30.0, symbols=8192)
+    _, _, single, _ = make_record(dict(noisy, sps=1))
+    _, _, double, _ = make_record(dict(noisy, sps=2))
+    check(np.array_equal(single[0], double[0]) and len(double) == 2, "sps 2 sample 0 equals sps 1")
+
+    # seeds
+    _, symbols_a, codes_a, _ = make_record(noisy)
+    _, symbols_b, codes_b, _ = make_record(noisy)
+    _, symbols_c, codes_c, _ = make_record(dict(noisy, seed=noisy["seed"] + 1))
+    check(np.array_equal(codes_a[0], codes_b[0]) and np.array_equal(symbols_a, symbols_b), "same seed, same record")
+    check(np.array_equal(symbols_a, symbols_c) and np.mean(codes_a[0] != codes_c[0]) > 0.2,
+          "other seed, other noise")
+
+    # symbols line up with their samples
+    _, symbols, codes, _ = make_record(dict(cases["cd_pam4"], symbols=16384))
+    centred = symbols - symbols.mean()
+    lags = range(-3, 4)
+    correlation = [np.dot(np.roll(centred, lag), codes[0]) for lag in lags]
+    check(int(np.argmax(correlation)) == 3, "cd record peak correlation at lag 0")
+
+    print(f"{len(failures)} failure(s)")
+    return 1 if failures else 0
+
+
+# COMMAND LINE
+
+def main():
+    parser = argparse.ArgumentParser(description="Channel records for the Thames-EDC testbench.")
+    parser.add_argument("--out", type=Path)
+    parser.add_argument("--case", action="append", default=[])
+    parser.add_argument("--all", action="store_true")
+    parser.add_argument("--symbols", type=int)
+    parser.add_argument("--adc-w", type=int)
+    parser.add_argument("--sps", type=int)
+    parser.add_argument("--cases", type=Path, default=CASES_FILE)
+    parser.add_argument("--self-test", action="store_true")
+    args = parser.parse_args()
+
+    cases = load_cases(args.cases)
+    if args.self_test:
+        return self_test(cases)
+
+    names = list(cases) if args.all else args.case
+    if not names or args.out is None:
+        parser.error("give --out and --case NAME or --all")
+    unknown = [name for name in names if name not in cases]
+    if unknown:
+        parser.error(f"unknown case(s): {', '.join(unknown)}")
+
+    args.out.mkdir(parents=True, exist_ok=True)
+    for name in names:
+        start = time.perf_counter()
+        params, symbols, codes, derived = make_record(cases[name], args.symbols, args.adc_w, args.sps)
+        path = args.out / f"{name}.rec"
+        write_record(path, name, params, symbols, codes, derived)
+        print(f"{path}  {params['symbols']} symbols  {time.perf_counter() - start:.2f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
