@@ -12,6 +12,11 @@ tme_ffe.sv
 tme_dfe_prefix.sv
 tme_dfe.sv
 tme_slicer.sv
+tme_adapt_error.sv
+tme_adapt_regressor.sv
+tme_adapt_gradient.sv
+tme_adapt_ffe_acc.sv
+tme_adapt_level.sv
 tme_adapt.sv
 tme_mon_csr.sv
 tme_edc.sv
