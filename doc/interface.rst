@@ -424,7 +424,13 @@ complete in the second access cycle. ``pstrb`` merges byte lanes into the old
 value before the legality check. ``pslverr`` is set, and a write has no
 effect, for an unmapped address, a write to a read-only register, an illegal
 value (see the field ranges), a shadow write while a commit is pending, and
-the datapath windows during ``rst_n``. A refused read returns zero.
+the datapath windows during ``rst_n``. A refused read returns zero. An address
+that is not a multiple of four is unmapped. Reserved bits are ignored on write
+and read as zero, and a 16-bit field occupies bits [15:0] unless the map says
+otherwise. ``COMMIT.RELOAD_FFE`` and ``RELOAD_LVL`` act only in a write that sets
+``GO``, and a write without ``GO`` has no effect. ``IRQ_STATUS`` clears the bits
+set in ``pwdata`` on strobed byte lanes. The order rule of ``LOS_ASSERT`` and
+``LOS_DEASSERT`` is checked on writes of ``LOS_ASSERT`` only.
 
 Register map
 ------------
@@ -587,7 +593,8 @@ Every signed field is sign-extended on read. A value outside a field's range
 is illegal. The registers at 0x200 and above are datapath windows. A snapshot
 requested by a write completing at ``t_w`` holds, for the coefficients, the
 tap and the levels, the latest publish made at a cycle up to ``t_w + 1``, or
-the reset values if there was none since ``rst_n``. For the thresholds it holds the
+the reset values if there was none since ``rst_n``. Before the first snapshot
+after ``rst_n`` the readback registers read zero. For the thresholds it holds the
 slicer's values during cycle ``t_w + 1``, which change at cycle ``t_j + 40``
 after a window and at ``t_n + 18`` for a flagged word that reloads them.
 

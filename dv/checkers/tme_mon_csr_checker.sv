@@ -1,0 +1,163 @@
+// Protocol and commit assertions for the register block.
+module tme_mon_csr_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic presetn,
+    input logic adc_valid,
+
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr,
+
+    input logic                                 commit_go,
+    input logic                                 pending,
+    input logic                                 in_flight,
+    input logic          [tme_pkg::EPOCH_W-1:0] epoch,
+    input tme_pkg::cfg_t                        shadow,
+    input logic                                 take,
+    input logic                                 block_start,
+    input logic                                 block_end,
+    input logic          [tme_pkg::EPOCH_W-1:0] word_epoch,
+    input tme_pkg::cfg_t                        active,
+
+    input logic [3:0] irq_status,
+    input logic [3:0] irq_enable,
+    input logic       irq
+);
+
+  localparam int GAP = tme_pkg::COMMIT_GAP;
+
+  logic word;
+  assign word = adc_valid & rst_n;
+
+  // APB RESPONSE
+  a_ready_in_access :
+  assert property (@(posedge clk) pready |-> psel && penable)
+  else $error("pready outside an access phase");
+
+  a_error_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready)
+  else $error("pslverr without pready");
+
+  a_no_transfer_in_reset :
+  assert property (@(posedge clk) !presetn |-> !pready)
+  else $error("transfer completed while presetn is low");
+
+  a_write_no_wait :
+  assert property (@(posedge clk) psel && penable && pwrite && presetn |-> pready)
+  else $error("write did not complete in its access cycle");
+
+  a_read_wait_state :
+  assert property (@(posedge clk) psel && !penable && !pwrite ##1 psel && penable |-> !pready)
+  else $error("read completed without a wait state");
+
+  a_read_second_cycle :
+  assert property (@(posedge clk)
+      psel && !penable && !pwrite ##1 psel && penable && presetn ##1 psel && penable && presetn
+      |-> pready)
+  else $error("read did not complete in its second access cycle");
+
+  a_read_after_access :
+  assert property (@(posedge clk) psel && penable && !pwrite && pready |-> $past(
+      psel && penable && !pwrite && presetn
+  ))
+  else $error("read completed without a sampled access cycle");
+
+  a_read_data_zero :
+  assert property (@(posedge clk) !(pready && !pwrite && !pslverr) |-> prdata == '0)
+  else $error("prdata not zero outside an accepted read");
+
+  // COMMIT TAKE
+  a_take_at_block_start :
+  assert property (@(posedge clk) take |-> word && block_start && pending && presetn)
+  else $error("commit taken outside a valid block start with a pending commit");
+
+  a_take_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* GAP - 1])
+  else $error("commits closer than the commit gap");
+
+  a_take_not_in_flight :
+  assert property (@(posedge clk) in_flight |-> !take)
+  else $error("commit taken while a flag is in flight");
+
+  a_in_flight_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |=> in_flight [* GAP - 1] ##1 !in_flight)
+  else $error("in-flight window is not the commit gap");
+
+  a_pending_from_go :
+  assert property (@(posedge clk) !pending ##1 pending |-> $past(commit_go))
+  else $error("pending set without an accepted COMMIT.GO");
+
+  a_pending_held :
+  assert property (@(posedge clk) pending && !take && rst_n && presetn |=> pending)
+  else $error("pending commit lost");
+
+  a_take_clears_pending :
+  assert property (@(posedge clk) take |=> !pending)
+  else $error("pending still set after the take");
+
+  a_shadow_locked :
+  assert property (@(posedge clk) pending && presetn |=> $stable(shadow))
+  else $error("shadow register changed while a commit was pending");
+
+  a_active_only_at_take :
+  assert property (@(posedge clk) rst_n && !take |=> $stable(active))
+  else $error("active configuration changed without a take");
+
+  // WORD SEQUENCING
+  a_flag_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) word_epoch == (take ? epoch + 1'b1 : epoch))
+  else $error("word epoch does not follow the active epoch");
+
+  a_block_needs_word :
+  assert property (@(posedge clk) block_start || block_end |-> word)
+  else $error("block marker without a valid word");
+
+  a_word_in_block :
+  assert property (@(posedge clk) word |-> block_start || block_end)
+  else $error("valid word neither starts nor ends a block");
+
+  a_nrz_alternates :
+  assert property (@(posedge clk) word && !take && !active.pam4 |-> block_start != block_end)
+  else $error("NRZ word both starts and ends a block");
+
+  a_pam4_whole_block :
+  assert property (@(posedge clk) word && !take && active.pam4 |-> block_start && block_end)
+  else $error("PAM4 word is not a whole block");
+
+  // INTERRUPT LINE
+  a_irq_registered :
+  assert property (@(posedge clk) presetn |=> irq == $past(|(irq_status & irq_enable)))
+  else $error("irq is not the registered OR of the enabled status bits");
+
+endmodule
+
+bind tme_mon_csr tme_mon_csr_checker u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .presetn    (presetn),
+    .adc_valid  (adc_valid),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .prdata     (prdata),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .commit_go  (commit_go),
+    .pending    (pending),
+    .in_flight  (in_flight),
+    .epoch      (epoch),
+    .shadow     (shadow),
+    .take       (take),
+    .block_start(cfg.block_start),
+    .block_end  (cfg.block_end),
+    .word_epoch (cfg.epoch),
+    .active     (cfg.active),
+    .irq_status (irq_status),
+    .irq_enable (irq_enable),
+    .irq        (irq)
+);

@@ -1,0 +1,62 @@
+// Sticky interrupt status, enables and the interrupt line.
+module tme_csr_irq
+  import tme_csr_pkg::*;
+(
+    input logic clk,
+    input logic presetn,
+
+    input logic commit_taken,
+    input logic los,
+    input logic window_done,
+
+    input logic [IRQ_W-1:0] clear,         // write-one-to-clear mask
+    input logic             enable_write,
+    input logic [IRQ_W-1:0] enable_data,
+
+    output logic [IRQ_W-1:0] status,
+    output logic [IRQ_W-1:0] enable,
+    output logic             irq
+);
+
+  logic             los_q;
+  logic [IRQ_W-1:0] events;
+  logic [IRQ_W-1:0] status_q;
+  logic [IRQ_W-1:0] enable_q;
+  logic             irq_q;
+
+  // LOS EDGES
+  // los_q only delays the los port and is deliberately not reset, so an edge
+  // caused by a datapath reset is still reported. Register reset masks the
+  // unknown value it holds at power-up.
+  always_ff @(posedge clk) begin
+    los_q <= los;
+  end
+
+  always_comb begin
+    events = '0;
+    events[IRQ_COMMIT_BIT] = commit_taken;
+    events[IRQ_LOS_SET_BIT] = los & ~los_q;
+    events[IRQ_LOS_CLEAR_BIT] = ~los & los_q;
+    events[IRQ_WINDOW_BIT] = window_done;
+  end
+
+  // STATUS AND ENABLE
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      status_q <= '0;
+      enable_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      status_q <= (status_q & ~clear) | events;
+      if (enable_write) begin
+        enable_q <= enable_data;
+      end
+      irq_q <= |(status_q & enable_q);
+    end
+  end
+
+  assign status = status_q;
+  assign enable = enable_q;
+  assign irq = irq_q;
+
+endmodule

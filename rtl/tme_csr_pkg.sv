@@ -1,0 +1,156 @@
+// Register offsets, field positions and field limits of the register block.
+package tme_csr_pkg;
+
+  // BUS
+  localparam int ADDR_W = 12;
+  localparam int DATA_W = 32;
+  localparam int STRB_W = DATA_W / 8;
+  localparam int BYTE_W = 8;
+  localparam int WORD_LSB = 2;  // byte offset inside a register
+  localparam int INDEX_W = 5;  // register index inside an array
+  localparam int ARRAY_LSB = WORD_LSB + INDEX_W;
+
+  // REGISTER OFFSETS
+  localparam logic [ADDR_W-1:0] ID_OFFSET = 12'h000;
+  localparam logic [ADDR_W-1:0] BUILD_OFFSET = 12'h004;
+  localparam logic [ADDR_W-1:0] CTRL_OFFSET = 12'h008;
+  localparam logic [ADDR_W-1:0] COMMIT_OFFSET = 12'h00C;
+  localparam logic [ADDR_W-1:0] STATUS_OFFSET = 12'h010;
+  localparam logic [ADDR_W-1:0] IRQ_STATUS_OFFSET = 12'h014;
+  localparam logic [ADDR_W-1:0] IRQ_ENABLE_OFFSET = 12'h018;
+  localparam logic [ADDR_W-1:0] MODE_OFFSET = 12'h020;
+  localparam logic [ADDR_W-1:0] STEP_OFFSET = 12'h024;
+  localparam logic [ADDR_W-1:0] FFE_OFFSET = 12'h028;
+  localparam logic [ADDR_W-1:0] NPOS_OFFSET = 12'h02C;
+  localparam logic [ADDR_W-1:0] POS0_OFFSET = 12'h030;
+  localparam logic [ADDR_W-1:0] POS1_OFFSET = 12'h034;
+  localparam logic [ADDR_W-1:0] ETH_OFFSET = 12'h038;
+  localparam logic [ADDR_W-1:0] LEVEL01_OFFSET = 12'h040;
+  localparam logic [ADDR_W-1:0] LEVEL23_OFFSET = 12'h044;
+  localparam logic [ADDR_W-1:0] THR01_OFFSET = 12'h048;
+  localparam logic [ADDR_W-1:0] THR2_OFFSET = 12'h04C;
+  localparam logic [ADDR_W-1:0] TAP_INIT_OFFSET = 12'h050;
+  localparam logic [ADDR_W-1:0] DC_OFFSET = 12'h054;
+  localparam logic [ADDR_W-1:0] GAIN_OFFSET = 12'h058;
+  localparam logic [ADDR_W-1:0] LOS_CFG_OFFSET = 12'h05C;
+  localparam logic [ADDR_W-1:0] LOS_ASSERT_OFFSET = 12'h060;
+  localparam logic [ADDR_W-1:0] LOS_DEASSERT_OFFSET = 12'h064;
+  localparam logic [ADDR_W-1:0] ATC_OFFSET = 12'h068;
+  localparam logic [ADDR_W-1:0] COEF_INIT_BASE = 12'h100;
+  localparam logic [ADDR_W-1:0] SNAP_OFFSET = 12'h200;
+  localparam logic [ADDR_W-1:0] TAP_RB_OFFSET = 12'h204;
+  localparam logic [ADDR_W-1:0] LEVEL01_RB_OFFSET = 12'h208;
+  localparam logic [ADDR_W-1:0] LEVEL23_RB_OFFSET = 12'h20C;
+  localparam logic [ADDR_W-1:0] THR01_RB_OFFSET = 12'h210;
+  localparam logic [ADDR_W-1:0] THR2_RB_OFFSET = 12'h214;
+  localparam logic [ADDR_W-1:0] COEF_RB_BASE = 12'h280;
+  localparam logic [ADDR_W-1:0] WINDOW_BASE = 12'h200;  // datapath windows from here up
+
+  // CONSTANT REGISTERS
+  localparam logic [DATA_W-1:0] ID_VALUE = 32'h544D_4501;
+
+  // BUILD FIELDS
+  localparam int BUILD_P_LSB = 0;
+  localparam int BUILD_P_W = 8;
+  localparam int BUILD_NTAPS_LSB = 8;
+  localparam int BUILD_NTAPS_W = 5;
+  localparam int BUILD_ADC_W_LSB = 13;
+  localparam int BUILD_ADC_W_W = 4;
+  localparam int BUILD_COEF_W_LSB = 17;
+  localparam int BUILD_COEF_W_W = 4;
+  localparam int BUILD_SPS_LSB = 21;
+  localparam int BUILD_SPS_W = 2;
+  localparam int BUILD_MAX_POS_LSB = 23;
+  localparam int BUILD_MAX_POS_W = 4;
+  localparam int BUILD_MLSE_BIT = 27;
+
+  // CTRL AND COMMIT FIELDS
+  localparam int CTRL_FREEZE_BIT = 0;
+  localparam int COMMIT_GO_BIT = 0;
+  localparam int COMMIT_RELOAD_FFE_BIT = 1;
+  localparam int COMMIT_RELOAD_LVL_BIT = 2;
+  localparam int COMMIT_PENDING_BIT = 0;
+  localparam int COMMIT_IN_FLIGHT_BIT = 1;
+
+  // STATUS FIELDS
+  localparam int STATUS_PENDING_BIT = 0;
+  localparam int STATUS_IN_FLIGHT_BIT = 1;
+  localparam int STATUS_LOS_BIT = 2;
+  localparam int STATUS_RESET_BIT = 3;
+  localparam int STATUS_EPOCH_LSB = 4;
+
+  // INTERRUPT BITS
+  localparam int IRQ_W = 4;
+  localparam int IRQ_COMMIT_BIT = 0;
+  localparam int IRQ_LOS_SET_BIT = 1;
+  localparam int IRQ_LOS_CLEAR_BIT = 2;
+  localparam int IRQ_WINDOW_BIT = 3;
+
+  // MODE FIELDS
+  localparam int MODE_PAM4_BIT = 0;
+  localparam int MODE_ALG_LSB = 4;
+  localparam int MODE_ALG_W = 2;
+  localparam int MODE_ADAPT_FFE_BIT = 8;
+  localparam int MODE_ADAPT_TAP_BIT = 9;
+  localparam int MODE_ADAPT_LVL_BIT = 10;
+  localparam int MODE_ATC_EN_BIT = 11;
+
+  // STEP FIELDS
+  localparam int STEP_W = 5;
+  localparam int STEP_FFE_LSB = 0;
+  localparam int STEP_TAP_LSB = 8;
+  localparam int STEP_LVL_LSB = 16;
+  localparam int STEP_LEAK_LSB = 24;
+  localparam int STEP_MIN = 4;
+  localparam int STEP_MAX = 20;
+  localparam int LEAK_MIN = 8;  // zero turns leakage off
+
+  // FFE FIELDS
+  localparam int FFE_FIELD_W = 5;
+  localparam int FFE_NACT_LSB = 0;
+  localparam int FFE_CURSOR_LSB = 8;
+  localparam int NACT_MIN = 5;
+
+  // POSITION FIELDS
+  localparam int NPOS_LSB = 0;
+  localparam int NPOS_W = 4;
+  localparam int POS_PER_REGISTER = 4;
+  localparam int POS_STRIDE = 8;
+
+  // SIGNED PAIRS AND SINGLE FIELDS
+  localparam int FIELD_LOW_LSB = 0;
+  localparam int FIELD_HIGH_LSB = 16;
+
+  // DC, GAIN AND LOS FIELDS
+  localparam int DC_EN_BIT = 0;
+  localparam int DC_SHIFT_LSB = 8;
+  localparam int DC_SHIFT_W = 5;
+  localparam int DC_SHIFT_MIN = 9;
+  localparam int DC_SHIFT_MAX = 24;
+  localparam int GAIN_LSB = 0;
+  localparam int GAIN_W = 8;
+  localparam int LOS_MAG_LSB = 0;
+  localparam int LOS_MAG_W = 8;
+  localparam int LOS_WIN_LSB = 16;
+  localparam int LOS_WIN_W = 16;
+  localparam int LOS_COUNT_LSB = 0;
+  localparam int LOS_COUNT_W = 24;
+
+  // ATC FIELDS
+  localparam int ATC_WIN_LSB = 0;
+  localparam int ATC_WIN_W = 5;
+  localparam int ATC_BIN_LSB = 8;
+  localparam int ATC_BIN_W = 3;
+  localparam int ATC_SMOOTH_LSB = 12;
+  localparam int ATC_SMOOTH_W = 2;
+  localparam int ATC_STEP_LSB = 16;
+  localparam int ATC_STEP_W = 8;
+  localparam int ATC_WIN_MIN = 12;
+  localparam int ATC_WIN_MAX = 20;
+  localparam int ATC_BIN_MAX = 4;
+  localparam int ATC_STEP_MIN = 1;
+
+  // SNAPSHOT
+  localparam int SNAP_BIT = 0;
+
+endpackage

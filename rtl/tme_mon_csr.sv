@@ -1,0 +1,198 @@
+// Register block, commit sequencer and snapshot readback of the equalizer.
+module tme_mon_csr
+  import tme_csr_pkg::*;
+#(
+    parameter int P       = 100,
+    parameter int NTAPS   = 31,
+    parameter int ADC_W   = 8,
+    parameter int COEF_W  = 12,
+    parameter int SPS     = 1,
+    parameter int MAX_POS = 8,
+    parameter int BUILD   = tme_pkg::BUILD_DFE
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic presetn,
+
+    input logic adc_valid,
+    input logic los,
+
+    input  logic [ADDR_W-1:0] paddr,
+    input  logic              psel,
+    input  logic              penable,
+    input  logic              pwrite,
+    input  logic [DATA_W-1:0] pwdata,
+    input  logic [STRB_W-1:0] pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [       2:0] pprot,    // protection is not checked by this slave
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [DATA_W-1:0] prdata,
+    output logic              pready,
+    output logic              pslverr,
+
+    output logic irq,
+
+    tme_cfg_if.source cfg,
+    tme_coef_if.sink  coef,
+    tme_level_if.sink level,
+    tme_thr_if.sink   thr
+);
+
+  localparam int Y_W = ADC_W + 4;
+
+  // BUILD CHECK
+  if (BUILD != tme_pkg::BUILD_DFE) begin : g_build_check
+    $error("only the DFE build is available in this release");
+  end
+
+  logic                                 write_enable;
+  logic                                 write_error;
+  logic          [          DATA_W-1:0] read_data;
+  logic                                 read_error;
+
+  logic                                 pending;
+  logic                                 in_flight;
+  logic          [tme_pkg::EPOCH_W-1:0] epoch;
+  logic                                 commit_go;
+  logic                                 commit_reload_ffe;
+  logic                                 commit_reload_lvl;
+  tme_pkg::cfg_t                        shadow;
+  logic                                 freeze;
+  logic                                 take;
+
+  logic          [           IRQ_W-1:0] irq_status;
+  logic          [           IRQ_W-1:0] irq_enable;
+  logic          [           IRQ_W-1:0] irq_clear;
+  logic                                 irq_enable_write;
+  logic          [           IRQ_W-1:0] irq_enable_data;
+
+  logic                                 snap_request;
+  logic                                 snap_taken;
+  logic          [    NTAPS*COEF_W-1:0] snap_coef;
+  logic          [    tme_pkg::B_W-1:0] snap_tap;
+  logic          [           4*Y_W-1:0] snap_level;
+  logic          [           3*Y_W-1:0] snap_thr;
+
+  // APB SLAVE
+  tme_csr_apb u_apb (
+      .clk         (clk),
+      .presetn     (presetn),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .write_enable(write_enable),
+      .write_error (write_error),
+      .read_data   (read_data),
+      .read_error  (read_error)
+  );
+
+  // REGISTERS
+  tme_csr_regs #(
+      .P      (P),
+      .NTAPS  (NTAPS),
+      .ADC_W  (ADC_W),
+      .COEF_W (COEF_W),
+      .SPS    (SPS),
+      .MAX_POS(MAX_POS),
+      .BUILD  (BUILD)
+  ) u_regs (
+      .clk              (clk),
+      .presetn          (presetn),
+      .rst_n            (rst_n),
+      .address          (paddr),
+      .write_data       (pwdata),
+      .write_strobe     (pstrb),
+      .write_enable     (write_enable),
+      .write_error      (write_error),
+      .read_data        (read_data),
+      .read_error       (read_error),
+      .pending          (pending),
+      .in_flight        (in_flight),
+      .epoch            (epoch),
+      .los              (los),
+      .commit_go        (commit_go),
+      .commit_reload_ffe(commit_reload_ffe),
+      .commit_reload_lvl(commit_reload_lvl),
+      .shadow           (shadow),
+      .freeze           (freeze),
+      .irq_status       (irq_status),
+      .irq_enable       (irq_enable),
+      .irq_clear        (irq_clear),
+      .irq_enable_write (irq_enable_write),
+      .irq_enable_data  (irq_enable_data),
+      .snap_request     (snap_request),
+      .snap_taken       (snap_taken),
+      .snap_coef        (snap_coef),
+      .snap_tap         (snap_tap),
+      .snap_level       (snap_level),
+      .snap_thr         (snap_thr)
+  );
+
+  // COMMIT SEQUENCER
+  tme_csr_commit #(
+      .P      (P),
+      .NTAPS  (NTAPS),
+      .ADC_W  (ADC_W),
+      .COEF_W (COEF_W),
+      .MAX_POS(MAX_POS)
+  ) u_commit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .presetn    (presetn),
+      .adc_valid  (adc_valid),
+      .go         (commit_go),
+      .reload_ffe (commit_reload_ffe),
+      .reload_lvl (commit_reload_lvl),
+      .shadow     (shadow),
+      .pending    (pending),
+      .in_flight  (in_flight),
+      .epoch      (epoch),
+      .take       (take),
+      .block_start(cfg.block_start),
+      .block_end  (cfg.block_end),
+      .word_epoch (cfg.epoch),
+      .active     (cfg.active)
+  );
+
+  assign cfg.take   = take;
+  assign cfg.freeze = freeze;
+
+  // SNAPSHOT
+  tme_csr_snapshot #(
+      .NTAPS (NTAPS),
+      .COEF_W(COEF_W),
+      .Y_W   (Y_W)
+  ) u_snapshot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (snap_request),
+      .coef_bus (coef.coef),
+      .tap_bus  (level.tap),
+      .level_bus(level.level),
+      .thr_bus  (thr.thr),
+      .taken    (snap_taken),
+      .coef     (snap_coef),
+      .tap      (snap_tap),
+      .level    (snap_level),
+      .thr      (snap_thr)
+  );
+
+  // INTERRUPTS
+  tme_csr_irq u_irq (
+      .clk         (clk),
+      .presetn     (presetn),
+      .commit_taken(take),
+      .los         (los),
+      .window_done (thr.valid),
+      .clear       (irq_clear),
+      .enable_write(irq_enable_write),
+      .enable_data (irq_enable_data),
+      .status      (irq_status),
+      .enable      (irq_enable),
+      .irq         (irq)
+  );
+
+endmodule
