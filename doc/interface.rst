@@ -313,8 +313,8 @@ bits, ``L = wl >>> AF``, and for each level l::
 
     wl_l = wl_l - (((sum over positions with d_p = l of e_p) << AF) >>> STEP.LVL)
 
-``L_0`` and ``L_3`` are taken from the level registers and never adapt, so they
-hold the gain reference. The tap and level updates of a word both use the
+``L_0`` and ``L_3`` are taken from the level registers of the word's epoch and
+never adapt, so they hold the gain reference. The tap and level updates of a word both use the
 levels and tap as they were before that word, and each accumulator is
 saturated once, after leakage and step are applied. ``MODE.ADAPT_FFE``,
 ``ADAPT_TAP`` and ``ADAPT_LVL`` enable the three updates. In NRZ the levels do not adapt. The algorithm choice

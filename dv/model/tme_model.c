@@ -1,0 +1,1466 @@
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tme_model.h"
+#include "../../include/tme_edc_regs.h"
+
+/* LIMITS AND FORMATS */
+#define MAX_TAPS 31
+#define MAX_P 128
+#define MAX_NS 256
+#define MAX_POS 8
+#define REG_WORDS (0x180 / 4)
+#define HISTORY 1024  /* ingress samples kept for the FFE, power of two */
+#define AF 20
+#define B_W 10
+#define BF 9
+#define BIN_COUNT 64
+#define HIST_W 21
+#define NONE (-(1LL << 62))
+
+#define AT_LOS_PORT 3
+#define AT_RECEIVE 20
+#define AT_THR_RELOAD 18
+#define AT_PUBLISH 26
+#define AT_THR_PUBLISH 40
+#define PUBLISH_LAG 24
+#define THR_LAG 30
+#define COMMIT_GAP 27
+#define IN_FLIGHT_END 26
+
+#define FIELD(value, NAME) (((uint32_t)(value) & NAME##_MASK) >> NAME##_SHIFT)
+#define PLACE(value, NAME) (((uint32_t)(value) << NAME##_SHIFT) & NAME##_MASK)
+
+/* ARITHMETIC */
+static int64_t floor_shift(int64_t value, int shift)
+{
+    if (shift <= 0)
+        return value;
+    if (shift >= 63)
+        return value < 0 ? -1 : 0;
+    if (value >= 0)
+        return value >> shift;
+    return -((-value + ((INT64_C(1) << shift) - 1)) >> shift);
+}
+
+static int64_t shift_left(int64_t value, int shift)
+{
+    return value * (INT64_C(1) << shift);
+}
+
+static int64_t saturate(int64_t value, int width)
+{
+    int64_t high = (INT64_C(1) << (width - 1)) - 1;
+    int64_t low = -(INT64_C(1) << (width - 1));
+    if (value > high)
+        return high;
+    if (value < low)
+        return low;
+    return value;
+}
+
+static int sign_of(int64_t value)
+{
+    return (value > 0) - (value < 0);
+}
+
+static int mask_width(uint32_t mask, int shift)
+{
+    uint32_t bits = mask >> shift;
+    int width = 0;
+    while (bits) {
+        width++;
+        bits >>= 1;
+    }
+    return width;
+}
+
+static int64_t sign_extend(uint32_t value, int width)
+{
+    uint32_t sign = 1u << (width - 1);
+    uint32_t field = width >= 32 ? value : value & ((1u << width) - 1u);
+    return (int64_t)(int32_t)(field ^ sign) - (int64_t)sign;
+}
+
+/* Signed value into a register field, sign-extended to the field width. */
+static uint32_t place_signed(int64_t value, uint32_t mask, int shift)
+{
+    return ((uint32_t)value << shift) & mask;
+}
+
+static int64_t field_signed(uint32_t reg, uint32_t mask, int shift)
+{
+    return sign_extend((reg & mask) >> shift, mask_width(mask, shift));
+}
+
+/* A signed field is legal when it is the sign extension of a width-bit value. */
+static int signed_field_legal(uint32_t reg, uint32_t mask, int shift, int width)
+{
+    int64_t value = field_signed(reg, mask, shift);
+    return value >= -(INT64_C(1) << (width - 1)) && value < (INT64_C(1) << (width - 1));
+}
+
+/* GROWING ARRAYS */
+struct vector {
+    void *data;
+    size_t size;  /* bytes per element */
+    size_t head;
+    size_t count;
+    size_t capacity;
+};
+
+static void vector_init(struct vector *vec, size_t size)
+{
+    free(vec->data);
+    memset(vec, 0, sizeof *vec);
+    vec->size = size;
+}
+
+static void *vector_at(struct vector *vec, size_t index)
+{
+    return (char *)vec->data + (vec->head + index) * vec->size;
+}
+
+static void *vector_push(struct vector *vec)
+{
+    if (vec->head + vec->count == vec->capacity) {
+        if (vec->head > vec->capacity / 2) {
+            memmove(vec->data, vector_at(vec, 0), vec->count * vec->size);
+            vec->head = 0;
+        } else {
+            size_t capacity = vec->capacity ? 2 * vec->capacity : 64;
+            void *data = realloc(vec->data, capacity * vec->size);
+            if (!data)
+                abort();
+            vec->data = data;
+            vec->capacity = capacity;
+        }
+    }
+    vec->count++;
+    return vector_at(vec, vec->count - 1);
+}
+
+static void vector_pop_front(struct vector *vec)
+{
+    vec->head++;
+    vec->count--;
+    if (vec->count == 0)
+        vec->head = 0;
+}
+
+static void vector_clear(struct vector *vec)
+{
+    vec->head = 0;
+    vec->count = 0;
+}
+
+/* MODEL STATE */
+struct config {
+    int pam4, alg, adapt_ffe, adapt_tap, adapt_lvl, atc_en;
+    int step_ffe, step_tap, step_lvl, leak;
+    int nact, cursor, npos;
+    int pos[MAX_POS];
+    int eth;
+    int level[4];
+    int thr[3];
+    int tap_init;
+    int dc_en, dc_shift, gain;
+    int los_mag, los_win;
+    int64_t los_assert, los_deassert;
+    int atc_win, atc_bin, atc_smooth, atc_step;
+    int coef_init[MAX_TAPS];
+};
+
+struct adaptive {
+    int coef[MAX_TAPS];
+    int tap;
+    int level[4];
+};
+
+struct publish {
+    long long cycle;  /* word cycle in the consumer queue, publish cycle in the snapshot queue */
+    long long generation;
+    struct adaptive state;
+};
+
+struct thr_change {
+    long long cycle;
+    int thr[3];
+    int window;  /* a threshold-control publish, raises the window interrupt */
+};
+
+struct los_change {
+    long long cycle;
+    int value;
+};
+
+struct block {
+    long long cycle;
+    uint32_t bits[8];
+};
+
+struct visible {
+    uint32_t reg[REG_WORDS];  /* CTRL, interrupts, shadow registers */
+    int pending;
+    int in_flight;
+    int los;
+    int rst_low;
+    int epoch;
+    int snap_done;
+    struct adaptive snap;
+    int snap_thr[3];
+};
+
+struct staged_write {
+    int index;
+    uint32_t value;
+};
+
+static struct {
+    int ready;
+
+    /* parameters */
+    int p, ntaps, adc_w, coef_w, sps, max_pos;
+    int ns, y_w, cf, ds, dsym;
+
+    /* cycle and resets */
+    int started;
+    long long now;
+    int rst_n, presetn;
+
+    /* register side */
+    struct visible cur;   /* during the current cycle */
+    struct visible view;  /* during the previous cycle, returned by reads */
+    uint32_t reset_image[REG_WORDS];
+    int reload_ffe, reload_lvl;
+    int irq_line;
+    long long take_cycle;
+    long long snap_at;
+    struct staged_write staged[4];
+    int staged_count;
+    uint32_t staged_clear;
+    int staged_go, staged_go_ffe, staged_go_lvl, staged_snap;
+    int took;
+    uint32_t events;
+    struct adaptive latest;  /* latest publish since rst_n */
+    int slicer_thr[3];
+
+    /* datapath */
+    struct config reset_cfg;
+    struct config cfg;
+    long long generation;
+    long long words;
+    long long last_take;
+    int nrz_second;
+    int64_t dc;
+    int los_state;
+    int64_t los_count;
+    int los_words;
+    int carry;
+    int u[HISTORY];
+    int64_t w[MAX_TAPS];
+    int64_t wb;
+    int64_t wl[4];
+    struct adaptive consumer;
+    int block_thr[3];
+    uint32_t block_bits[8];
+
+    /* threshold control */
+    int atc_thr[3];
+    int atc_open;
+    long long atc_wait;
+    int64_t atc_symbols;
+    uint32_t hist[3][BIN_COUNT];
+    int atc_result;
+    long long atc_result_cycle;
+    int atc_result_thr[3];
+
+    /* queues */
+    struct vector consumer_queue;  /* struct publish, by word cycle */
+    struct vector publish_queue;   /* struct publish, by publish cycle */
+    struct vector thr_queue;       /* struct thr_change */
+    struct vector los_queue;       /* struct los_change */
+    struct vector block_queue;     /* struct block */
+
+    /* measurements */
+    struct vector errors;      /* int16_t per decided symbol */
+    struct vector decisions;   /* int8_t per decided symbol */
+    struct vector transmitted; /* int8_t per transmitted symbol */
+} m;
+
+/* REGISTER IMAGES */
+static int reg_index(unsigned addr)
+{
+    return (int)(addr / 4u);
+}
+
+static int scaled(int value)
+{
+    return value * (1 << m.adc_w) / 256;
+}
+
+static int default_pos(int i)
+{
+    return i < m.max_pos ? i * m.p / m.max_pos : 0;
+}
+
+static void build_reset_image(void)
+{
+    uint32_t *img = m.reset_image;
+    int cursor = (m.ntaps - 1) / 2;
+    memset(img, 0, sizeof m.reset_image);
+    img[reg_index(TME_EDC_MODE_OFFSET)] = PLACE(1, TME_EDC_MODE_PAM4) | PLACE(TME_EDC_ALG_LMS, TME_EDC_MODE_ALG) |
+        PLACE(1, TME_EDC_MODE_ADAPT_FFE) | PLACE(1, TME_EDC_MODE_ADAPT_TAP) | PLACE(1, TME_EDC_MODE_ADAPT_LVL);
+    img[reg_index(TME_EDC_STEP_OFFSET)] = PLACE(10, TME_EDC_STEP_FFE) | PLACE(10, TME_EDC_STEP_TAP) |
+        PLACE(10, TME_EDC_STEP_LVL);
+    img[reg_index(TME_EDC_FFE_OFFSET)] = PLACE(m.ntaps, TME_EDC_FFE_NACT) | PLACE(cursor, TME_EDC_FFE_CURSOR);
+    img[reg_index(TME_EDC_NPOS_OFFSET)] = PLACE(m.max_pos, TME_EDC_NPOS_NPOS);
+    for (int i = 0; i < MAX_POS; i++)
+        img[reg_index(TME_EDC_POS_OFFSET(i))] |= ((uint32_t)default_pos(i) << TME_EDC_POS_SHIFT(i)) &
+            TME_EDC_POS_MASK(i);
+    img[reg_index(TME_EDC_ETH_OFFSET)] = PLACE(64, TME_EDC_ETH_E_TH);
+    const int level[4] = {-384, -128, 128, 384};
+    const int thr[3] = {-256, 0, 256};
+    for (int i = 0; i < 4; i++)
+        img[reg_index(TME_EDC_LEVEL_OFFSET(i))] |= place_signed(scaled(level[i]), TME_EDC_HALF_MASK(i),
+            TME_EDC_HALF_SHIFT(i));
+    for (int i = 0; i < 3; i++)
+        img[reg_index(TME_EDC_THR_OFFSET(i))] |= place_signed(scaled(thr[i]), TME_EDC_HALF_MASK(i),
+            TME_EDC_HALF_SHIFT(i));
+    img[reg_index(TME_EDC_DC_OFFSET)] = PLACE(1, TME_EDC_DC_EN) | PLACE(12, TME_EDC_DC_SHIFT);
+    img[reg_index(TME_EDC_GAIN_OFFSET)] = PLACE(64, TME_EDC_GAIN_GAIN);
+    img[reg_index(TME_EDC_LOS_CFG_OFFSET)] = PLACE(16, TME_EDC_LOS_CFG_MAG) | PLACE(16, TME_EDC_LOS_CFG_WIN);
+    img[reg_index(TME_EDC_LOS_ASSERT_OFFSET)] = PLACE(16, TME_EDC_LOS_ASSERT_COUNT);
+    img[reg_index(TME_EDC_LOS_DEASSERT_OFFSET)] = PLACE(64, TME_EDC_LOS_DEASSERT_COUNT);
+    img[reg_index(TME_EDC_ATC_OFFSET)] = PLACE(16, TME_EDC_ATC_WIN) | PLACE(2, TME_EDC_ATC_BIN) |
+        PLACE(1, TME_EDC_ATC_SMOOTH) | PLACE(8, TME_EDC_ATC_STEP);
+    img[reg_index(TME_EDC_COEF_INIT_OFFSET(cursor))] = place_signed(1 << m.cf, TME_EDC_COEF_INIT_VALUE_MASK,
+        TME_EDC_COEF_INIT_VALUE_SHIFT);
+}
+
+static void decode_config(const uint32_t *img, struct config *cfg)
+{
+    uint32_t mode = img[reg_index(TME_EDC_MODE_OFFSET)];
+    uint32_t step = img[reg_index(TME_EDC_STEP_OFFSET)];
+    uint32_t ffe = img[reg_index(TME_EDC_FFE_OFFSET)];
+    uint32_t dc = img[reg_index(TME_EDC_DC_OFFSET)];
+    uint32_t los = img[reg_index(TME_EDC_LOS_CFG_OFFSET)];
+    uint32_t atc = img[reg_index(TME_EDC_ATC_OFFSET)];
+
+    memset(cfg, 0, sizeof *cfg);
+    cfg->pam4 = FIELD(mode, TME_EDC_MODE_PAM4);
+    cfg->alg = FIELD(mode, TME_EDC_MODE_ALG);
+    cfg->adapt_ffe = FIELD(mode, TME_EDC_MODE_ADAPT_FFE);
+    cfg->adapt_tap = FIELD(mode, TME_EDC_MODE_ADAPT_TAP);
+    cfg->adapt_lvl = FIELD(mode, TME_EDC_MODE_ADAPT_LVL);
+    cfg->atc_en = FIELD(mode, TME_EDC_MODE_ATC_EN);
+    cfg->step_ffe = FIELD(step, TME_EDC_STEP_FFE);
+    cfg->step_tap = FIELD(step, TME_EDC_STEP_TAP);
+    cfg->step_lvl = FIELD(step, TME_EDC_STEP_LVL);
+    cfg->leak = FIELD(step, TME_EDC_STEP_LEAK);
+    cfg->nact = FIELD(ffe, TME_EDC_FFE_NACT);
+    cfg->cursor = FIELD(ffe, TME_EDC_FFE_CURSOR);
+    cfg->npos = FIELD(img[reg_index(TME_EDC_NPOS_OFFSET)], TME_EDC_NPOS_NPOS);
+    for (int i = 0; i < MAX_POS; i++)
+        cfg->pos[i] = (img[reg_index(TME_EDC_POS_OFFSET(i))] & TME_EDC_POS_MASK(i)) >> TME_EDC_POS_SHIFT(i);
+    cfg->eth = FIELD(img[reg_index(TME_EDC_ETH_OFFSET)], TME_EDC_ETH_E_TH);
+    for (int i = 0; i < 4; i++)
+        cfg->level[i] = (int)field_signed(img[reg_index(TME_EDC_LEVEL_OFFSET(i))], TME_EDC_HALF_MASK(i),
+            TME_EDC_HALF_SHIFT(i));
+    for (int i = 0; i < 3; i++)
+        cfg->thr[i] = (int)field_signed(img[reg_index(TME_EDC_THR_OFFSET(i))], TME_EDC_HALF_MASK(i),
+            TME_EDC_HALF_SHIFT(i));
+    cfg->tap_init = (int)field_signed(img[reg_index(TME_EDC_TAP_INIT_OFFSET)], TME_EDC_TAP_INIT_VALUE_MASK,
+        TME_EDC_TAP_INIT_VALUE_SHIFT);
+    cfg->dc_en = FIELD(dc, TME_EDC_DC_EN);
+    cfg->dc_shift = FIELD(dc, TME_EDC_DC_SHIFT);
+    cfg->gain = FIELD(img[reg_index(TME_EDC_GAIN_OFFSET)], TME_EDC_GAIN_GAIN);
+    cfg->los_mag = FIELD(los, TME_EDC_LOS_CFG_MAG);
+    cfg->los_win = FIELD(los, TME_EDC_LOS_CFG_WIN);
+    cfg->los_assert = FIELD(img[reg_index(TME_EDC_LOS_ASSERT_OFFSET)], TME_EDC_LOS_ASSERT_COUNT);
+    cfg->los_deassert = FIELD(img[reg_index(TME_EDC_LOS_DEASSERT_OFFSET)], TME_EDC_LOS_DEASSERT_COUNT);
+    cfg->atc_win = FIELD(atc, TME_EDC_ATC_WIN);
+    cfg->atc_bin = FIELD(atc, TME_EDC_ATC_BIN);
+    cfg->atc_smooth = FIELD(atc, TME_EDC_ATC_SMOOTH);
+    cfg->atc_step = FIELD(atc, TME_EDC_ATC_STEP);
+    for (int j = 0; j < m.ntaps; j++)
+        cfg->coef_init[j] = (int)field_signed(img[reg_index(TME_EDC_COEF_INIT_OFFSET(j))],
+            TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT);
+}
+
+/* ADDRESS MAP */
+enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK };
+
+static enum kind classify(unsigned addr)
+{
+    if (addr & 3u)
+        return UNMAPPED;
+    switch (addr) {
+    case TME_EDC_ID_OFFSET:
+    case TME_EDC_BUILD_OFFSET:
+    case TME_EDC_STATUS_OFFSET:
+        return READ_ONLY;
+    case TME_EDC_CTRL_OFFSET:
+        return CTRL;
+    case TME_EDC_COMMIT_OFFSET:
+        return COMMIT;
+    case TME_EDC_IRQ_STATUS_OFFSET:
+        return IRQ_STATUS;
+    case TME_EDC_IRQ_ENABLE_OFFSET:
+        return IRQ_ENABLE;
+    case TME_EDC_MODE_OFFSET:
+    case TME_EDC_STEP_OFFSET:
+    case TME_EDC_FFE_OFFSET:
+    case TME_EDC_NPOS_OFFSET:
+    case TME_EDC_POS0_OFFSET:
+    case TME_EDC_POS1_OFFSET:
+    case TME_EDC_ETH_OFFSET:
+    case TME_EDC_LEVEL01_OFFSET:
+    case TME_EDC_LEVEL23_OFFSET:
+    case TME_EDC_THR01_OFFSET:
+    case TME_EDC_THR2_OFFSET:
+    case TME_EDC_TAP_INIT_OFFSET:
+    case TME_EDC_DC_OFFSET:
+    case TME_EDC_GAIN_OFFSET:
+    case TME_EDC_LOS_CFG_OFFSET:
+    case TME_EDC_LOS_ASSERT_OFFSET:
+    case TME_EDC_LOS_DEASSERT_OFFSET:
+    case TME_EDC_ATC_OFFSET:
+        return SHADOW;
+    case TME_EDC_SNAP_OFFSET:
+        return SNAP;
+    case TME_EDC_TAP_RB_OFFSET:
+    case TME_EDC_LEVEL01_RB_OFFSET:
+    case TME_EDC_LEVEL23_RB_OFFSET:
+    case TME_EDC_THR01_RB_OFFSET:
+    case TME_EDC_THR2_RB_OFFSET:
+        return READBACK;
+    default:
+        break;
+    }
+    if (addr >= TME_EDC_COEF_INIT_OFFSET(0) && addr < TME_EDC_COEF_INIT_OFFSET(m.ntaps))
+        return SHADOW;
+    if (addr >= TME_EDC_COEF_RB_OFFSET(0) && addr < TME_EDC_COEF_RB_OFFSET(m.ntaps))
+        return READBACK;
+    return UNMAPPED;
+}
+
+/* Bits of a shadow register that hold fields. Others are dropped and read as zero. */
+static uint32_t defined_bits(unsigned addr)
+{
+    uint32_t bits = 0;
+    switch (addr) {
+    case TME_EDC_MODE_OFFSET:
+        return TME_EDC_MODE_PAM4_MASK | TME_EDC_MODE_ALG_MASK | TME_EDC_MODE_ADAPT_FFE_MASK |
+            TME_EDC_MODE_ADAPT_TAP_MASK | TME_EDC_MODE_ADAPT_LVL_MASK | TME_EDC_MODE_ATC_EN_MASK;
+    case TME_EDC_STEP_OFFSET:
+        return TME_EDC_STEP_FFE_MASK | TME_EDC_STEP_TAP_MASK | TME_EDC_STEP_LVL_MASK | TME_EDC_STEP_LEAK_MASK;
+    case TME_EDC_FFE_OFFSET:
+        return TME_EDC_FFE_NACT_MASK | TME_EDC_FFE_CURSOR_MASK;
+    case TME_EDC_NPOS_OFFSET:
+        return TME_EDC_NPOS_NPOS_MASK;
+    case TME_EDC_POS0_OFFSET:
+    case TME_EDC_POS1_OFFSET:
+        for (int i = 0; i < m.max_pos; i++)
+            if (TME_EDC_POS_OFFSET(i) == addr)
+                bits |= TME_EDC_POS_MASK(i);
+        return bits;
+    case TME_EDC_ETH_OFFSET:
+        return TME_EDC_ETH_E_TH_MASK;
+    case TME_EDC_LEVEL01_OFFSET:
+    case TME_EDC_LEVEL23_OFFSET:
+    case TME_EDC_THR01_OFFSET:
+        return TME_EDC_HALF_MASK(0) | TME_EDC_HALF_MASK(1);
+    case TME_EDC_THR2_OFFSET:
+        return TME_EDC_HALF_MASK(0);
+    case TME_EDC_TAP_INIT_OFFSET:
+        return TME_EDC_TAP_INIT_VALUE_MASK;
+    case TME_EDC_DC_OFFSET:
+        return TME_EDC_DC_EN_MASK | TME_EDC_DC_SHIFT_MASK;
+    case TME_EDC_GAIN_OFFSET:
+        return TME_EDC_GAIN_GAIN_MASK;
+    case TME_EDC_LOS_CFG_OFFSET:
+        return TME_EDC_LOS_CFG_MAG_MASK | TME_EDC_LOS_CFG_WIN_MASK;
+    case TME_EDC_LOS_ASSERT_OFFSET:
+        return TME_EDC_LOS_ASSERT_COUNT_MASK;
+    case TME_EDC_LOS_DEASSERT_OFFSET:
+        return TME_EDC_LOS_DEASSERT_COUNT_MASK;
+    case TME_EDC_ATC_OFFSET:
+        return TME_EDC_ATC_WIN_MASK | TME_EDC_ATC_BIN_MASK | TME_EDC_ATC_SMOOTH_MASK | TME_EDC_ATC_STEP_MASK;
+    default:
+        return TME_EDC_COEF_INIT_VALUE_MASK;
+    }
+}
+
+static int step_legal(uint32_t value)
+{
+    return value >= TME_EDC_STEP_MIN && value <= TME_EDC_STEP_MAX;
+}
+
+static int shadow_legal(unsigned addr, uint32_t value)
+{
+    const uint32_t *reg = m.cur.reg;
+    uint32_t leak, nact, cursor;
+
+    switch (addr) {
+    case TME_EDC_MODE_OFFSET:
+    case TME_EDC_GAIN_OFFSET:
+        return 1;
+    case TME_EDC_STEP_OFFSET:
+        leak = FIELD(value, TME_EDC_STEP_LEAK);
+        return step_legal(FIELD(value, TME_EDC_STEP_FFE)) && step_legal(FIELD(value, TME_EDC_STEP_TAP)) &&
+            step_legal(FIELD(value, TME_EDC_STEP_LVL)) && (leak == 0 || leak >= TME_EDC_LEAK_MIN);
+    case TME_EDC_FFE_OFFSET:
+        nact = FIELD(value, TME_EDC_FFE_NACT);
+        cursor = FIELD(value, TME_EDC_FFE_CURSOR);
+        return nact >= TME_EDC_NACT_MIN && nact <= (uint32_t)m.ntaps && cursor <= nact - 1 &&
+            cursor <= (uint32_t)m.ds;
+    case TME_EDC_NPOS_OFFSET:
+        return FIELD(value, TME_EDC_NPOS_NPOS) >= 1 && FIELD(value, TME_EDC_NPOS_NPOS) <= (uint32_t)m.max_pos;
+    case TME_EDC_POS0_OFFSET:
+    case TME_EDC_POS1_OFFSET:
+        for (int i = 0; i < m.max_pos; i++)
+            if (TME_EDC_POS_OFFSET(i) == addr &&
+                ((value & TME_EDC_POS_MASK(i)) >> TME_EDC_POS_SHIFT(i)) >= (uint32_t)m.p)
+                return 0;
+        return 1;
+    case TME_EDC_ETH_OFFSET:
+        return FIELD(value, TME_EDC_ETH_E_TH) <= (1u << (m.y_w - 1)) - 1u;
+    case TME_EDC_LEVEL01_OFFSET:
+    case TME_EDC_LEVEL23_OFFSET:
+    case TME_EDC_THR01_OFFSET:
+        return signed_field_legal(value, TME_EDC_HALF_MASK(0), TME_EDC_HALF_SHIFT(0), m.y_w) &&
+            signed_field_legal(value, TME_EDC_HALF_MASK(1), TME_EDC_HALF_SHIFT(1), m.y_w);
+    case TME_EDC_THR2_OFFSET:
+        return signed_field_legal(value, TME_EDC_HALF_MASK(0), TME_EDC_HALF_SHIFT(0), m.y_w);
+    case TME_EDC_TAP_INIT_OFFSET:
+        return signed_field_legal(value, TME_EDC_TAP_INIT_VALUE_MASK, TME_EDC_TAP_INIT_VALUE_SHIFT, B_W);
+    case TME_EDC_DC_OFFSET:
+        return FIELD(value, TME_EDC_DC_SHIFT) >= TME_EDC_DC_SHIFT_MIN &&
+            FIELD(value, TME_EDC_DC_SHIFT) <= TME_EDC_DC_SHIFT_MAX;
+    case TME_EDC_LOS_CFG_OFFSET:
+        return FIELD(value, TME_EDC_LOS_CFG_WIN) >= 1;
+    case TME_EDC_LOS_ASSERT_OFFSET:
+        return FIELD(value, TME_EDC_LOS_ASSERT_COUNT) <=
+            FIELD(reg[reg_index(TME_EDC_LOS_DEASSERT_OFFSET)], TME_EDC_LOS_DEASSERT_COUNT);
+    case TME_EDC_ATC_OFFSET:
+        return FIELD(value, TME_EDC_ATC_WIN) >= TME_EDC_ATC_WIN_MIN &&
+            FIELD(value, TME_EDC_ATC_WIN) <= TME_EDC_ATC_WIN_MAX &&
+            FIELD(value, TME_EDC_ATC_BIN) <= TME_EDC_ATC_BIN_MAX &&
+            FIELD(value, TME_EDC_ATC_STEP) >= TME_EDC_ATC_STEP_MIN;
+    default:
+        return signed_field_legal(value, TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT, m.coef_w);
+    }
+}
+
+/* ADAPTIVE STATE */
+static void state_from_owner(struct adaptive *state)
+{
+    for (int j = 0; j < MAX_TAPS; j++)
+        state->coef[j] = j < m.ntaps ? (int)floor_shift(m.w[j], AF) : 0;
+    state->tap = (int)floor_shift(m.wb, AF);
+    for (int l = 0; l < 4; l++)
+        state->level[l] = (int)floor_shift(m.wl[l], AF);
+}
+
+static void load_ffe(const struct config *cfg)
+{
+    for (int j = 0; j < MAX_TAPS; j++)
+        m.w[j] = j < cfg->nact ? shift_left(cfg->coef_init[j], AF) : 0;
+}
+
+static void load_levels(const struct config *cfg)
+{
+    m.wb = shift_left(cfg->tap_init, AF);
+    for (int l = 0; l < 4; l++)
+        m.wl[l] = shift_left(cfg->level[l], AF);
+}
+
+static void initial_state(const struct config *cfg, struct adaptive *state)
+{
+    memset(state, 0, sizeof *state);
+    for (int j = 0; j < m.ntaps; j++)
+        state->coef[j] = j < cfg->nact ? cfg->coef_init[j] : 0;
+    state->tap = cfg->tap_init;
+    for (int l = 0; l < 4; l++)
+        state->level[l] = cfg->level[l];
+}
+
+/* DATAPATH RESET */
+static void datapath_reset(void)
+{
+    m.cfg = m.reset_cfg;
+    m.generation++;
+    m.words = 0;
+    m.last_take = NONE;
+    m.nrz_second = 0;
+    m.dc = 0;
+    m.los_state = 0;
+    m.los_count = 0;
+    m.los_words = 0;
+    m.carry = 0;
+    memset(m.u, 0, sizeof m.u);
+    load_ffe(&m.cfg);
+    load_levels(&m.cfg);
+    initial_state(&m.cfg, &m.consumer);
+    memcpy(m.block_thr, m.cfg.thr, sizeof m.block_thr);
+    memset(m.block_bits, 0, sizeof m.block_bits);
+    memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
+    m.atc_open = 0;
+    m.atc_wait = NONE;
+    m.atc_symbols = 0;
+    memset(m.hist, 0, sizeof m.hist);
+    m.atc_result = 0;
+    vector_clear(&m.consumer_queue);
+    vector_clear(&m.errors);
+    vector_clear(&m.decisions);
+    vector_clear(&m.transmitted);
+    tme_wiener_reset();
+}
+
+/* Registers at their presetn values. */
+static void register_reset(void)
+{
+    memcpy(m.cur.reg, m.reset_image, sizeof m.reset_image);
+    m.cur.pending = 0;
+    m.reload_ffe = 0;
+    m.reload_lvl = 0;
+    m.irq_line = 0;
+}
+
+/* INITIALIZATION */
+void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_pos)
+{
+    struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
+                               &m.block_queue, &m.errors, &m.decisions, &m.transmitted};
+    size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
+                      sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
+                      sizeof(int8_t)};
+
+    for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
+        vector_init(queues[i], sizes[i]);
+
+    m.p = p;
+    m.ntaps = ntaps;
+    m.adc_w = adc_w;
+    m.coef_w = coef_w;
+    m.sps = sps;
+    m.max_pos = max_pos;
+    m.ns = p * sps;
+    m.y_w = adc_w + 4;
+    m.cf = coef_w - 2;
+    m.ds = sps * ((ntaps - 1) / sps);
+    m.dsym = m.ds / sps;
+
+    build_reset_image();
+    decode_config(m.reset_image, &m.reset_cfg);
+    tme_wiener_setup(p, ntaps, sps, coef_w);
+
+    m.started = 0;
+    m.now = 0;
+    m.rst_n = 0;
+    m.presetn = 0;
+    memset(&m.cur, 0, sizeof m.cur);
+    register_reset();
+    m.take_cycle = NONE;
+    m.snap_at = NONE;
+    m.staged_count = 0;
+    m.staged_clear = 0;
+    m.staged_go = m.staged_snap = 0;
+    m.took = 0;
+    m.events = 0;
+    m.generation = 0;
+    datapath_reset();
+    initial_state(&m.reset_cfg, &m.latest);
+    memset(&m.cur.snap, 0, sizeof m.cur.snap);
+    memset(m.cur.snap_thr, 0, sizeof m.cur.snap_thr);
+    memcpy(m.slicer_thr, m.reset_cfg.thr, sizeof m.slicer_thr);
+    m.view = m.cur;
+    m.ready = 1;
+}
+
+/* CYCLE SEQUENCING */
+static void thr_queue_push(long long cycle, const int *thr, int window)
+{
+    struct thr_change *change;
+    size_t at;
+
+    change = vector_push(&m.thr_queue);
+    at = m.thr_queue.count - 1;
+    while (at > 0 && ((struct thr_change *)vector_at(&m.thr_queue, at - 1))->cycle > cycle) {
+        *(struct thr_change *)vector_at(&m.thr_queue, at) = *(struct thr_change *)vector_at(&m.thr_queue, at - 1);
+        at--;
+    }
+    change = vector_at(&m.thr_queue, at);
+    change->cycle = cycle;
+    memcpy(change->thr, thr, sizeof change->thr);
+    change->window = window;
+}
+
+static void thr_queue_remove_window(long long cycle)
+{
+    size_t out = 0;
+    for (size_t i = 0; i < m.thr_queue.count; i++) {
+        struct thr_change *change = vector_at(&m.thr_queue, i);
+        if (change->window && change->cycle == cycle)
+            continue;
+        *(struct thr_change *)vector_at(&m.thr_queue, out++) = *change;
+    }
+    m.thr_queue.count = out;
+}
+
+/* Drops queued entries at or after a cycle. Every queue is in cycle order. */
+static void drop_from(struct vector *vec, long long cycle)
+{
+    while (vec->count > 0 && *(long long *)vector_at(vec, vec->count - 1) >= cycle)
+        vec->count--;
+}
+
+static void finish_cycle(void)
+{
+    long long t = m.now;
+    int irq_next = (m.cur.reg[reg_index(TME_EDC_IRQ_STATUS_OFFSET)] &
+                    m.cur.reg[reg_index(TME_EDC_IRQ_ENABLE_OFFSET)] & TME_EDC_IRQ_ALL_MASK) != 0;
+    uint32_t *status = &m.cur.reg[reg_index(TME_EDC_IRQ_STATUS_OFFSET)];
+
+    m.view = m.cur;
+
+    /* register writes */
+    for (int i = 0; i < m.staged_count; i++)
+        m.cur.reg[m.staged[i].index] = m.staged[i].value;
+    *status &= ~m.staged_clear;
+    if (m.staged_go) {
+        m.cur.pending = 1;
+        m.reload_ffe = m.staged_go_ffe;
+        m.reload_lvl = m.staged_go_lvl;
+    }
+    if (m.staged_snap) {
+        m.cur.snap_done = 1;
+        m.snap_at = t + 1;
+    }
+
+    /* datapath events */
+    if (m.took) {
+        m.cur.pending = 0;
+        *status |= TME_EDC_IRQ_COMMIT_MASK;
+        m.cur.epoch = (m.cur.epoch + 1) & 3;
+        m.take_cycle = t;
+    }
+    *status |= m.events;
+    if (m.snap_at == t) {
+        m.cur.snap = m.latest;
+        memcpy(m.cur.snap_thr, m.slicer_thr, sizeof m.cur.snap_thr);
+    }
+
+    /* resets */
+    if (!m.presetn) {
+        register_reset();
+        irq_next = 0;
+    }
+    if (!m.rst_n) {
+        m.cur.pending = 0;
+        m.cur.epoch = 0;
+        m.take_cycle = NONE;
+        m.snap_at = NONE;
+        m.cur.snap_done = 0;
+        initial_state(&m.reset_cfg, &m.latest);
+        memset(&m.cur.snap, 0, sizeof m.cur.snap);
+        memset(m.cur.snap_thr, 0, sizeof m.cur.snap_thr);
+        memcpy(m.slicer_thr, m.reset_cfg.thr, sizeof m.slicer_thr);
+    }
+    m.irq_line = irq_next;
+
+    m.staged_count = 0;
+    m.staged_clear = 0;
+    m.staged_go = m.staged_snap = 0;
+    m.took = 0;
+    m.events = 0;
+}
+
+static void begin_cycle(long long c, int rst_n, int presetn)
+{
+    m.now = c;
+    m.rst_n = rst_n;
+    m.presetn = presetn;
+    m.cur.rst_low = !rst_n;
+
+    /* A datapath reset cancels every output still in the pipeline. */
+    if (!rst_n) {
+        struct los_change *change;
+        drop_from(&m.block_queue, c);
+        drop_from(&m.publish_queue, c);
+        drop_from(&m.thr_queue, c);
+        drop_from(&m.los_queue, c + 1);
+        change = vector_push(&m.los_queue);
+        change->cycle = c + 1;
+        change->value = 0;
+        datapath_reset();
+    }
+
+    while (m.los_queue.count > 0) {
+        struct los_change *change = vector_at(&m.los_queue, 0);
+        if (change->cycle > c)
+            break;
+        if (change->value != m.cur.los)
+            m.events |= change->value ? TME_EDC_IRQ_LOS_SET_MASK : TME_EDC_IRQ_LOS_CLEAR_MASK;
+        m.cur.los = change->value;
+        vector_pop_front(&m.los_queue);
+    }
+    while (m.publish_queue.count > 0) {
+        struct publish *entry = vector_at(&m.publish_queue, 0);
+        if (entry->cycle > c)
+            break;
+        m.latest = entry->state;
+        vector_pop_front(&m.publish_queue);
+    }
+    while (m.thr_queue.count > 0) {
+        struct thr_change *change = vector_at(&m.thr_queue, 0);
+        if (change->cycle > c)
+            break;
+        memcpy(m.slicer_thr, change->thr, sizeof m.slicer_thr);
+        if (change->window)
+            m.events |= TME_EDC_IRQ_WINDOW_MASK;
+        vector_pop_front(&m.thr_queue);
+    }
+
+    m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.take_cycle + IN_FLIGHT_END;
+}
+
+void tme_model_cycle(long long cycle, int rst_n, int presetn)
+{
+    if (!m.ready)
+        return;
+    if (!m.started) {
+        m.started = 1;
+        begin_cycle(cycle, rst_n, presetn);
+        return;
+    }
+    if (cycle <= m.now)
+        return;
+    while (m.now < cycle - 1) {
+        finish_cycle();
+        begin_cycle(m.now + 1, m.rst_n, m.presetn);
+    }
+    finish_cycle();
+    begin_cycle(cycle, rst_n, presetn);
+}
+
+/* THRESHOLD CONTROL */
+static int active_threshold(int i)
+{
+    return m.cfg.pam4 || i == 1;
+}
+
+static void valley_search(int *result)
+{
+    int width = m.cfg.atc_smooth;
+    int bin = m.cfg.atc_bin;
+
+    for (int i = 0; i < 3; i++) {
+        int64_t best_sum = 0;
+        int best = -1;
+        int64_t move;
+
+        result[i] = m.atc_thr[i];
+        if (!active_threshold(i))
+            continue;
+        for (int b = width; b <= BIN_COUNT - 1 - width; b++) {
+            int64_t sum = 0;
+            int distance, best_distance;
+            for (int k = -width; k <= width; k++)
+                sum += m.hist[i][b + k];
+            distance = abs(b - BIN_COUNT / 2);
+            best_distance = abs(best - BIN_COUNT / 2);
+            if (best < 0 || sum < best_sum || (sum == best_sum && distance < best_distance)) {
+                best = b;
+                best_sum = sum;
+            }
+        }
+        move = shift_left(best - BIN_COUNT / 2, bin);
+        if (move > m.cfg.atc_step)
+            move = m.cfg.atc_step;
+        if (move < -m.cfg.atc_step)
+            move = -m.cfg.atc_step;
+        result[i] = (int)saturate(m.atc_thr[i] + move, m.y_w);
+    }
+
+    if (m.cfg.pam4) {
+        int spacing = 1 << bin;
+        if (result[1] - result[0] < spacing || result[2] - result[1] < spacing)
+            memcpy(result, m.atc_thr, 3 * sizeof(int));
+    }
+}
+
+static void atc_count(long long t, const int64_t *x, int freeze)
+{
+    if (!m.cfg.atc_en || freeze || t < m.atc_wait)
+        return;
+    if (!m.atc_open) {
+        memset(m.hist, 0, sizeof m.hist);
+        m.atc_symbols = 0;
+        m.atc_open = 1;
+    }
+    for (int i = 0; i < 3; i++) {
+        if (!active_threshold(i))
+            continue;
+        for (int k = 0; k < m.p; k++) {
+            int64_t bin = floor_shift(x[k] - m.atc_thr[i], m.cfg.atc_bin) + BIN_COUNT / 2;
+            if (bin >= 0 && bin < BIN_COUNT && m.hist[i][bin] < (1u << HIST_W) - 1u)
+                m.hist[i][bin]++;
+        }
+    }
+    m.atc_symbols += m.p;
+    if (m.atc_symbols >= (INT64_C(1) << m.cfg.atc_win)) {
+        valley_search(m.atc_result_thr);
+        m.atc_result = 1;
+        m.atc_result_cycle = t;
+        m.atc_open = 0;
+        m.atc_wait = t + THR_LAG;
+        thr_queue_push(t + AT_THR_PUBLISH, m.atc_result_thr, 1);
+    }
+}
+
+/* WORD PROCESSING */
+static int sample_at(long long index)
+{
+    if (index < 0)
+        return 0;
+    return m.u[index & (HISTORY - 1)];
+}
+
+static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_change)
+{
+    struct config old = m.cfg;
+
+    decode_config(m.cur.reg, &m.cfg);
+    m.generation++;
+    m.last_take = t;
+    m.took = 1;
+    *reload_ffe = m.reload_ffe || m.cfg.cursor != old.cursor;
+    *mod_change = m.cfg.pam4 != old.pam4;
+    *reload_lvl = m.reload_lvl || *mod_change;
+}
+
+/* Reload, tap mask and epoch start of every unit at a flagged word. */
+static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_change)
+{
+    struct adaptive initial;
+
+    initial_state(&m.cfg, &initial);
+    if (reload_ffe) {
+        load_ffe(&m.cfg);
+        memcpy(m.consumer.coef, initial.coef, sizeof initial.coef);
+    }
+    for (int j = m.cfg.nact; j < MAX_TAPS; j++) {
+        m.w[j] = 0;
+        m.consumer.coef[j] = 0;
+    }
+    if (reload_lvl) {
+        load_levels(&m.cfg);
+        m.consumer.tap = initial.tap;
+        memcpy(m.consumer.level, initial.level, sizeof initial.level);
+        memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
+        thr_queue_push(t + AT_THR_RELOAD, m.cfg.thr, 0);
+    }
+    m.wl[0] = shift_left(m.cfg.level[0], AF);
+    m.wl[3] = shift_left(m.cfg.level[3], AF);
+    vector_clear(&m.consumer_queue);
+    m.los_count = 0;
+    m.los_words = 0;
+    m.atc_open = 0;
+    m.atc_wait = NONE;
+    if (mod_change)
+        m.carry = 0;
+}
+
+static void adapt(const struct config *cfg, long long n, const int64_t *error, const int *decision, int previous)
+{
+    int gsh = m.coef_w + 18 - 2 * m.adc_w;
+    int bsh = BF + AF - 2 * m.adc_w - 2;
+    int align = m.ds - cfg->cursor;
+    int64_t level[4];
+    int64_t gradient[MAX_TAPS];
+    int64_t tap_sum = 0;
+    int64_t level_sum[4] = {0, 0, 0, 0};
+
+    for (int l = 0; l < 4; l++)
+        level[l] = floor_shift(m.wl[l], AF);
+    memset(gradient, 0, sizeof gradient);
+
+    for (int i = 0; i < cfg->npos; i++) {
+        int p = cfg->pos[i];
+        int64_t e = error[p];
+        int before = p == 0 ? previous : decision[p - 1];
+        long long base = n * m.ns + (long long)m.sps * p - align;
+        int64_t cube = saturate(floor_shift(e * e * e, 2 * m.adc_w + 2), m.y_w);
+
+        for (int j = 0; j < cfg->nact; j++) {
+            int64_t r = sample_at(base - j);
+            switch (cfg->alg) {
+            case TME_EDC_ALG_LMS:
+                gradient[j] += e * r;
+                break;
+            case TME_EDC_ALG_LMF:
+                gradient[j] += cube * r;
+                break;
+            case TME_EDC_ALG_SIGN_SIGN:
+                gradient[j] += sign_of(e) * sign_of(r);
+                break;
+            default:
+                if (llabs(e) >= cfg->eth)
+                    gradient[j] += sign_of(e) * r;
+                break;
+            }
+        }
+        tap_sum += e * level[before];
+        level_sum[decision[p]] += e;
+    }
+
+    if (cfg->adapt_ffe) {
+        int width = m.coef_w + AF;
+        for (int j = 0; j < MAX_TAPS; j++) {
+            int64_t g = gradient[j];
+            int64_t step;
+            if (j >= cfg->nact) {
+                m.w[j] = 0;
+                continue;
+            }
+            switch (cfg->alg) {
+            case TME_EDC_ALG_LMS:
+                step = floor_shift(shift_left(g, gsh), cfg->step_ffe);
+                break;
+            case TME_EDC_ALG_LMF:
+                step = floor_shift(shift_left(2 * g, gsh), cfg->step_ffe);
+                break;
+            case TME_EDC_ALG_SIGN_SIGN:
+                step = floor_shift(shift_left(g, m.cf + AF), cfg->step_ffe);
+                break;
+            default:
+                step = floor_shift(shift_left(g, m.cf + AF - m.adc_w + 1), cfg->step_ffe);
+                break;
+            }
+            int64_t leak = cfg->leak ? floor_shift(m.w[j], cfg->leak) : 0;
+            m.w[j] = saturate(m.w[j] - leak + step, width);
+        }
+    }
+    if (cfg->adapt_tap)
+        m.wb = saturate(m.wb - floor_shift(shift_left(tap_sum, bsh), cfg->step_tap), B_W + AF);
+    if (cfg->adapt_lvl && cfg->pam4) {
+        for (int l = 1; l <= 2; l++)
+            m.wl[l] = saturate(m.wl[l] - floor_shift(shift_left(level_sum[l], AF), cfg->step_lvl), m.y_w + AF);
+    }
+}
+
+static void record_symbols(const int *symbols)
+{
+    for (int k = 0; k < m.p; k++) {
+        int8_t *slot = vector_push(&m.transmitted);
+        *slot = (int8_t)(symbols ? (symbols[k] < 0 ? -1 : symbols[k]) : -1);
+    }
+}
+
+void tme_model_word(long long cycle, const int *samples, const int *symbols)
+{
+    long long t = cycle;
+    long long n = m.words;
+    int block_start = !m.nrz_second;
+    int flagged = 0, reload_ffe = 0, reload_lvl = 0, mod_change = 0;
+    int freeze;
+    int align;
+    int64_t sum = 0, dc_int, count = 0;
+    int64_t y[MAX_P], x[MAX_P], error[MAX_P], level_tap[4];
+    int decision[MAX_P];
+    int previous, d;
+    int u_word[MAX_NS];
+    struct config *cfg = &m.cfg;
+
+    if (!m.ready || !m.rst_n)
+        return;
+
+    /* commit */
+    if (block_start && m.cur.pending && m.presetn && (m.last_take == NONE || t - m.last_take >= COMMIT_GAP)) {
+        take_commit(t, &reload_ffe, &reload_lvl, &mod_change);
+        flagged = 1;
+    }
+
+    /* threshold result reaching this word */
+    if (m.atc_result) {
+        if (t >= m.atc_result_cycle + THR_LAG) {
+            memcpy(m.atc_thr, m.atc_result_thr, sizeof m.atc_thr);
+            m.atc_result = 0;
+        } else if (flagged) {
+            thr_queue_remove_window(m.atc_result_cycle + AT_THR_PUBLISH);
+            m.atc_result = 0;
+        }
+    }
+    if (flagged)
+        start_epoch(t, reload_ffe, reload_lvl, mod_change);
+
+    /* ingress */
+    dc_int = cfg->dc_en ? floor_shift(m.dc + (1 << 15), 16) : 0;
+    for (int i = 0; i < m.ns; i++) {
+        int64_t a = samples[i];
+        int64_t u = saturate(floor_shift((a - dc_int) * cfg->gain + 32, 6), m.adc_w);
+        u_word[i] = (int)u;
+        m.u[(n * m.ns + i) & (HISTORY - 1)] = (int)u;
+        sum += a;
+        if (llabs(a) >= cfg->los_mag)
+            count++;
+    }
+    if (cfg->dc_en)
+        m.dc = saturate(m.dc + floor_shift(shift_left(sum, 16) - (int64_t)m.ns * m.dc, cfg->dc_shift),
+            m.adc_w + 17);
+    else
+        m.dc = 0;
+
+    /* loss of signal */
+    m.los_count += count;
+    m.los_words++;
+    if (m.los_words >= cfg->los_win) {
+        int state = m.los_state;
+        if (m.los_count < cfg->los_assert)
+            state = 1;
+        else if (m.los_count >= cfg->los_deassert)
+            state = 0;
+        if (state != m.los_state) {
+            struct los_change *change = vector_push(&m.los_queue);
+            change->cycle = t + AT_LOS_PORT;
+            change->value = state;
+        }
+        m.los_state = state;
+        m.los_count = 0;
+        m.los_words = 0;
+    }
+    freeze = m.los_state || FIELD(m.cur.reg[reg_index(TME_EDC_CTRL_OFFSET)], TME_EDC_CTRL_FREEZE);
+
+    /* adaptive state for the block */
+    if (block_start) {
+        if (!flagged) {
+            while (m.consumer_queue.count > 0) {
+                struct publish *entry = vector_at(&m.consumer_queue, 0);
+                if (entry->cycle > t - PUBLISH_LAG)
+                    break;
+                if (entry->generation == m.generation)
+                    m.consumer = entry->state;
+                vector_pop_front(&m.consumer_queue);
+            }
+        }
+        memcpy(m.block_thr, m.atc_thr, sizeof m.block_thr);
+        memset(m.block_bits, 0, sizeof m.block_bits);
+    }
+
+    /* FFE */
+    align = m.ds - cfg->cursor;
+    for (int p = 0; p < m.p; p++) {
+        long long base = n * m.ns + (long long)m.sps * p - align;
+        int64_t acc = 0;
+        for (int j = 0; j < cfg->nact; j++)
+            acc += (int64_t)m.consumer.coef[j] * sample_at(base - j);
+        y[p] = saturate(floor_shift(acc + (1 << (m.cf - 3)), m.cf - 2), m.y_w);
+    }
+
+    /* DFE and slicer */
+    for (int h = 0; h < 4; h++)
+        level_tap[h] = floor_shift((int64_t)m.consumer.tap * m.consumer.level[h] + (1 << (BF - 1)), BF);
+    previous = m.carry;
+    d = previous;
+    for (int p = 0; p < m.p; p++) {
+        x[p] = y[p] - level_tap[d];
+        if (cfg->pam4)
+            d = (x[p] >= m.block_thr[0]) + (x[p] >= m.block_thr[1]) + (x[p] >= m.block_thr[2]);
+        else
+            d = x[p] >= m.block_thr[1] ? 3 : 0;
+        decision[p] = d;
+        error[p] = saturate(m.consumer.level[d] - x[p], m.y_w);
+    }
+    m.carry = d;
+
+    /* bits */
+    for (int p = 0; p < m.p; p++) {
+        if (cfg->pam4) {
+            int first = decision[p] >= 2;
+            int second = decision[p] == 1 || decision[p] == 2;
+            m.block_bits[(2 * p) / 32] |= (uint32_t)first << ((2 * p) % 32);
+            m.block_bits[(2 * p + 1) / 32] |= (uint32_t)second << ((2 * p + 1) % 32);
+        } else {
+            int bit = (block_start ? 0 : m.p) + p;
+            m.block_bits[bit / 32] |= (uint32_t)(decision[p] == 3) << (bit % 32);
+        }
+    }
+    if (cfg->pam4 || !block_start) {
+        struct block *out = vector_push(&m.block_queue);
+        out->cycle = t + AT_RECEIVE;
+        memcpy(out->bits, m.block_bits, sizeof out->bits);
+    }
+    m.nrz_second = !cfg->pam4 && block_start;
+
+    /* measurements */
+    for (int p = 0; p < m.p; p++) {
+        int16_t *e = vector_push(&m.errors);
+        int8_t *dec = vector_push(&m.decisions);
+        *e = (int16_t)error[p];
+        *dec = (int8_t)decision[p];
+    }
+    record_symbols(symbols);
+    tme_wiener_word(u_word, symbols);
+
+    /* threshold control */
+    atc_count(t, x, freeze);
+
+    /* adaptation and publish */
+    if (!freeze)
+        adapt(cfg, n, error, decision, previous);
+    {
+        struct publish *entry = vector_push(&m.consumer_queue);
+        entry->cycle = t;
+        entry->generation = m.generation;
+        state_from_owner(&entry->state);
+        struct publish *snap = vector_push(&m.publish_queue);
+        snap->cycle = t + AT_PUBLISH;
+        snap->generation = m.generation;
+        snap->state = entry->state;
+    }
+
+    m.words++;
+}
+
+/* APB */
+static uint32_t byte_mask(int strb)
+{
+    uint32_t mask = 0;
+    for (int b = 0; b < 4; b++)
+        if (strb & (1 << b))
+            mask |= 0xFFu << (8 * b);
+    return mask;
+}
+
+static void stage_write(unsigned addr, uint32_t value)
+{
+    if (m.staged_count < 4) {
+        m.staged[m.staged_count].index = reg_index(addr);
+        m.staged[m.staged_count].value = value;
+        m.staged_count++;
+    }
+}
+
+static int apb_write(unsigned addr, uint32_t wdata, int strb)
+{
+    enum kind kind = classify(addr);
+    uint32_t mask = byte_mask(strb);
+    uint32_t old, merged;
+
+    switch (kind) {
+    case UNMAPPED:
+    case READ_ONLY:
+    case READBACK:
+        return 1;
+    case CTRL:
+    case IRQ_ENABLE:
+        old = m.cur.reg[reg_index(addr)];
+        merged = (old & ~mask) | (wdata & mask);
+        stage_write(addr, merged & (kind == CTRL ? TME_EDC_CTRL_FREEZE_MASK : TME_EDC_IRQ_ALL_MASK));
+        return 0;
+    case IRQ_STATUS:
+        m.staged_clear |= wdata & mask & TME_EDC_IRQ_ALL_MASK;
+        return 0;
+    case COMMIT:
+        if (!m.rst_n)
+            return 1;
+        merged = wdata & mask;
+        if (FIELD(merged, TME_EDC_COMMIT_GO)) {
+            if (m.cur.pending)
+                return 1;
+            m.staged_go = 1;
+            m.staged_go_ffe = FIELD(merged, TME_EDC_COMMIT_RELOAD_FFE);
+            m.staged_go_lvl = FIELD(merged, TME_EDC_COMMIT_RELOAD_LVL);
+        }
+        return 0;
+    case SNAP:
+        if (!m.rst_n)
+            return 1;
+        if (FIELD(wdata & mask, TME_EDC_SNAP_TAKE))
+            m.staged_snap = 1;
+        return 0;
+    case SHADOW:
+        if (m.cur.pending)
+            return 1;
+        old = m.cur.reg[reg_index(addr)];
+        merged = (old & ~mask) | (wdata & mask);
+        merged &= defined_bits(addr);
+        if (!shadow_legal(addr, merged))
+            return 1;
+        stage_write(addr, merged);
+        return 0;
+    }
+    return 1;
+}
+
+static uint32_t build_value(void)
+{
+    return PLACE(m.p, TME_EDC_BUILD_P) | PLACE(m.ntaps, TME_EDC_BUILD_NTAPS) | PLACE(m.adc_w, TME_EDC_BUILD_ADC_W) |
+        PLACE(m.coef_w, TME_EDC_BUILD_COEF_W) | PLACE(m.sps, TME_EDC_BUILD_SPS) |
+        PLACE(m.max_pos, TME_EDC_BUILD_MAX_POS) | PLACE(0, TME_EDC_BUILD_MLSE);
+}
+
+static uint32_t pair_value(const int *values, int first, int count)
+{
+    uint32_t value = 0;
+    for (int i = 0; i < count; i++)
+        value |= place_signed(values[first + i], TME_EDC_HALF_MASK(i), TME_EDC_HALF_SHIFT(i));
+    return value;
+}
+
+static int apb_read(unsigned addr, uint32_t *rdata)
+{
+    const struct visible *v = &m.view;
+    enum kind kind = classify(addr);
+
+    *rdata = 0;
+    if (kind == UNMAPPED)
+        return 1;
+    if ((kind == SNAP || kind == READBACK) && !m.rst_n)
+        return 1;
+
+    switch (addr) {
+    case TME_EDC_ID_OFFSET:
+        *rdata = TME_EDC_ID_VALUE;
+        return 0;
+    case TME_EDC_BUILD_OFFSET:
+        *rdata = build_value();
+        return 0;
+    case TME_EDC_COMMIT_OFFSET:
+        *rdata = PLACE(v->pending, TME_EDC_COMMIT_PENDING) | PLACE(v->in_flight, TME_EDC_COMMIT_IN_FLIGHT);
+        return 0;
+    case TME_EDC_STATUS_OFFSET:
+        *rdata = PLACE(v->pending, TME_EDC_STATUS_PENDING) | PLACE(v->in_flight, TME_EDC_STATUS_IN_FLIGHT) |
+            PLACE(v->los, TME_EDC_STATUS_LOS) | PLACE(v->rst_low, TME_EDC_STATUS_RESET) |
+            PLACE(v->epoch, TME_EDC_STATUS_EPOCH);
+        return 0;
+    case TME_EDC_SNAP_OFFSET:
+        *rdata = PLACE(v->snap_done, TME_EDC_SNAP_DONE);
+        return 0;
+    case TME_EDC_TAP_RB_OFFSET:
+        *rdata = place_signed(v->snap.tap, TME_EDC_TAP_RB_VALUE_MASK, TME_EDC_TAP_RB_VALUE_SHIFT);
+        return 0;
+    case TME_EDC_LEVEL01_RB_OFFSET:
+        *rdata = pair_value(v->snap.level, 0, 2);
+        return 0;
+    case TME_EDC_LEVEL23_RB_OFFSET:
+        *rdata = pair_value(v->snap.level, 2, 2);
+        return 0;
+    case TME_EDC_THR01_RB_OFFSET:
+        *rdata = pair_value(v->snap_thr, 0, 2);
+        return 0;
+    case TME_EDC_THR2_RB_OFFSET:
+        *rdata = pair_value(v->snap_thr, 2, 1);
+        return 0;
+    default:
+        break;
+    }
+    if (kind == READBACK) {
+        int j = (int)((addr - TME_EDC_COEF_RB_OFFSET(0)) / 4u);
+        *rdata = place_signed(v->snap.coef[j], TME_EDC_COEF_RB_VALUE_MASK, TME_EDC_COEF_RB_VALUE_SHIFT);
+        return 0;
+    }
+    *rdata = v->reg[reg_index(addr)];
+    return 0;
+}
+
+int tme_model_apb(long long cycle, int write, int addr, unsigned int wdata, int strb, unsigned int *rdata)
+{
+    uint32_t value = 0;
+    int error;
+
+    (void)cycle;
+    if (!m.ready)
+        return 1;
+    if (write) {
+        error = apb_write((unsigned)addr & 0xFFFu, wdata, strb);
+    } else {
+        error = apb_read((unsigned)addr & 0xFFFu, &value);
+    }
+    if (rdata)
+        *rdata = value;
+    return error;
+}
+
+/* OUTPUTS */
+int tme_model_pop_block(long long *cycle, unsigned int *bits)
+{
+    struct block *out;
+
+    if (!m.ready || m.block_queue.count == 0)
+        return 0;
+    out = vector_at(&m.block_queue, 0);
+    if (out->cycle > m.now)
+        return 0;
+    *cycle = out->cycle;
+    for (int i = 0; i < 8; i++)
+        bits[i] = out->bits[i];
+    vector_pop_front(&m.block_queue);
+    return 1;
+}
+
+int tme_model_los(long long cycle)
+{
+    int value = m.cur.los;
+    for (size_t i = 0; i < m.los_queue.count; i++) {
+        struct los_change *change = vector_at(&m.los_queue, i);
+        if (change->cycle > cycle)
+            break;
+        value = change->value;
+    }
+    return value;
+}
+
+int tme_model_irq(long long cycle)
+{
+    (void)cycle;
+    return m.irq_line;
+}
+
+void tme_model_stats(long long from_symbol, double *mse, long long *symbol_errors, long long *count)
+{
+    double square = 0.0;
+    long long wrong = 0, counted = 0;
+
+    if (from_symbol < 0)
+        from_symbol = 0;
+    for (long long k = from_symbol; k < (long long)m.errors.count; k++) {
+        int16_t e = *(int16_t *)vector_at(&m.errors, (size_t)k);
+        int8_t d = *(int8_t *)vector_at(&m.decisions, (size_t)k);
+        long long q = k - m.dsym;
+        square += (double)e * (double)e;
+        counted++;
+        if (q >= 0 && q < (long long)m.transmitted.count) {
+            int8_t s = *(int8_t *)vector_at(&m.transmitted, (size_t)q);
+            if (s >= 0 && s != d)
+                wrong++;
+        }
+    }
+    *mse = counted ? square / (double)counted : 0.0;
+    *symbol_errors = wrong;
+    *count = counted;
+}
+
+void tme_model_wiener_config(int *nact, int *cursor, int *levels)
+{
+    *nact = m.cfg.nact;
+    *cursor = m.cfg.cursor;
+    for (int l = 0; l < 4; l++)
+        levels[l] = m.cfg.level[l];
+}
+
+void tme_model_state(int *coef, int *tap, int *levels, int *thresholds)
+{
+    struct adaptive state;
+    state_from_owner(&state);
+    for (int j = 0; j < m.ntaps; j++)
+        coef[j] = state.coef[j];
+    *tap = state.tap;
+    for (int l = 0; l < 4; l++)
+        levels[l] = state.level[l];
+    for (int i = 0; i < 3; i++)
+        thresholds[i] = m.atc_result ? m.atc_result_thr[i] : m.atc_thr[i];
+}

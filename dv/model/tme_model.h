@@ -1,0 +1,34 @@
+#ifndef TME_MODEL_H
+#define TME_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* DPI ENTRY POINTS */
+void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_pos);
+void tme_model_cycle(long long cycle, int rst_n, int presetn);
+void tme_model_word(long long cycle, const int *samples, const int *symbols);
+int tme_model_apb(long long cycle, int write, int addr, unsigned int wdata, int strb,
+                  unsigned int *rdata);
+int tme_model_pop_block(long long *cycle, unsigned int *bits);
+int tme_model_los(long long cycle);
+int tme_model_irq(long long cycle);
+void tme_model_stats(long long from_symbol, double *mse, long long *symbol_errors,
+                     long long *count);
+double tme_model_wiener(double *coef, double *tap);
+void tme_model_state(int *coef, int *tap, int *levels, int *thresholds);
+
+/* WIENER PATH */
+/* Used by the model only. The record restarts with every rst_n. */
+void tme_wiener_setup(int p, int ntaps, int sps, int coef_w);
+void tme_wiener_reset(void);
+void tme_wiener_word(const int *samples, const int *symbols);
+/* Current tap count, cursor and nominal levels of the active configuration. */
+void tme_model_wiener_config(int *nact, int *cursor, int *levels);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,453 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tme_model.h"
+#include "../../include/tme_edc_regs.h"
+
+#define P 16
+#define NTAPS 5
+#define ADC_W 8
+#define COEF_W 12
+#define DSYM (NTAPS - 1)
+#define WORDS_MAX 4096
+
+static int passed, failed;
+static long long now;
+static int rst_n = 1, presetn = 1;
+
+static void check(int condition, const char *name)
+{
+    if (condition) {
+        passed++;
+    } else {
+        failed++;
+        printf("FAIL %s\n", name);
+    }
+}
+
+/* STIMULUS */
+static uint32_t random_state = 12345u;
+
+static uint32_t next_random(void)
+{
+    random_state = random_state * 1664525u + 1013904223u;
+    return random_state >> 8;
+}
+
+static double gaussian(void)
+{
+    double a = (next_random() + 1.0) / 16777217.0;
+    double b = next_random() / 16777216.0;
+    return sqrt(-2.0 * log(a)) * cos(6.283185307179586 * b);
+}
+
+/* Default levels in ADC codes at ADC_W = 8 */
+static const int code_level[4] = {-96, -32, 32, 96};
+
+/* First and second bit of each symbol's Gray pair */
+static const int gray[4][2] = {{0, 0}, {0, 1}, {1, 1}, {1, 0}};
+
+struct record {
+    int count;
+    long long cycle[WORDS_MAX];
+    int symbol[WORDS_MAX * P];
+};
+
+struct received {
+    int count;
+    long long cycle[WORDS_MAX];
+    unsigned int bits[WORDS_MAX][8];
+};
+
+static struct record sent;
+static struct received got;
+
+static void collect(void)
+{
+    long long cycle;
+    unsigned int bits[8];
+    while (tme_model_pop_block(&cycle, bits)) {
+        if (got.count < WORDS_MAX) {
+            got.cycle[got.count] = cycle;
+            memcpy(got.bits[got.count], bits, sizeof bits);
+            got.count++;
+        }
+    }
+}
+
+static void tick(void)
+{
+    now++;
+    tme_model_cycle(now, rst_n, presetn);
+    collect();
+}
+
+static void idle(int cycles)
+{
+    for (int i = 0; i < cycles; i++)
+        tick();
+}
+
+static void start(void)
+{
+    tme_model_init(P, NTAPS, ADC_W, COEF_W, 1, 8);
+    now = 0;
+    memset(&sent, 0, sizeof sent);
+    memset(&got, 0, sizeof got);
+    rst_n = 0;
+    presetn = 0;
+    tme_model_cycle(now, rst_n, presetn);
+    idle(3);
+    rst_n = 1;
+    presetn = 1;
+    idle(2);
+}
+
+static int write_reg(unsigned addr, uint32_t data, int strb)
+{
+    unsigned int unused;
+    tick();
+    tick();
+    return tme_model_apb(now, 1, (int)addr, data, strb, &unused);
+}
+
+static int read_reg(unsigned addr, uint32_t *data)
+{
+    unsigned int value = 0;
+    int error;
+    tick();
+    tick();
+    tick();
+    error = tme_model_apb(now, 0, (int)addr, 0, 0, &value);
+    *data = value;
+    return error;
+}
+
+/* One word per cycle. samples come from the symbols through a short channel. */
+static void send_word(const int *samples, const int *symbols)
+{
+    tick();
+    if (sent.count < WORDS_MAX) {
+        sent.cycle[sent.count] = now;
+        memcpy(&sent.symbol[sent.count * P], symbols, P * sizeof(int));
+        sent.count++;
+    }
+    tme_model_word(now, samples, symbols);
+}
+
+static int bit_of(const unsigned int *bits, int k)
+{
+    return (bits[k / 32] >> (k % 32)) & 1;
+}
+
+static void random_pam4_word(int *symbols, int *samples)
+{
+    for (int k = 0; k < P; k++) {
+        symbols[k] = (int)(next_random() & 3u);
+        samples[k] = code_level[symbols[k]];
+    }
+}
+
+/* TESTS */
+static void test_pam4_decode(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    int wrong_bits = 0, wrong_cycles = 0;
+    double mse;
+    long long errors, count;
+
+    start();
+    for (int n = 0; n < 200; n++) {
+        random_pam4_word(symbols, samples);
+        send_word(samples, symbols);
+        if (n % 7 == 3)
+            idle(1);
+    }
+    idle(30);
+
+    check(got.count == sent.count, "pam4: one block per word");
+    for (int b = 0; b < got.count && b < sent.count; b++) {
+        if (got.cycle[b] != sent.cycle[b] + 20)
+            wrong_cycles++;
+        for (int k = 0; k < P; k++) {
+            int m = b * P + k;
+            int s;
+            if (m < DSYM)
+                continue;
+            s = sent.symbol[m - DSYM];
+            if (bit_of(got.bits[b], 2 * k) != gray[s][0] || bit_of(got.bits[b], 2 * k + 1) != gray[s][1])
+                wrong_bits++;
+        }
+    }
+    check(wrong_cycles == 0, "pam4: rx_valid 20 cycles after the word");
+    check(wrong_bits == 0, "pam4: Gray bits of the transmitted symbols at decision delay NTAPS-1");
+    tme_model_stats(DSYM, &mse, &errors, &count);
+    check(errors == 0 && count == 200 * P - DSYM, "pam4: no symbol errors in stats");
+}
+
+static void test_nrz_packing(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    int wrong_bits = 0, wrong_cycles = 0;
+    uint32_t mode = TME_EDC_MODE_ADAPT_FFE_MASK | TME_EDC_MODE_ADAPT_TAP_MASK;
+
+    start();
+    check(write_reg(TME_EDC_MODE_OFFSET, mode, 0xF) == 0, "nrz: MODE write accepted");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "nrz: commit accepted");
+    for (int n = 0; n < 101; n++) {
+        for (int k = 0; k < P; k++) {
+            symbols[k] = (next_random() & 1u) ? 3 : 0;
+            samples[k] = code_level[symbols[k]];
+        }
+        send_word(samples, symbols);
+        if (n % 5 == 2)
+            idle(2);
+    }
+    idle(30);
+
+    check(got.count == 50, "nrz: one block per two words");
+    for (int b = 0; b < got.count; b++) {
+        if (got.cycle[b] != sent.cycle[2 * b + 1] + 20)
+            wrong_cycles++;
+        for (int k = 0; k < 2 * P; k++) {
+            int m = 2 * b * P + k;
+            if (m < DSYM)
+                continue;
+            if (bit_of(got.bits[b], k) != (sent.symbol[m - DSYM] == 3))
+                wrong_bits++;
+        }
+    }
+    check(wrong_cycles == 0, "nrz: rx_valid 20 cycles after the second word");
+    check(wrong_bits == 0, "nrz: first word in bits 0 to P-1, bit set for symbol 3");
+}
+
+static void state_snapshot(int *state)
+{
+    tme_model_state(state, state + NTAPS, state + NTAPS + 1, state + NTAPS + 5);
+}
+
+static void test_zero_input(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    int before[NTAPS + 8], after[NTAPS + 8], earlier[NTAPS + 8];
+    long long closing = 0;
+    int los_early, los_on_time, irq_early, irq_on_time;
+    uint32_t status = 0;
+
+    start();
+    check(write_reg(TME_EDC_IRQ_ENABLE_OFFSET, TME_EDC_IRQ_LOS_SET_MASK, 0xF) == 0, "zero: enable written");
+    for (int n = 0; n < 48; n++) {
+        random_pam4_word(symbols, samples);
+        send_word(samples, symbols);
+    }
+    check(tme_model_los(now) == 0, "zero: no los on a live signal");
+
+    memset(samples, 0, sizeof samples);
+    for (int n = 48; n < 64; n++) {
+        if (n == 61)
+            state_snapshot(earlier);
+        if (n == 63)
+            state_snapshot(before);
+        send_word(samples, symbols);
+    }
+    closing = now;
+
+    tick();
+    tick();
+    los_early = tme_model_los(now);
+    tick();
+    los_on_time = tme_model_los(now);
+    tick();
+    irq_early = tme_model_irq(now);
+    tick();
+    irq_on_time = tme_model_irq(now);
+    check(los_early == 0 && now - 2 == closing + 3 && los_on_time == 1, "zero: los at t+3 of the closing word");
+    check(irq_early == 0 && irq_on_time == 1, "zero: irq two cycles after los shows");
+
+    for (int n = 0; n < 40; n++)
+        send_word(samples, symbols);
+    state_snapshot(after);
+    check(memcmp(earlier, before, sizeof before) != 0, "zero: adaptation runs before los");
+    check(memcmp(before, after, sizeof before) == 0, "zero: los freezes adaptation from the closing word");
+    check(read_reg(TME_EDC_STATUS_OFFSET, &status) == 0 && (status & TME_EDC_STATUS_LOS_MASK),
+          "zero: STATUS shows los");
+}
+
+static void test_full_scale(void)
+{
+    int samples[256], symbols[128] = {0};
+    int state[NTAPS + 8], previous[NTAPS + 8];
+    int decreased = 0, wrong = 0, first_block;
+    const int coef_max = (1 << (COEF_W - 1)) - 1;
+    uint32_t mode = TME_EDC_MODE_PAM4_MASK | (TME_EDC_ALG_SIGN_SIGN << TME_EDC_MODE_ALG_SHIFT) |
+        TME_EDC_MODE_ADAPT_FFE_MASK;
+    uint32_t step = (4u << TME_EDC_STEP_FFE_SHIFT) | (10u << TME_EDC_STEP_TAP_SHIFT) |
+        (10u << TME_EDC_STEP_LVL_SHIFT);
+
+    start();
+    check(write_reg(TME_EDC_MODE_OFFSET, mode, 0xF) == 0, "full scale: MODE");
+    check(write_reg(TME_EDC_STEP_OFFSET, step, 0xF) == 0, "full scale: STEP");
+    check(write_reg(TME_EDC_DC_OFFSET, 12u << TME_EDC_DC_SHIFT_SHIFT, 0xF) == 0, "full scale: DC off");
+    check(write_reg(TME_EDC_GAIN_OFFSET, 8, 0xF) == 0, "full scale: GAIN");
+    check(write_reg(TME_EDC_LEVEL23_OFFSET, 2047u | (2047u << 16), 0xF) == 0, "full scale: LEVEL23");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK | TME_EDC_COMMIT_RELOAD_LVL_MASK, 0xF) == 0,
+          "full scale: commit");
+
+    for (int i = 0; i < 256; i++)
+        samples[i] = 127;
+    state_snapshot(previous);
+    for (int n = 0; n < 40; n++) {
+        send_word(samples, symbols);
+        state_snapshot(state);
+        for (int j = 0; j < NTAPS; j++)
+            if (state[j] < previous[j])
+                decreased++;
+        memcpy(previous, state, sizeof state);
+    }
+    check(decreased == 0, "full scale: coefficients never step back under a constant error sign");
+    for (int j = 0; j < NTAPS; j++)
+        if (state[j] != coef_max)
+            wrong++;
+    check(wrong == 0, "full scale: every coefficient held at the top of its range");
+
+    /* Gain 64 drives the FFE sum to about 5000 y units. Saturation keeps it above THR_2. */
+    check(write_reg(TME_EDC_GAIN_OFFSET, 64, 0xF) == 0, "full scale: GAIN 64");
+    check(write_reg(TME_EDC_THR2_OFFSET, 2000, 0xF) == 0, "full scale: THR2");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK | TME_EDC_COMMIT_RELOAD_LVL_MASK, 0xF) == 0,
+          "full scale: second commit");
+    idle(30);
+    first_block = got.count;
+    for (int n = 0; n < 10; n++)
+        send_word(samples, symbols);
+    idle(30);
+    check(got.count == first_block + 10, "full scale: blocks out");
+    wrong = 0;
+    for (int b = first_block + 1; b < got.count; b++)
+        for (int k = 0; k < P; k++)
+            if (bit_of(got.bits[b], 2 * k) != 1 || bit_of(got.bits[b], 2 * k + 1) != 0)
+                wrong++;
+    check(wrong == 0, "full scale: saturated FFE output decides symbol 3");
+}
+
+static void test_lms_against_wiener(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    int previous_symbols[P];
+    int state[NTAPS + 8];
+    double wiener[NTAPS], tap, mmse, mse;
+    double initial_mse;
+    long long errors, count;
+    const double unity = 1 << (COEF_W - 2);
+    const int cursor = (NTAPS - 1) / 2;
+    uint32_t mode = TME_EDC_MODE_PAM4_MASK | TME_EDC_MODE_ADAPT_FFE_MASK | TME_EDC_MODE_ADAPT_TAP_MASK;
+    int words = 3000;
+
+    start();
+    check(write_reg(TME_EDC_MODE_OFFSET, mode, 0xF) == 0, "lms: MODE");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "lms: commit");
+
+    /* The sample of symbol k also carries a quarter of symbol k+1, a pre-cursor only the FFE can cancel. */
+    for (int k = 0; k < P; k++)
+        previous_symbols[k] = (int)(next_random() & 3u);
+    for (int n = 0; n < words; n++) {
+        int following[P];
+        for (int k = 0; k < P; k++)
+            following[k] = (int)(next_random() & 3u);
+        for (int k = 0; k < P; k++) {
+            int next = k + 1 < P ? previous_symbols[k + 1] : following[0];
+            double value = code_level[previous_symbols[k]] + 0.25 * code_level[next] + 2.0 * gaussian();
+            symbols[k] = previous_symbols[k];
+            samples[k] = (int)lround(value);
+        }
+        send_word(samples, symbols);
+        memcpy(previous_symbols, following, sizeof following);
+    }
+    idle(30);
+
+    mmse = tme_model_wiener(wiener, &tap);
+    state_snapshot(state);
+    tme_model_stats(DSYM, &initial_mse, &errors, &count);
+    initial_mse = initial_mse * count;
+    tme_model_stats(20 * P, &mse, &errors, &count);
+    initial_mse = (initial_mse - mse * count) / (20 * P - DSYM);
+    tme_model_stats((long long)(words - 500) * P, &mse, &errors, &count);
+    printf("lms: pre-cursor tap Wiener %.1f model %d, DFE tap Wiener %.1f model %d, "
+           "mse %.1f from %.1f, mmse %.1f\n", wiener[cursor - 1], state[cursor - 1], tap, state[NTAPS],
+           mse, initial_mse, mmse);
+
+    check(wiener[cursor - 1] < -0.15 * unity, "lms: Wiener cancels the pre-cursor with a negative tap");
+    check(fabs(state[cursor - 1] - wiener[cursor - 1]) < 0.05 * unity, "lms: model pre-cursor tap near Wiener");
+    check(mse - mmse < 0.02 * (initial_mse - mmse), "lms: excess mse down by more than 98 percent");
+    check(mse < mmse * 1.2589, "lms: mse within 1 dB of the Wiener MMSE");
+}
+
+static void test_registers(void)
+{
+    uint32_t value = 0;
+    uint32_t step_reset = (10u << TME_EDC_STEP_FFE_SHIFT) | (10u << TME_EDC_STEP_TAP_SHIFT) |
+        (10u << TME_EDC_STEP_LVL_SHIFT);
+    int samples[256] = {0}, symbols[128] = {0};
+
+    start();
+    check(read_reg(TME_EDC_ID_OFFSET, &value) == 0 && value == 0x544D4501u, "regs: ID");
+    check(read_reg(TME_EDC_BUILD_OFFSET, &value) == 0 && value == (16u | (5u << 8) | (8u << 13) | (12u << 17) |
+          (1u << 21) | (8u << 23)), "regs: BUILD");
+    check(read_reg(TME_EDC_STEP_OFFSET, &value) == 0 && value == step_reset, "regs: STEP reset value");
+
+    check(write_reg(TME_EDC_STEP_OFFSET, step_reset - 7u, 0xF) == 1, "regs: FFE step 3 refused");
+    check(read_reg(TME_EDC_STEP_OFFSET, &value) == 0 && value == step_reset, "regs: refused write keeps STEP");
+    check(write_reg(TME_EDC_STEP_OFFSET, 0xFFFFFF04u, 0x1) == 0, "regs: byte write accepted");
+    check(read_reg(TME_EDC_STEP_OFFSET, &value) == 0 && value == (step_reset & ~0xFFu) + 4u,
+          "regs: pstrb merges one byte");
+    check(write_reg(TME_EDC_STEP_OFFSET, 7u << 24, 0x8) == 1, "regs: leakage 7 refused after merge");
+    check(write_reg(TME_EDC_FFE_OFFSET, 5u | (5u << 8), 0xF) == 1, "regs: cursor beyond active taps refused");
+    check(write_reg(TME_EDC_LEVEL01_OFFSET, 0x0800u, 0xF) == 1, "regs: level outside Y_W bits refused");
+    check(write_reg(TME_EDC_LOS_ASSERT_OFFSET, 65, 0xF) == 1, "regs: LOS_ASSERT above LOS_DEASSERT refused");
+    check(write_reg(0x03Cu, 1, 0xF) == 1, "regs: unmapped write refused");
+    check(read_reg(0x03Cu, &value) == 1 && value == 0, "regs: unmapped read refused with zero");
+    check(write_reg(TME_EDC_ID_OFFSET, 0, 0xF) == 1, "regs: read-only write refused");
+    check(write_reg(TME_EDC_COEF_INIT_OFFSET(NTAPS), 0, 0xF) == 1, "regs: COEF_INIT beyond NTAPS unmapped");
+
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "regs: first commit");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 1, "regs: second GO refused");
+    check(write_reg(TME_EDC_GAIN_OFFSET, 32, 0xF) == 1, "regs: shadow write refused while pending");
+    check(read_reg(TME_EDC_STATUS_OFFSET, &value) == 0 && (value & TME_EDC_STATUS_PENDING_MASK),
+          "regs: STATUS shows pending");
+    send_word(samples, symbols);
+    check(read_reg(TME_EDC_STATUS_OFFSET, &value) == 0 && !(value & TME_EDC_STATUS_PENDING_MASK) &&
+          (value & TME_EDC_STATUS_IN_FLIGHT_MASK) && ((value & TME_EDC_STATUS_EPOCH_MASK) >>
+          TME_EDC_STATUS_EPOCH_SHIFT) == 1, "regs: commit taken by the next word");
+    check(write_reg(TME_EDC_GAIN_OFFSET, 32, 0xF) == 0, "regs: shadow write accepted after the take");
+    check(read_reg(TME_EDC_GAIN_OFFSET, &value) == 0 && value == 32, "regs: GAIN reads back");
+    check(read_reg(TME_EDC_IRQ_STATUS_OFFSET, &value) == 0 && (value & TME_EDC_IRQ_COMMIT_MASK),
+          "regs: commit-taken interrupt status");
+    check(write_reg(TME_EDC_IRQ_STATUS_OFFSET, TME_EDC_IRQ_COMMIT_MASK, 0xF) == 0 &&
+          read_reg(TME_EDC_IRQ_STATUS_OFFSET, &value) == 0 && !(value & TME_EDC_IRQ_COMMIT_MASK),
+          "regs: write one clears");
+
+    rst_n = 0;
+    check(write_reg(TME_EDC_SNAP_OFFSET, 1, 0xF) == 1, "regs: SNAP refused during rst_n");
+    check(read_reg(TME_EDC_TAP_RB_OFFSET, &value) == 1 && value == 0, "regs: readback refused during rst_n");
+    check(write_reg(TME_EDC_GAIN_OFFSET, 48, 0xF) == 0, "regs: shadow writable during rst_n");
+    rst_n = 1;
+    check(read_reg(TME_EDC_GAIN_OFFSET, &value) == 0 && value == 48, "regs: shadow kept through rst_n");
+    presetn = 0;
+    idle(2);
+    presetn = 1;
+    check(read_reg(TME_EDC_GAIN_OFFSET, &value) == 0 && value == 64, "regs: presetn restores GAIN");
+}
+
+int main(void)
+{
+    test_pam4_decode();
+    test_nrz_packing();
+    test_zero_input();
+    test_full_scale();
+    test_lms_against_wiener();
+    test_registers();
+    printf("%d passed, %d failed\n", passed, failed);
+    return failed ? 1 : 0;
+}

@@ -1,0 +1,207 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tme_model.h"
+
+#define MAX_TAPS 31
+#define MAX_WINDOW (2 * MAX_TAPS)
+#define MAX_DIM (MAX_WINDOW + 8)
+#define BF 9
+
+/* The regressor of transmitted symbol q is the window u(SPS*q + o) for o from -(NTAPS-1) to DS,
+   followed by one-hot vectors of symbols q-1 and q, so that levels can be applied at solve time. */
+static struct {
+    int p, ntaps, sps, coef_w, ns, ds, window, dim;
+    int8_t *samples;
+    int8_t *symbols;
+    long long sample_count, symbol_count, capacity_samples, capacity_symbols;
+    long long next;  /* first transmitted symbol not yet accumulated */
+    double moment[MAX_DIM][MAX_DIM];
+    double used;
+} wn;
+
+void tme_wiener_setup(int p, int ntaps, int sps, int coef_w)
+{
+    free(wn.samples);
+    free(wn.symbols);
+    memset(&wn, 0, sizeof wn);
+    wn.p = p;
+    wn.ntaps = ntaps;
+    wn.sps = sps;
+    wn.coef_w = coef_w;
+    wn.ns = p * sps;
+    wn.ds = sps * ((ntaps - 1) / sps);
+    wn.window = ntaps + wn.ds;
+    wn.dim = wn.window + 8;
+}
+
+void tme_wiener_reset(void)
+{
+    wn.sample_count = 0;
+    wn.symbol_count = 0;
+    wn.next = 0;
+    wn.used = 0.0;
+    memset(wn.moment, 0, sizeof wn.moment);
+}
+
+static void *grow(void *data, long long *capacity, long long needed)
+{
+    long long size = *capacity ? *capacity : 4096;
+    void *grown;
+    if (needed <= *capacity)
+        return data;
+    while (size < needed)
+        size *= 2;
+    grown = realloc(data, (size_t)size);
+    if (!grown)
+        abort();
+    *capacity = size;
+    return grown;
+}
+
+void tme_wiener_word(const int *samples, const int *symbols)
+{
+    wn.samples = grow(wn.samples, &wn.capacity_samples, wn.sample_count + wn.ns);
+    wn.symbols = grow(wn.symbols, &wn.capacity_symbols, wn.symbol_count + wn.p);
+    for (int i = 0; i < wn.ns; i++)
+        wn.samples[wn.sample_count++] = (int8_t)samples[i];
+    for (int k = 0; k < wn.p; k++) {
+        int s = symbols ? symbols[k] : -1;
+        wn.symbols[wn.symbol_count++] = (int8_t)(s < 0 || s > 3 ? -1 : s);
+    }
+}
+
+static void accumulate(void)
+{
+    double v[MAX_DIM];
+
+    while (wn.next < wn.symbol_count && (long long)wn.sps * wn.next + wn.ds < wn.sample_count) {
+        long long q = wn.next++;
+        int now, before;
+        if (q < 1)
+            continue;
+        now = wn.symbols[q];
+        before = wn.symbols[q - 1];
+        if (now < 0 || before < 0)
+            continue;
+        for (int a = 0; a < wn.window; a++) {
+            long long index = (long long)wn.sps * q + a - (wn.ntaps - 1);
+            v[a] = index < 0 ? 0.0 : (double)wn.samples[index];
+        }
+        for (int a = 0; a < wn.window; a++) {
+            if (v[a] == 0.0)
+                continue;
+            for (int b = a; b < wn.window; b++)
+                wn.moment[a][b] += v[a] * v[b];
+            wn.moment[a][wn.window + before] += v[a];
+            wn.moment[a][wn.window + 4 + now] += v[a];
+        }
+        wn.moment[wn.window + before][wn.window + before] += 1.0;
+        wn.moment[wn.window + before][wn.window + 4 + now] += 1.0;
+        wn.moment[wn.window + 4 + now][wn.window + 4 + now] += 1.0;
+        wn.used += 1.0;
+    }
+}
+
+static double moment(int a, int b)
+{
+    return a <= b ? wn.moment[a][b] : wn.moment[b][a];
+}
+
+/* Cholesky solve with a light diagonal load, so that silent inputs give zero taps. */
+static void solve(int size, double matrix[MAX_TAPS + 1][MAX_TAPS + 1], const double *rhs, double *result)
+{
+    double lower[MAX_TAPS + 1][MAX_TAPS + 1];
+    double temp[MAX_TAPS + 1];
+    double trace = 0.0;
+
+    for (int i = 0; i < size; i++)
+        trace += matrix[i][i];
+    memset(lower, 0, sizeof lower);
+    for (int i = 0; i < size; i++) {
+        for (int j = 0; j <= i; j++) {
+            double sum = matrix[i][j] + (i == j ? 1e-12 * trace / size + 1e-300 : 0.0);
+            for (int k = 0; k < j; k++)
+                sum -= lower[i][k] * lower[j][k];
+            if (i == j)
+                lower[i][i] = sum > 0.0 ? sqrt(sum) : 1e-150;
+            else
+                lower[i][j] = sum / lower[j][j];
+        }
+    }
+    for (int i = 0; i < size; i++) {
+        double sum = rhs[i];
+        for (int k = 0; k < i; k++)
+            sum -= lower[i][k] * temp[k];
+        temp[i] = sum / lower[i][i];
+    }
+    for (int i = size - 1; i >= 0; i--) {
+        double sum = temp[i];
+        for (int k = i + 1; k < size; k++)
+            sum -= lower[k][i] * result[k];
+        result[i] = sum / lower[i][i];
+    }
+}
+
+double tme_model_wiener(double *coef, double *tap)
+{
+    int nact, cursor, level[4];
+    int w = wn.window;
+    int size;
+    int index[MAX_TAPS];
+    double matrix[MAX_TAPS + 1][MAX_TAPS + 1];
+    double rhs[MAX_TAPS + 1], theta[MAX_TAPS + 1];
+    double target_power = 0.0, feedback_target = 0.0, feedback_power = 0.0, mmse;
+    double n;
+
+    tme_model_wiener_config(&nact, &cursor, level);
+    accumulate();
+    for (int j = 0; j < wn.ntaps; j++)
+        coef[j] = 0.0;
+    *tap = 0.0;
+    if (wn.used < 1.0)
+        return 0.0;
+    n = wn.used;
+    size = nact + 1;
+
+    /* tap j multiplies u(SPS*q + cursor - j) */
+    for (int j = 0; j < nact; j++)
+        index[j] = cursor - j + (wn.ntaps - 1);
+
+    for (int i = 0; i < 4; i++) {
+        feedback_power += (double)level[i] * level[i] * moment(w + i, w + i);
+        target_power += (double)level[i] * level[i] * moment(w + 4 + i, w + 4 + i);
+        for (int k = 0; k < 4; k++)
+            feedback_target += (double)level[i] * level[k] * moment(w + i, w + 4 + k);
+    }
+    for (int j = 0; j < nact; j++) {
+        double feedback = 0.0, target = 0.0;
+        for (int k = 0; k < nact; k++)
+            matrix[j][k] = moment(index[j], index[k]) / n;
+        for (int i = 0; i < 4; i++) {
+            feedback += level[i] * moment(index[j], w + i);
+            target += level[i] * moment(index[j], w + 4 + i);
+        }
+        matrix[j][nact] = feedback / n;
+        matrix[nact][j] = feedback / n;
+        rhs[j] = target / n;
+    }
+    matrix[nact][nact] = feedback_power / n;
+    rhs[nact] = feedback_target / n;
+
+    solve(size, matrix, rhs, theta);
+
+    mmse = target_power / n;
+    for (int i = 0; i < size; i++)
+        mmse -= theta[i] * rhs[i];
+    if (mmse < 0.0)
+        mmse = 0.0;
+
+    /* y = 4 * sum(c * u) in y units and x = y - b * L(previous) */
+    for (int j = 0; j < nact; j++)
+        coef[j] = theta[j] / 4.0 * (double)(1 << (wn.coef_w - 2));
+    *tap = -theta[nact] * (double)(1 << BF);
+    return mmse;
+}

@@ -1,0 +1,199 @@
+#ifndef TME_EDC_REGS_H
+#define TME_EDC_REGS_H
+
+/* IDENTIFICATION */
+/* Masks are in register position, so a field is (reg & MASK) >> SHIFT. */
+#define TME_EDC_ID_OFFSET                0x000u
+#define TME_EDC_ID_VALUE                 0x544D4501u
+
+#define TME_EDC_BUILD_OFFSET             0x004u
+#define TME_EDC_BUILD_P_MASK             0x000000FFu
+#define TME_EDC_BUILD_P_SHIFT            0
+#define TME_EDC_BUILD_NTAPS_MASK         0x00001F00u
+#define TME_EDC_BUILD_NTAPS_SHIFT        8
+#define TME_EDC_BUILD_ADC_W_MASK         0x0001E000u
+#define TME_EDC_BUILD_ADC_W_SHIFT        13
+#define TME_EDC_BUILD_COEF_W_MASK        0x001E0000u
+#define TME_EDC_BUILD_COEF_W_SHIFT       17
+#define TME_EDC_BUILD_SPS_MASK           0x00600000u
+#define TME_EDC_BUILD_SPS_SHIFT          21
+#define TME_EDC_BUILD_MAX_POS_MASK       0x07800000u
+#define TME_EDC_BUILD_MAX_POS_SHIFT      23
+#define TME_EDC_BUILD_MLSE_MASK          0x08000000u
+#define TME_EDC_BUILD_MLSE_SHIFT         27
+
+/* CONTROL AND STATUS */
+#define TME_EDC_CTRL_OFFSET              0x008u
+#define TME_EDC_CTRL_FREEZE_MASK         0x00000001u
+#define TME_EDC_CTRL_FREEZE_SHIFT        0
+
+#define TME_EDC_COMMIT_OFFSET            0x00Cu
+#define TME_EDC_COMMIT_GO_MASK           0x00000001u
+#define TME_EDC_COMMIT_GO_SHIFT          0
+#define TME_EDC_COMMIT_RELOAD_FFE_MASK   0x00000002u
+#define TME_EDC_COMMIT_RELOAD_FFE_SHIFT  1
+#define TME_EDC_COMMIT_RELOAD_LVL_MASK   0x00000004u
+#define TME_EDC_COMMIT_RELOAD_LVL_SHIFT  2
+#define TME_EDC_COMMIT_PENDING_MASK      0x00000001u  /* read */
+#define TME_EDC_COMMIT_PENDING_SHIFT     0
+#define TME_EDC_COMMIT_IN_FLIGHT_MASK    0x00000002u  /* read */
+#define TME_EDC_COMMIT_IN_FLIGHT_SHIFT   1
+
+#define TME_EDC_STATUS_OFFSET            0x010u
+#define TME_EDC_STATUS_PENDING_MASK      0x00000001u
+#define TME_EDC_STATUS_PENDING_SHIFT     0
+#define TME_EDC_STATUS_IN_FLIGHT_MASK    0x00000002u
+#define TME_EDC_STATUS_IN_FLIGHT_SHIFT   1
+#define TME_EDC_STATUS_LOS_MASK          0x00000004u
+#define TME_EDC_STATUS_LOS_SHIFT         2
+#define TME_EDC_STATUS_RESET_MASK        0x00000008u  /* rst_n low */
+#define TME_EDC_STATUS_RESET_SHIFT       3
+#define TME_EDC_STATUS_EPOCH_MASK        0x00000030u
+#define TME_EDC_STATUS_EPOCH_SHIFT       4
+
+/* INTERRUPTS */
+#define TME_EDC_IRQ_STATUS_OFFSET        0x014u
+#define TME_EDC_IRQ_ENABLE_OFFSET        0x018u
+#define TME_EDC_IRQ_COMMIT_MASK          0x00000001u
+#define TME_EDC_IRQ_COMMIT_SHIFT         0
+#define TME_EDC_IRQ_LOS_SET_MASK         0x00000002u
+#define TME_EDC_IRQ_LOS_SET_SHIFT        1
+#define TME_EDC_IRQ_LOS_CLEAR_MASK       0x00000004u
+#define TME_EDC_IRQ_LOS_CLEAR_SHIFT      2
+#define TME_EDC_IRQ_WINDOW_MASK          0x00000008u
+#define TME_EDC_IRQ_WINDOW_SHIFT         3
+#define TME_EDC_IRQ_ALL_MASK             0x0000000Fu
+
+/* SHADOW CONFIGURATION */
+#define TME_EDC_MODE_OFFSET              0x020u
+#define TME_EDC_MODE_PAM4_MASK           0x00000001u
+#define TME_EDC_MODE_PAM4_SHIFT          0
+#define TME_EDC_MODE_ALG_MASK            0x00000030u
+#define TME_EDC_MODE_ALG_SHIFT           4
+#define TME_EDC_MODE_ADAPT_FFE_MASK      0x00000100u
+#define TME_EDC_MODE_ADAPT_FFE_SHIFT     8
+#define TME_EDC_MODE_ADAPT_TAP_MASK      0x00000200u
+#define TME_EDC_MODE_ADAPT_TAP_SHIFT     9
+#define TME_EDC_MODE_ADAPT_LVL_MASK      0x00000400u
+#define TME_EDC_MODE_ADAPT_LVL_SHIFT     10
+#define TME_EDC_MODE_ATC_EN_MASK         0x00000800u
+#define TME_EDC_MODE_ATC_EN_SHIFT        11
+#define TME_EDC_ALG_LMS                  0u
+#define TME_EDC_ALG_LMF                  1u
+#define TME_EDC_ALG_SIGN_SIGN            2u
+#define TME_EDC_ALG_ERROR_THRESHOLD      3u
+
+#define TME_EDC_STEP_OFFSET              0x024u
+#define TME_EDC_STEP_FFE_MASK            0x0000001Fu
+#define TME_EDC_STEP_FFE_SHIFT           0
+#define TME_EDC_STEP_TAP_MASK            0x00001F00u
+#define TME_EDC_STEP_TAP_SHIFT           8
+#define TME_EDC_STEP_LVL_MASK            0x001F0000u
+#define TME_EDC_STEP_LVL_SHIFT           16
+#define TME_EDC_STEP_LEAK_MASK           0x1F000000u
+#define TME_EDC_STEP_LEAK_SHIFT          24
+#define TME_EDC_STEP_MIN                 4u
+#define TME_EDC_STEP_MAX                 20u
+#define TME_EDC_LEAK_MIN                 8u  /* or 0, no leakage */
+
+#define TME_EDC_FFE_OFFSET               0x028u
+#define TME_EDC_FFE_NACT_MASK            0x0000001Fu
+#define TME_EDC_FFE_NACT_SHIFT           0
+#define TME_EDC_FFE_CURSOR_MASK          0x00001F00u
+#define TME_EDC_FFE_CURSOR_SHIFT         8
+#define TME_EDC_NACT_MIN                 5u
+
+#define TME_EDC_NPOS_OFFSET              0x02Cu
+#define TME_EDC_NPOS_NPOS_MASK           0x0000000Fu
+#define TME_EDC_NPOS_NPOS_SHIFT          0
+
+/* Position i sits in byte i % 4 of register POS0 (i < 4) or POS1. */
+#define TME_EDC_POS0_OFFSET              0x030u
+#define TME_EDC_POS1_OFFSET              0x034u
+#define TME_EDC_POS_OFFSET(i)            (0x030u + 4u * ((unsigned)(i) / 4u))
+#define TME_EDC_POS_SHIFT(i)             (8 * ((int)(i) % 4))
+#define TME_EDC_POS_MASK(i)              (0x7Fu << TME_EDC_POS_SHIFT(i))
+
+#define TME_EDC_ETH_OFFSET               0x038u
+#define TME_EDC_ETH_E_TH_MASK            0x0000FFFFu
+#define TME_EDC_ETH_E_TH_SHIFT           0
+
+/* Level i sits in half i % 2 of LEVEL01 (i < 2) or LEVEL23, thresholds likewise. */
+#define TME_EDC_LEVEL01_OFFSET           0x040u
+#define TME_EDC_LEVEL23_OFFSET           0x044u
+#define TME_EDC_THR01_OFFSET             0x048u
+#define TME_EDC_THR2_OFFSET              0x04Cu
+#define TME_EDC_LEVEL_OFFSET(i)          (0x040u + 4u * ((unsigned)(i) / 2u))
+#define TME_EDC_THR_OFFSET(i)            (0x048u + 4u * ((unsigned)(i) / 2u))
+#define TME_EDC_HALF_SHIFT(i)            (16 * ((int)(i) % 2))
+#define TME_EDC_HALF_MASK(i)             (0xFFFFu << TME_EDC_HALF_SHIFT(i))
+
+#define TME_EDC_TAP_INIT_OFFSET          0x050u
+#define TME_EDC_TAP_INIT_VALUE_MASK      0x0000FFFFu
+#define TME_EDC_TAP_INIT_VALUE_SHIFT     0
+
+#define TME_EDC_DC_OFFSET                0x054u
+#define TME_EDC_DC_EN_MASK               0x00000001u
+#define TME_EDC_DC_EN_SHIFT              0
+#define TME_EDC_DC_SHIFT_MASK            0x00001F00u
+#define TME_EDC_DC_SHIFT_SHIFT           8
+#define TME_EDC_DC_SHIFT_MIN             9u
+#define TME_EDC_DC_SHIFT_MAX             24u
+
+#define TME_EDC_GAIN_OFFSET              0x058u
+#define TME_EDC_GAIN_GAIN_MASK           0x000000FFu
+#define TME_EDC_GAIN_GAIN_SHIFT          0
+
+#define TME_EDC_LOS_CFG_OFFSET           0x05Cu
+#define TME_EDC_LOS_CFG_MAG_MASK         0x000000FFu
+#define TME_EDC_LOS_CFG_MAG_SHIFT        0
+#define TME_EDC_LOS_CFG_WIN_MASK         0xFFFF0000u
+#define TME_EDC_LOS_CFG_WIN_SHIFT        16
+
+#define TME_EDC_LOS_ASSERT_OFFSET        0x060u
+#define TME_EDC_LOS_ASSERT_COUNT_MASK    0x00FFFFFFu
+#define TME_EDC_LOS_ASSERT_COUNT_SHIFT   0
+#define TME_EDC_LOS_DEASSERT_OFFSET      0x064u
+#define TME_EDC_LOS_DEASSERT_COUNT_MASK  0x00FFFFFFu
+#define TME_EDC_LOS_DEASSERT_COUNT_SHIFT 0
+
+#define TME_EDC_ATC_OFFSET               0x068u
+#define TME_EDC_ATC_WIN_MASK             0x0000001Fu
+#define TME_EDC_ATC_WIN_SHIFT            0
+#define TME_EDC_ATC_BIN_MASK             0x00000700u
+#define TME_EDC_ATC_BIN_SHIFT            8
+#define TME_EDC_ATC_SMOOTH_MASK          0x00003000u
+#define TME_EDC_ATC_SMOOTH_SHIFT         12
+#define TME_EDC_ATC_STEP_MASK            0x00FF0000u
+#define TME_EDC_ATC_STEP_SHIFT           16
+#define TME_EDC_ATC_WIN_MIN              12u
+#define TME_EDC_ATC_WIN_MAX              20u
+#define TME_EDC_ATC_BIN_MAX              4u
+#define TME_EDC_ATC_STEP_MIN             1u
+
+#define TME_EDC_COEF_INIT_OFFSET(j)      (0x100u + 4u * (unsigned)(j))
+#define TME_EDC_COEF_INIT_VALUE_MASK     0x0000FFFFu
+#define TME_EDC_COEF_INIT_VALUE_SHIFT    0
+
+/* DATAPATH WINDOWS */
+#define TME_EDC_SNAP_OFFSET              0x200u
+#define TME_EDC_SNAP_TAKE_MASK           0x00000001u  /* write */
+#define TME_EDC_SNAP_TAKE_SHIFT          0
+#define TME_EDC_SNAP_DONE_MASK           0x00000001u  /* read */
+#define TME_EDC_SNAP_DONE_SHIFT          0
+
+#define TME_EDC_TAP_RB_OFFSET            0x204u
+#define TME_EDC_TAP_RB_VALUE_MASK        0x0000FFFFu
+#define TME_EDC_TAP_RB_VALUE_SHIFT       0
+#define TME_EDC_LEVEL01_RB_OFFSET        0x208u
+#define TME_EDC_LEVEL23_RB_OFFSET        0x20Cu
+#define TME_EDC_THR01_RB_OFFSET          0x210u
+#define TME_EDC_THR2_RB_OFFSET           0x214u
+#define TME_EDC_LEVEL_RB_OFFSET(i)       (0x208u + 4u * ((unsigned)(i) / 2u))
+#define TME_EDC_THR_RB_OFFSET(i)         (0x210u + 4u * ((unsigned)(i) / 2u))
+
+#define TME_EDC_COEF_RB_OFFSET(j)        (0x280u + 4u * (unsigned)(j))
+#define TME_EDC_COEF_RB_VALUE_MASK       0x0000FFFFu
+#define TME_EDC_COEF_RB_VALUE_SHIFT      0
+
+#endif
