@@ -4,7 +4,10 @@ interface tme_error_if #(
     parameter int Y_W = 12
 );
   logic                      valid;
+  // The block fields of the tag are carried for the checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
   tme_pkg::tag_t             tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [  2*P-1:0] decision;
   logic          [      1:0] previous;
   logic          [P*Y_W-1:0] error;

@@ -13,7 +13,6 @@ package tme_pkg;
   localparam int AF = 20;  // fraction bits below every adaptive LSB
   localparam int B_W = 10;  // DFE tap
   localparam int BF = 9;
-  localparam int YF = 2;  // y unit is a quarter ADC code
   localparam int HIST_BINS = 64;
   localparam int HIST_W = 21;
 
@@ -23,7 +22,6 @@ package tme_pkg;
   localparam int AT_DFE_IN = 11;
   localparam int AT_SLICER_IN = 17;
   localparam int AT_ADAPT_IN = 18;
-  localparam int AT_RX_BITS = 20;
   localparam int AT_PUBLISH = 26;
   localparam int AT_THR_PUBLISH = 40;
   localparam int PUBLISH_LAG = 24;  // publish of word n used by block starts n+24 cycles on
@@ -99,9 +97,7 @@ package tme_pkg;
 
   // REGISTER DEFAULTS
   function automatic logic [FIELD_W-1:0] scaled_level(input int value, input int adc_w);
-    int scaled;
-    scaled = (value * (1 << adc_w)) / 256;
-    return FIELD_W'(scaled);
+    return FIELD_W'((value * (1 << adc_w)) / 256);
   endfunction
 
   function automatic cfg_t cfg_default(input int p, input int ntaps, input int adc_w,
