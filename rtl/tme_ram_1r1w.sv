@@ -57,7 +57,6 @@ module tme_ram_1r1w #(
     logic [        ROWS-1:0][PADDED_W-1:0] row_rd_data;
     logic [       ROW_W-1:0]               wr_row;
     logic [       ROW_W-1:0]               rd_row;
-    logic [       ROW_W-1:0]               rd_row_q;
     logic [MACRO_ADDR_W-1:0]               macro_wr_addr;
     logic [MACRO_ADDR_W-1:0]               macro_rd_addr;
 
@@ -65,24 +64,30 @@ module tme_ram_1r1w #(
 
     // ROW AND WORD ADDRESS
     if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] rd_row_q;
+
       assign wr_row = wr_addr[ADDR_W-1:MACRO_ADDR_W];
       assign rd_row = rd_addr[ADDR_W-1:MACRO_ADDR_W];
       assign macro_wr_addr = wr_addr[MACRO_ADDR_W-1:0];
       assign macro_rd_addr = rd_addr[MACRO_ADDR_W-1:0];
+
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      assign rd_data = row_rd_data[rd_row_q][WIDTH-1:0];
     end else begin : g_one_row
       assign wr_row = '0;
       assign rd_row = '0;
       assign macro_wr_addr = MACRO_ADDR_W'(wr_addr);
       assign macro_rd_addr = MACRO_ADDR_W'(rd_addr);
-    end
 
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
-      end
+      // A single row is read directly. A row register would hold no value
+      // before the first read and could then index past the row.
+      assign rd_data = row_rd_data[0][WIDTH-1:0];
     end
-
-    assign rd_data = row_rd_data[rd_row_q][WIDTH-1:0];
 
     // MACRO ARRAY
     // Mask bits are held high so that every bit of the word is written.
