@@ -348,10 +348,21 @@ symbols (P per word) to ``2**ATC.WIN`` or more. Then, for each threshold:
 
 In PAM4 the three moved thresholds are kept only if each neighbour pair stays
 at least ``2**ATC.BIN`` apart. Otherwise all three keep their old values. The
-result is published at cycle ``t_j + 40`` for the closing word j, and the
-block that starts with word m uses it when ``t_m >= t_j + 30``. The next window
-starts with the first counted word m with ``t_m >= t_j + 30``, centred on the
-new thresholds. Words in between are not counted.
+result is published at cycle ``t_j + 40`` for the closing word j, tagged with
+the epoch of word j, and the slicer's own thresholds take it in that cycle. A
+block that starts with word m uses it when ``t_m >= t_j + 30`` and m is of the
+same epoch as j. The next window starts with the first counted word m with
+``t_m >= t_j + 30``. Words in between are not counted.
+
+A symbol is binned against the slicer's thresholds in the cycle its word
+reaches the slicer (``t_n + 17``), so a window that spans a change of the
+slicer's thresholds is binned against both. A flagged word restarts the
+window, including during the uncounted words after a close, and is the first
+word of the new window when it is counted. A search whose closing word j has a
+flagged word f with ``t_f - t_j <= 22`` is dropped and publishes nothing.
+A later flagged word leaves the search to finish, and its result is published
+but used only by blocks of its own epoch. When the flagged word reloads the
+thresholds, it is binned against the reloaded values.
 
 Configuration, commit and epochs
 --------------------------------
@@ -377,7 +388,7 @@ At the flagged word:
 - A modulation change resets the DFE carry to symbol 0.
 - Step, algorithm, position and leakage changes keep every accumulator.
 - The threshold-control window restarts at the flagged word, and a valley
-  search from older words is dropped.
+  search is dropped as stated under threshold control.
 
 Adaptation applies the reload, the mask and the new settings before it takes
 the flagged word's own update. Without a reload, a consumer keeps what it held when the flag arrived until

@@ -1,0 +1,207 @@
+// Assertions bound into the slicer.
+module tme_slicer_checker #(
+    parameter int P   = 8,
+    parameter int Y_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input tme_pkg::tag_t in_tag,
+    input logic [2*P-1:0] in_decision,
+    input logic pam4,
+    input logic held_pam4,
+    input logic [2:0] held_bin_shift,
+    input logic [tme_pkg::EPOCH_W-1:0] epoch,
+    input logic swap,
+    input logic reload,
+    input logic pending_valid,
+    input logic [3:0][Y_W-1:0] level_now,
+    input logic [3:0][Y_W-1:0] level_current,
+    input logic err_valid,
+    input tme_pkg::tag_t err_tag,
+    input logic [2*P-1:0] err_decision,
+    input logic rx_valid,
+    input logic thr_valid,
+    input logic [tme_pkg::EPOCH_W-1:0] thr_epoch,
+    input logic [3*Y_W-1:0] thr_thr,
+    input logic closing,
+    input logic restart,
+    input logic hold,
+    input logic [4:0] age,
+    input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] histogram,
+    input logic search_start,
+    input logic [1:0] search_select,
+    input logic search_done,
+    input logic [1:0] done_select
+);
+
+  localparam int PUBLISH_AGE = tme_pkg::AT_THR_PUBLISH - tme_pkg::AT_SLICER_IN;
+  localparam int HOLD_CYCLES = tme_pkg::THR_LAG - 1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  function automatic logic ordered(input logic [3*Y_W-1:0] value, input logic [2:0] shift);
+    logic signed [Y_W:0] low;
+    logic signed [Y_W:0] middle;
+    logic signed [Y_W:0] high;
+    logic signed [Y_W:0] gap;
+    low = (Y_W + 1)'($signed(value[0+:Y_W]));
+    middle = (Y_W + 1)'($signed(value[Y_W+:Y_W]));
+    high = (Y_W + 1)'($signed(value[2*Y_W+:Y_W]));
+    gap = (Y_W + 1)'(1) << shift;
+    return (middle - low >= gap) && (high - middle >= gap);
+  endfunction
+
+  // WORD TAGS
+  a_flag_starts_block :
+  assert property (disable iff (!rst_n) in_valid && in_tag.flag |-> in_tag.block_start);
+
+  a_block_shape :
+  assert property (disable iff (!rst_n)
+    in_valid |-> (pam4 ? (in_tag.block_start && in_tag.block_end)
+                       : (in_tag.block_start != in_tag.block_end)));
+
+  a_epoch_held :
+  assert property (disable iff (!rst_n) in_valid && !in_tag.flag |-> in_tag.epoch == epoch);
+
+  // ERROR PORT
+  a_error_follows :
+  assert property (disable iff (!rst_n) $past(rst_n) |-> err_valid == $past(in_valid));
+
+  a_error_tag :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && err_valid |-> err_tag == $past(
+      in_tag
+  ) && err_decision == $past(
+      in_decision
+  ));
+
+  // LEVELS
+  a_levels_at_block_start :
+  assert property (disable iff (!rst_n) !swap && !reload |=> level_current == $past(level_current));
+
+  a_levels_used :
+  assert property (disable iff (!rst_n) !swap && !reload |-> level_now == level_current);
+
+  a_swap_needs_pending :
+  assert property (disable iff (!rst_n) swap |-> pending_valid && in_tag.block_start);
+
+  // BLOCK OUTPUT
+  a_rx_quiet_in_reset :
+  assert property (!rst_n |-> !rx_valid);
+
+  a_rx_from_block_end :
+  assert property (rx_valid |-> $past(in_valid && in_tag.block_end, 3));
+
+  a_rx_for_block_end :
+  assert property (disable iff (!rst_n) $past(
+      rst_n, 3
+  ) && $past(
+      rst_n, 2
+  ) && $past(
+      rst_n
+  ) && $past(
+      in_valid && in_tag.block_end, 3
+  ) |-> rx_valid);
+
+  // THRESHOLD PUBLISH
+  a_publish_quiet_in_reset :
+  assert property (!rst_n |-> !thr_valid);
+
+  a_publish_after_close :
+  assert property (disable iff (!rst_n)
+    closing ##1 (!restart && rst_n) [* PUBLISH_AGE - 1] |=> thr_valid);
+
+  // The window close lies 23 cycles back, and a shift register of that depth is wanted.
+  // verilator lint_off TICKCOUNT
+  a_publish_has_close :
+  assert property (disable iff (!rst_n) thr_valid |-> $past(closing, PUBLISH_AGE));
+  // verilator lint_on TICKCOUNT
+
+  a_publish_spacing :
+  assert property (disable iff (!rst_n) thr_valid |=> !thr_valid [* HOLD_CYCLES]);
+
+  a_publish_epoch :
+  assert property (disable iff (!rst_n) thr_valid |-> thr_epoch == epoch);
+
+  a_publish_ordered :
+  assert property (disable iff (!rst_n) thr_valid && held_pam4 && (thr_thr != $past(
+      thr_thr
+  )) |-> ordered(
+      thr_thr, held_bin_shift
+  ));
+
+  a_thresholds_held :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && !thr_valid && !$past(
+      reload
+  ) |-> thr_thr == $past(
+      thr_thr
+  ));
+
+  // WINDOW AND SEARCH
+  a_hold_after_close :
+  assert property (disable iff (!rst_n) closing |=> hold && age == 5'd1);
+
+  a_hold_length :
+  assert property (disable iff (!rst_n) hold && !restart && age < 5'(HOLD_CYCLES) |=> hold);
+
+  // The search reads the bins over several cycles, so they must not move under it.
+  a_bins_still_under_search :
+  assert property (disable iff (!rst_n) hold && age >= 5'd5 && age <= 5'd7 |-> histogram == $past(
+      histogram
+  ));
+
+  a_search_select :
+  assert property (disable iff (!rst_n) search_start |-> search_select <= 2'd2);
+
+  a_search_order :
+  assert property (disable iff (!rst_n)
+    search_start && search_select != 2'd2 && !restart
+        |=> search_start && search_select == $past(
+      search_select
+  ) + 2'd1);
+
+  a_search_result :
+  assert property (disable iff (!rst_n) search_done |-> done_select <= 2'd2);
+
+endmodule
+
+bind tme_slicer tme_slicer_checker #(
+    .P  (P),
+    .Y_W(ADC_W + 4)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (in.valid),
+    .in_tag        (in.tag),
+    .in_decision   (in.decision),
+    .pam4          (pam4),
+    .held_pam4     (pam4_q),
+    .held_bin_shift(atc_bin_q),
+    .epoch         (epoch_q),
+    .swap          (swap),
+    .reload        (reload),
+    .pending_valid (pending_valid_q),
+    .level_now     (level_now),
+    .level_current (level_q),
+    .err_valid     (err.valid),
+    .err_tag       (err.tag),
+    .err_decision  (err.decision),
+    .rx_valid      (rx_valid),
+    .thr_valid     (thr.valid),
+    .thr_epoch     (thr.epoch),
+    .thr_thr       (thr.thr),
+    .closing       (u_atc.closing),
+    .restart       (u_atc.restart),
+    .hold          (u_atc.hold_q),
+    .age           (u_atc.age_q),
+    .histogram     (u_atc.histogram),
+    .search_start  (u_atc.search_start),
+    .search_select (u_atc.search_select),
+    .search_done   (u_atc.search_done),
+    .done_select   (u_atc.done_select)
+);

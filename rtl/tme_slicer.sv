@@ -1,0 +1,303 @@
+// Slicer error, Gray demapping, NRZ block packing and threshold control.
+module tme_slicer #(
+    parameter int P     = 8,
+    parameter int ADC_W = 8
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+           tme_cfg_if.sink                cfg,
+           tme_decision_if.sink           in,
+           tme_level_if.sink              level,
+           tme_error_if.source            err,
+           tme_thr_if.source              thr,
+    output logic                [2*P-1:0] rx_bits,
+    output logic                          rx_valid
+);
+
+  import tme_pkg::*;
+
+  localparam int Y_W = ADC_W + 4;
+  localparam int X_W = Y_W + 1;
+  localparam cfg_t DEFAULTS = cfg_default(P, MAX_NTAPS, ADC_W, 12, MAX_POS_BUILT);
+
+  // A level publish at cycle c serves block starts at c + 15 and later, so it waits 14
+  // cycles before it may enter the pending set.
+  localparam int LEVEL_DELAY = AT_SLICER_IN - (AT_PUBLISH - PUBLISH_LAG) - 1;
+
+  localparam logic signed [X_W:0] ERROR_MAX = (X_W + 1)'((1 << (Y_W - 1)) - 1);
+  localparam logic signed [X_W:0] ERROR_MIN = -(X_W + 1)'(1 << (Y_W - 1));
+
+  // WORD CONTROL
+  logic                restart;
+  logic                reload;
+  logic                swap;
+  logic                arrival;
+  logic                pending_valid_q;
+  logic [3:0][Y_W-1:0] pending_level_q;
+  logic [3:0][Y_W-1:0] level_q;
+  logic [3:0][Y_W-1:0] level_now;
+
+  assign restart = in.valid && in.tag.flag;
+  assign reload = restart && (cfg.active.reload_lvl || cfg.active.mod_change);
+  assign swap = in.valid && in.tag.block_start && !in.tag.flag && pending_valid_q;
+
+  // SETTINGS OF THE CURRENT EPOCH
+  logic               pam4_q;
+  logic               atc_en_q;
+  logic [        4:0] atc_win_q;
+  logic [        2:0] atc_bin_q;
+  logic [        1:0] atc_smooth_q;
+  logic [        7:0] atc_step_q;
+  logic [EPOCH_W-1:0] epoch_q;
+
+  logic               pam4;
+  logic               atc_en;
+  logic [        4:0] atc_win;
+  logic [        2:0] atc_bin;
+
+  assign pam4 = restart ? cfg.active.pam4 : pam4_q;
+  assign atc_en = restart ? cfg.active.atc_en : atc_en_q;
+  assign atc_win = restart ? cfg.active.atc_win : atc_win_q;
+  assign atc_bin = restart ? cfg.active.atc_bin : atc_bin_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pam4_q       <= DEFAULTS.pam4;
+      atc_en_q     <= DEFAULTS.atc_en;
+      atc_win_q    <= DEFAULTS.atc_win;
+      atc_bin_q    <= DEFAULTS.atc_bin;
+      atc_smooth_q <= DEFAULTS.atc_smooth;
+      atc_step_q   <= DEFAULTS.atc_step;
+      epoch_q      <= '0;
+    end else if (restart) begin
+      pam4_q       <= cfg.active.pam4;
+      atc_en_q     <= cfg.active.atc_en;
+      atc_win_q    <= cfg.active.atc_win;
+      atc_bin_q    <= cfg.active.atc_bin;
+      atc_smooth_q <= cfg.active.atc_smooth;
+      atc_step_q   <= cfg.active.atc_step;
+      epoch_q      <= in.tag.epoch;
+    end
+  end
+
+  // LEVEL PUBLISH DELAY
+  logic [LEVEL_DELAY-1:0]              delayed_valid_q;
+  logic [LEVEL_DELAY-1:0][EPOCH_W-1:0] delayed_epoch_q;
+  logic [LEVEL_DELAY-1:0][  4*Y_W-1:0] delayed_level_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delayed_valid_q <= '0;
+    end else begin
+      delayed_valid_q <= {delayed_valid_q[LEVEL_DELAY-2:0], level.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    delayed_epoch_q <= {delayed_epoch_q[LEVEL_DELAY-2:0], level.epoch};
+    delayed_level_q <= {delayed_level_q[LEVEL_DELAY-2:0], level.level};
+  end
+
+  // A publish of an older epoch is dropped, and so is one that meets the flagged word.
+  assign arrival = delayed_valid_q[LEVEL_DELAY-1] &&
+      (delayed_epoch_q[LEVEL_DELAY-1] == epoch_q) && !restart;
+
+  // PENDING AND CURRENT LEVELS
+  for (genvar i = 0; i < 4; i++) begin : g_level
+    always_comb begin
+      if (reload) begin
+        level_now[i] = cfg.active.level[i][Y_W-1:0];
+      end else if (swap) begin
+        level_now[i] = pending_level_q[i];
+      end else begin
+        level_now[i] = level_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        level_q[i] <= DEFAULTS.level[i][Y_W-1:0];
+      end
+    end else begin
+      level_q <= level_now;
+      if (arrival) begin
+        pending_valid_q <= 1'b1;
+      end else if (restart || swap) begin
+        pending_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrival) begin
+      pending_level_q <= delayed_level_q[LEVEL_DELAY-1];
+    end
+  end
+
+  // ERRORS AND BITS PER SYMBOL
+  logic [P*Y_W-1:0] error_now;
+  logic [  2*P-1:0] gray_bits;
+  logic [    P-1:0] nrz_bits;
+
+  for (genvar k = 0; k < P; k++) begin : g_symbol
+    logic        [    1:0] decision;
+    logic signed [X_W-1:0] sample;
+    logic signed [Y_W-1:0] target;
+    logic signed [  X_W:0] difference;
+
+    assign decision = in.decision[2*k+:2];
+    assign sample = in.slicer_in[k*X_W+:X_W];
+    assign target = level_now[decision];
+    assign difference = (X_W + 1)'(target) - (X_W + 1)'(sample);
+
+    always_comb begin
+      if (difference > ERROR_MAX) begin
+        error_now[k*Y_W+:Y_W] = ERROR_MAX[Y_W-1:0];
+      end else if (difference < ERROR_MIN) begin
+        error_now[k*Y_W+:Y_W] = ERROR_MIN[Y_W-1:0];
+      end else begin
+        error_now[k*Y_W+:Y_W] = difference[Y_W-1:0];
+      end
+    end
+
+    assign gray_bits[2*k] = decision[1];
+    assign gray_bits[2*k+1] = decision[1] ^ decision[0];
+    assign nrz_bits[k] = (decision == 2'd3);
+  end
+
+  // ERROR OUTPUT
+  logic             err_valid_q;
+  tag_t             err_tag_q;
+  logic [  2*P-1:0] err_decision_q;
+  logic [      1:0] err_previous_q;
+  logic [P*Y_W-1:0] err_error_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= in.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_tag_q      <= in.tag;
+    err_decision_q <= in.decision;
+    err_previous_q <= in.previous;
+    err_error_q    <= error_now;
+  end
+
+  assign err.valid = err_valid_q;
+  assign err.tag = err_tag_q;
+  assign err.decision = err_decision_q;
+  assign err.previous = err_previous_q;
+  assign err.error = err_error_q;
+
+  // GRAY STAGE
+  logic           bits_valid_q;
+  logic           bits_start_q;
+  logic           bits_end_q;
+  logic [2*P-1:0] bits_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bits_valid_q <= 1'b0;
+    end else begin
+      bits_valid_q <= in.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bits_start_q <= in.tag.block_start;
+    bits_end_q   <= in.tag.block_end;
+    bits_q       <= pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
+  end
+
+  // NRZ PACKING
+  logic           packed_valid_q;
+  logic [2*P-1:0] packed_q;
+  logic [  P-1:0] first_half_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packed_valid_q <= 1'b0;
+    end else begin
+      packed_valid_q <= bits_valid_q && bits_end_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bits_valid_q && bits_start_q && !bits_end_q) begin
+      first_half_q <= bits_q[P-1:0];
+    end
+    packed_q <= bits_start_q ? bits_q : {bits_q[P-1:0], first_half_q};
+  end
+
+  // OUTPUT REGISTER
+  logic           rx_valid_q;
+  logic [2*P-1:0] rx_bits_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_valid_q <= 1'b0;
+    end else begin
+      rx_valid_q <= packed_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rx_bits_q <= packed_q;
+  end
+
+  // The valid is masked with rst_n so that no block is shown in the first reset cycle.
+  assign rx_bits  = rx_bits_q;
+  assign rx_valid = rx_valid_q && rst_n;
+
+  // THRESHOLD CONTROL
+  logic [        2:0][Y_W-1:0] reload_threshold;
+  logic [        2:0][Y_W-1:0] threshold;
+  logic                        publish;
+  logic [EPOCH_W-1:0]          publish_epoch;
+
+  for (genvar i = 0; i < 3; i++) begin : g_threshold
+    assign reload_threshold[i] = cfg.active.thr[i][Y_W-1:0];
+  end
+
+  tme_slicer_atc #(
+      .P(P),
+      .X_W(X_W),
+      .Y_W(Y_W),
+      .RESET_THRESHOLD({
+        DEFAULTS.thr[2][Y_W-1:0], DEFAULTS.thr[1][Y_W-1:0], DEFAULTS.thr[0][Y_W-1:0]
+      })
+  ) u_atc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .word_valid      (in.valid),
+      .restart         (restart),
+      .reload          (reload),
+      .freeze          (in.tag.freeze),
+      .slicer_in       (in.slicer_in),
+      .pam4            (pam4),
+      .enable          (atc_en),
+      .window          (atc_win),
+      .bin_shift       (atc_bin),
+      .held_pam4       (pam4_q),
+      .held_bin_shift  (atc_bin_q),
+      .held_smooth     (atc_smooth_q),
+      .held_step       (atc_step_q),
+      .epoch           (epoch_q),
+      .reload_threshold(reload_threshold),
+      .threshold       (threshold),
+      .publish         (publish),
+      .publish_epoch   (publish_epoch)
+  );
+
+  assign thr.valid = publish && rst_n;
+  assign thr.epoch = publish_epoch;
+  assign thr.thr   = threshold;
+
+endmodule
