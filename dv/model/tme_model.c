@@ -286,6 +286,7 @@ static struct {
     /* measurements */
     struct vector errors;      /* int16_t per decided symbol */
     struct vector decisions;   /* int8_t per decided symbol */
+    struct vector true_errors; /* int32_t per decided symbol against the transmitted symbol */
     struct vector transmitted; /* int8_t per transmitted symbol */
 } m;
 
@@ -506,6 +507,7 @@ static int shadow_legal(unsigned addr, uint32_t value)
     switch (addr) {
     case TME_EDC_MODE_OFFSET:
     case TME_EDC_GAIN_OFFSET:
+    case TME_EDC_LOS_DEASSERT_OFFSET:
         return 1;
     case TME_EDC_STEP_OFFSET:
         leak = FIELD(value, TME_EDC_STEP_LEAK);
@@ -616,6 +618,7 @@ static void datapath_reset(void)
     vector_clear(&m.errors);
     vector_clear(&m.decisions);
     vector_clear(&m.transmitted);
+    vector_clear(&m.true_errors);
     tme_wiener_reset();
 }
 
@@ -633,10 +636,11 @@ static void register_reset(void)
 void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_pos)
 {
     struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
-                               &m.block_queue, &m.errors, &m.decisions, &m.transmitted};
+                               &m.block_queue, &m.errors, &m.decisions, &m.transmitted,
+                               &m.true_errors};
     size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
                       sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
-                      sizeof(int8_t)};
+                      sizeof(int8_t), sizeof(int32_t)};
 
     for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
         vector_init(queues[i], sizes[i]);
@@ -1196,13 +1200,17 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     m.nrz_second = !cfg->pam4 && block_start;
 
     /* measurements */
+    record_symbols(symbols);
     for (int p = 0; p < m.p; p++) {
         int16_t *e = vector_push(&m.errors);
         int8_t *dec = vector_push(&m.decisions);
+        int32_t *true_error = vector_push(&m.true_errors);
+        long long q = (long long)m.errors.count - 1 - m.dsym;
+        int8_t sent = q >= 0 ? *(int8_t *)vector_at(&m.transmitted, (size_t)q) : -1;
         *e = (int16_t)error[p];
         *dec = (int8_t)decision[p];
+        *true_error = sent >= 0 ? (int32_t)(m.consumer.level[sent] - x[p]) : INT32_MIN;
     }
-    record_symbols(symbols);
     tme_wiener_word(u_word, symbols);
 
     /* threshold control */
@@ -1428,9 +1436,11 @@ void tme_model_stats(long long from_symbol, double *mse, long long *symbol_error
     if (from_symbol < 0)
         from_symbol = 0;
     for (long long k = from_symbol; k < (long long)m.errors.count; k++) {
-        int16_t e = *(int16_t *)vector_at(&m.errors, (size_t)k);
+        int32_t e = *(int32_t *)vector_at(&m.true_errors, (size_t)k);
         int8_t d = *(int8_t *)vector_at(&m.decisions, (size_t)k);
         long long q = k - m.dsym;
+        if (e == INT32_MIN)
+            continue;
         square += (double)e * (double)e;
         counted++;
         if (q >= 0 && q < (long long)m.transmitted.count) {

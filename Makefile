@@ -1,0 +1,62 @@
+# Thames-EDC build and test entry points.
+
+BUILD_DIR ?= build
+DFE_LIST := rtl/tme_edc_dfe.f
+
+include tools/tools.mk
+-include dv/tests.mk
+
+# Configurations checked by lint and elab: product, smallest layout, T/2 and narrow widths
+LINT_CONFIGS := \
+  P=100,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
+  P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
+  P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
+
+comma := ,
+params_g = $(foreach p,$(subst $(comma), ,$(1)),-G$(p))
+params_gatesyn = $(foreach p,$(subst $(comma), ,$(1)),-G $(p))
+
+.PHONY: all lint elab formal synth clean
+
+all: lint test elab
+
+# LINT
+lint:
+	@set -e; for cfg in $(LINT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "lint verilator $$cfg"; \
+	  verilator --lint-only -Wall --top-module tme_edc $$args -F $(DFE_LIST); \
+	  echo "lint slang $$cfg"; \
+	  slang --top tme_edc -Werror $$args -F $(DFE_LIST) > /dev/null; \
+	done
+	@echo "lint: passed"
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@set -e; for cfg in $(LINT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G /' | tr '\n' ' '); \
+	  echo "elab $$cfg"; \
+	  $(call ELAB,$(DFE_LIST),$$args); \
+	done
+	@echo "elab: passed"
+
+# FORMAL
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f -d $(BUILD_DIR)/formal/dfe_serial dv/formal/tme_dfe_serial.sby
+
+# SYNTHESIS
+SYNTH_CONFIGS := p100 p8
+SYNTH_PARAMS_p100 := P=100 NTAPS=31 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=8
+SYNTH_PARAMS_p8 := P=8 NTAPS=31 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=8
+
+synth: $(addprefix synth-,$(SYNTH_CONFIGS))
+
+synth-%:
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	$(call SYNTH,$(DFE_LIST),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*)
+	@grep -h "FLOW-040" $(BUILD_DIR)/synth/$*/synth.log || (echo "synth-$*: no timing summary in the log"; exit 1)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+import tomllib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TESTS_FILE = ROOT / "dv" / "tests" / "tests.toml"
+CHANNEL = ROOT / "dv" / "scripts" / "tme_channel.py"
+FILELIST = "dv/tb/tb.f"
+TOP = "tb_tme_edc"
+DUT = "tme_edc"
+MODEL_SOURCES = ("dv/model/tme_model.c", "dv/model/tme_wiener.c")
+PARAM_ORDER = ("P", "NTAPS", "ADC_W", "COEF_W", "SPS", "MAX_POS")
+ERROR_LINE = re.compile(r"^(%?Error|ERROR|FATAL|%Fatal)", re.IGNORECASE)
+
+
+# TEST LIST
+def load_tests(path):
+    with open(path, "rb") as handle:
+        data = tomllib.load(handle)
+    defaults = data.get("defaults", {})
+    tests = []
+    for entry in data.get("test", []):
+        test = dict(defaults)
+        test.update(entry)
+        test["params"] = {**defaults.get("params", {}), **entry.get("params", {})}
+        test.setdefault("test", test["name"])
+        test.setdefault("plusargs", [])
+        test.setdefault("seed", 1)
+        test.setdefault("suite", "ci")
+        test.setdefault("timeout", 600)
+        tests.append(test)
+    names = [test["name"] for test in tests]
+    duplicates = {name for name in names if names.count(name) > 1}
+    if duplicates:
+        sys.exit(f"duplicate test names in {path}: {', '.join(sorted(duplicates))}")
+    return tests
+
+
+def config_key(test):
+    return tuple((name, test["params"][name]) for name in PARAM_ORDER if name in test["params"])
+
+
+def config_name(key):
+    return "_".join(f"{name.lower()}{value}" for name, value in key)
+
+
+# RECORDS
+def record_path(build, test):
+    params = test["params"]
+    folder = build / "records" / f"sps{params.get('SPS', 1)}_adc{params.get('ADC_W', 8)}"
+    return folder / f"{test['record']}.rec"
+
+
+def make_record(path, test):
+    if path.exists():
+        return None
+    params = test["params"]
+    command = [sys.executable, str(CHANNEL), "--out", str(path.parent), "--case", test["record"],
+               "--sps", str(params.get("SPS", 1)), "--adc-w", str(params.get("ADC_W", 8))]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0 or not path.exists():
+        return f"record {test['record']} not made: {result.stderr.strip()[-300:]}"
+    return None
+
+
+# COMMANDS
+def template(name):
+    value = os.environ.get(name)
+    if not value:
+        raise RuntimeError(f"{name} is not set (tools/tools.mk exports it)")
+    return value
+
+
+def plusargs(test, build):
+    args = [f"+test={test['test']}", f"+seed={test['seed']}"] + list(test["plusargs"])
+    if "record" in test:
+        args.append(f"+record={record_path(build, test)}")
+    return args
+
+
+def simulator_command(test, build, sources, filelist=FILELIST):
+    param_template = template("TME_SIM_PARAM")
+    params = [param_template.format(name=name, value=value) for name, value in config_key(test)]
+    extra = ""
+    if test.get("random_init"):
+        extra = template("TME_SIM_RANDOM_INIT").format(seed=test["seed"], module=DUT)
+    return template("TME_SIM").format(
+        top=TOP, seed=test["seed"], filelist=filelist, sources=" ".join(sources),
+        params=" ".join(params), plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)),
+        extra=extra)
+
+
+# Build and run templates (used for Verilator) compile a configuration once.
+def build_command(key, build, sources):
+    params = [template("TME_SIM_PARAM").format(name=name, value=value) for name, value in key]
+    return template("TME_BUILD").format(
+        top=TOP, filelist=FILELIST, sources=" ".join(sources), params=" ".join(params),
+        out=build / "obj" / config_name(key))
+
+
+def run_command(test, build):
+    extra = ""
+    if test.get("random_init"):
+        extra = os.environ.get("TME_RUN_RANDOM_INIT", "").format(seed=test["seed"], module=DUT)
+    return template("TME_RUN").format(
+        out=build / "obj" / config_name(config_key(test)), seed=test["seed"],
+        plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)), extra=extra)
+
+
+# RUNS
+def judge(test, returncode, output):
+    closing = f"{test['test']}: PASS"
+    lines = output.splitlines()
+    errors = [line for line in lines if ERROR_LINE.match(line.strip())]
+    if returncode != 0:
+        first = errors[0].strip() if errors else f"exit code {returncode}"
+        return False, first
+    if errors:
+        return False, errors[0].strip()
+    if closing not in (line.strip() for line in lines):
+        return False, f"no closing line '{closing}'"
+    return True, ""
+
+
+def run_one(test, build, command):
+    log = build / "logs" / f"{test['name']}.log"
+    start = time.monotonic()
+    process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=test["timeout"])
+        passed, reason = judge(test, process.returncode, output)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        passed, reason = False, f"timeout: wall-clock limit of {test['timeout']} s"
+    elapsed = time.monotonic() - start
+    log.write_text(f"$ {command}\n{output}")
+    return passed, reason, elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Runs the top-level tests listed in tests.toml.")
+    parser.add_argument("--suite", default="ci", help="ci, long or all")
+    parser.add_argument("--only", action="append", default=[], help="run only these test names")
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "tests")
+    parser.add_argument("--tests", type=Path, default=TESTS_FILE)
+    parser.add_argument("--mode", choices=("sim", "build"), default="sim",
+                        help="sim: one simulator command per test; build: TME_BUILD once per "
+                             "configuration, then TME_RUN per test")
+    parser.add_argument("--filter", default="", help="run only tests whose entry has this key set")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--filelist", default=FILELIST, help="testbench file list")
+    parser.add_argument("--report", type=Path, help="write one verdict line per test to this file")
+    args = parser.parse_args()
+
+    tests = load_tests(args.tests)
+    if args.only:
+        unknown = set(args.only) - {t["name"] for t in tests}
+        if unknown:
+            sys.exit(f"unknown test names: {', '.join(sorted(unknown))}")
+        tests = [t for t in tests if t["name"] in args.only]
+    elif args.suite != "all":
+        tests = [t for t in tests if t["suite"] == args.suite]
+    if args.filter:
+        tests = [t for t in tests if t.get(args.filter)]
+    if args.list:
+        for test in tests:
+            print(test["name"])
+        return 0
+    if not tests:
+        print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    build = args.build.resolve()
+    (build / "logs").mkdir(parents=True, exist_ok=True)
+    sources = list(MODEL_SOURCES)
+    missing = [source for source in sources if not (ROOT / source).exists()]
+
+    # records and builds
+    broken = {}
+    if missing:
+        broken = {test["name"]: f"missing {', '.join(missing)}" for test in tests}
+    for test in tests:
+        if "record" in test:
+            problem = make_record(record_path(build, test), test)
+            if problem:
+                broken[test["name"]] = problem
+    commands = {}
+    try:
+        if args.mode == "build":
+            built = {}
+            for key in sorted({config_key(t) for t in tests}):
+                (build / "obj" / config_name(key)).mkdir(parents=True, exist_ok=True)
+                command = build_command(key, build, sources)
+                result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
+                                        text=True)
+                (build / "logs" / f"build_{config_name(key)}.log").write_text(
+                    f"$ {command}\n{result.stdout}{result.stderr}")
+                built[key] = result.returncode == 0
+            for test in tests:
+                if not built[config_key(test)]:
+                    broken.setdefault(test["name"], f"build of {config_name(config_key(test))} failed")
+                commands[test["name"]] = run_command(test, build)
+        else:
+            for test in tests:
+                commands[test["name"]] = simulator_command(test, build, sources, args.filelist)
+    except RuntimeError as problem:
+        for test in tests:
+            broken.setdefault(test["name"], str(problem))
+
+    # runs
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for test in tests:
+            if test["name"] in broken:
+                results[test["name"]] = (False, f"cannot run: {broken[test['name']]}", 0.0)
+            else:
+                futures[pool.submit(run_one, test, build, commands[test["name"]])] = test
+        for future in concurrent.futures.as_completed(futures):
+            results[futures[future]["name"]] = future.result()
+
+    # summary
+    passed = failed = 0
+    known_failing = []
+    known_passing = []
+    for test in tests:
+        ok, reason, elapsed = results[test["name"]]
+        known = test.get("known_issue")
+        if known:
+            state = "KNOWN" if not ok else "FIXED"
+            (known_passing if ok else known_failing).append(test["name"])
+        else:
+            state = "PASS" if ok else "FAIL"
+            passed += ok
+            failed += not ok
+        line = f"{state:5}  {test['name']:28} {elapsed:7.1f} s"
+        if reason:
+            line += f"  {reason}"
+        if known:
+            line += f"  [known issue: {known}]"
+        print(line)
+    if known_failing:
+        print(f"known issues still failing: {len(known_failing)} ({', '.join(known_failing)})")
+    if known_passing:
+        print(f"known issues now passing: {len(known_passing)} ({', '.join(known_passing)})")
+    if args.report:
+        with args.report.open("w") as report:
+            for test in tests:
+                ok, reason, _ = results[test["name"]]
+                verdict = "PASS" if ok else "TIMEOUT" if reason.startswith("timeout") else \
+                    "CANNOT_RUN" if reason.startswith("cannot run") else "FAIL"
+                report.write(f"{verdict} {test['name']} {reason}\n")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,853 @@
+package tme_tb_pkg;
+
+  import tme_tb_regs_pkg::*;
+
+  // REFERENCE MODEL
+  import "DPI-C" function void tme_model_init(input int p, input int ntaps, input int adc_w,
+                                              input int coef_w, input int sps, input int max_pos);
+  import "DPI-C" function void tme_model_cycle(input longint cycle, input int rst_n,
+                                               input int presetn);
+  import "DPI-C" function void tme_model_word(input longint cycle, input int samples[256],
+                                              input int symbols[128]);
+  import "DPI-C" function int tme_model_apb(input longint cycle, input int write, input int addr,
+                                            input int unsigned wdata, input int strb,
+                                            output int unsigned rdata);
+  import "DPI-C" function int tme_model_pop_block(output longint cycle,
+                                                  output int unsigned bits[8]);
+  import "DPI-C" function int tme_model_los(input longint cycle);
+  import "DPI-C" function int tme_model_irq(input longint cycle);
+  import "DPI-C" function void tme_model_stats(input longint from_symbol, output real mse,
+                                               output longint symbol_errors, output longint count);
+  import "DPI-C" function real tme_model_wiener(output real coef[31], output real tap);
+  import "DPI-C" function void tme_model_state(output int coef[31], output int tap,
+                                               output int levels[4], output int thresholds[3]);
+
+  // BUILD PARAMETERS
+  class tme_tb_params;
+    int p;
+    int ntaps;
+    int adc_w;
+    int coef_w;
+    int sps;
+    int max_pos;
+    int ns;
+    int ds;
+    int dsym;
+    int y_w;
+
+    function new(int p, int ntaps, int adc_w, int coef_w, int sps, int max_pos);
+      this.p = p;
+      this.ntaps = ntaps;
+      this.adc_w = adc_w;
+      this.coef_w = coef_w;
+      this.sps = sps;
+      this.max_pos = max_pos;
+      ns = p * sps;
+      ds = decision_delay(ntaps, sps);
+      dsym = ds / sps;
+      y_w = adc_w + 4;
+    endfunction
+
+    function int code_max();
+      return (1 << (adc_w - 1)) - 1;
+    endfunction
+
+    function int code_min();
+      return -(1 << (adc_w - 1));
+    endfunction
+
+    function int max_cursor(int nact);
+      return (nact - 1 < ds) ? nact - 1 : ds;
+    endfunction
+  endclass
+
+  // RANDOM NUMBERS
+  // A private xorshift generator keeps every stream reproducible from +seed in
+  // any simulator, and avoids randomize() on the per-sample path.
+  class tme_rng;
+    local bit [63:0] state;
+
+    function new(int unsigned seed);
+      state = {32'h9E37_79B9, seed} ^ 64'h5DEE_CE66_D1CE_4E5B;
+      if (state == 0) state = 64'h1;
+      repeat (8) void'(next());
+    endfunction
+
+    function int unsigned next();
+      bit [63:0] product;
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      product = state * 64'h2545_F491_4F6C_DD1D;
+      return product[63:32];
+    endfunction
+
+    function int range(int low, int high);
+      int unsigned span;
+      span = high - low + 1;
+      return low + int'(next() % span);
+    endfunction
+
+    function bit chance(int percent);
+      return (next() % 100) < percent;
+    endfunction
+  endclass
+
+  // WORD SOURCES
+  class tme_word_source;
+    tme_tb_params prm;
+    tme_rng rng;
+    string kind = "pam4";  // record, zero, fullscale, random, pam4, nrz, flat
+    string path;
+    int fd;
+    bit record_pam4;
+    int record_symbols;
+    int passes;
+    longint symbols_out;
+    int fullscale_style;
+
+    function new(tme_tb_params prm, tme_rng rng);
+      this.prm = prm;
+      this.rng = rng;
+    endfunction
+
+    function void use_pattern(string kind);
+      if (fd != 0) $fclose(fd);
+      fd = 0;
+      this.kind = kind;
+      if (kind == "flat" && (prm.p < 64 || prm.adc_w != 8)) begin
+        $fatal(1, "flat pattern needs P >= 64 and ADC_W = 8");
+      end
+    endfunction
+
+    // Header lines carry "# key value". The samples of a record must match the build.
+    function void use_record(string path);
+      string line;
+      string key;
+      int value;
+      int header_sps = -1;
+      int header_adc_w = -1;
+      this.path = path;
+      kind = "record";
+      if (fd != 0) $fclose(fd);
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot open record %s", path);
+      while ($fgets(line, fd) > 0) begin
+        if (line.getc(0) != "#") break;
+        if ($sscanf(line, "# %s %d", key, value) == 2) begin
+          case (key)
+            "sps": header_sps = value;
+            "adc_w": header_adc_w = value;
+            "pam4": record_pam4 = value[0];
+            "symbols": record_symbols = value;
+            default: ;
+          endcase
+        end
+      end
+      if (header_sps != prm.sps || header_adc_w != prm.adc_w) begin
+        $fatal(1, "record %s has sps %0d adc_w %0d, build has SPS %0d ADC_W %0d", path,
+               header_sps, header_adc_w, prm.sps, prm.adc_w);
+      end
+      $fclose(fd);
+      fd = $fopen(path, "r");
+      passes = 0;
+    endfunction
+
+    // The record wraps at its end, so a run may be longer than the record.
+    function string record_line();
+      string line;
+      forever begin
+        if ($fgets(line, fd) == 0) begin
+          $fclose(fd);
+          fd = $fopen(path, "r");
+          passes++;
+          if (passes > 1000) $fatal(1, "record %s holds no samples", path);
+          continue;
+        end
+        if (line.getc(0) == "#" || line.len() < 3) continue;
+        return line;
+      end
+    endfunction
+
+    function int level_code(int symbol);
+      int outer;
+      outer = (3 << (prm.adc_w - 1)) / 4;
+      case (symbol)
+        0: return -outer;
+        1: return -outer / 3;
+        2: return outer / 3;
+        default: return outer;
+      endcase
+    endfunction
+
+    function void next(output int samples[256], output int symbols[128]);
+      int symbol;
+      int first;
+      int second;
+      for (int i = 0; i < 256; i++) samples[i] = 0;
+      for (int k = 0; k < 128; k++) symbols[k] = -1;
+      if (kind == "fullscale") fullscale_style = rng.range(0, 3);
+      if (kind == "flat") flat_word(samples);
+      for (int k = 0; k < prm.p; k++) begin
+        case (kind)
+          "record": begin
+            string line;
+            int fields;
+            line = record_line();
+            if (prm.sps == 1) fields = $sscanf(line, "%d %d", symbol, first);
+            else fields = $sscanf(line, "%d %d %d", symbol, first, second);
+            if (fields != 1 + prm.sps) begin
+              $fatal(1, "record %s: line '%s' does not hold %0d samples", path, line, prm.sps);
+            end
+            symbols[k] = symbol;
+            samples[k * prm.sps] = first;
+            if (prm.sps == 2) samples[k * prm.sps + 1] = second;
+          end
+          "zero": ;
+          "fullscale": begin
+            for (int s = 0; s < prm.sps; s++) begin
+              case (fullscale_style)
+                0: samples[k * prm.sps + s] = prm.code_max();
+                1: samples[k * prm.sps + s] = prm.code_min();
+                2: samples[k * prm.sps + s] = (k % 2) ? prm.code_max() : prm.code_min();
+                default: samples[k * prm.sps + s] = rng.chance(50) ? prm.code_max() : prm.code_min();
+              endcase
+            end
+          end
+          "random": begin
+            for (int s = 0; s < prm.sps; s++) begin
+              samples[k * prm.sps + s] = rng.range(prm.code_min(), prm.code_max());
+            end
+          end
+          "pam4", "nrz": begin
+            symbol = (kind == "pam4") ? rng.range(0, 3) : 3 * rng.range(0, 1);
+            symbols[k] = symbol;
+            for (int s = 0; s < prm.sps; s++) samples[k * prm.sps + s] = level_code(symbol);
+          end
+          default: ;
+        endcase
+      end
+      symbols_out += prm.p;
+    endfunction
+
+    // Codes -32 to 31 once each fill every bin of t_1's histogram once at unity
+    // gain and bin width 4, and the remaining lanes sit at the rails outside all
+    // three histograms. Every word repeats one shuffled order, so any P
+    // consecutive symbols hold each code once, whatever the FFE delay.
+    int flat_codes[128];
+    bit flat_ready;
+
+    function void flat_word(ref int samples[256]);
+      int swap;
+      int other;
+      if (!flat_ready) begin
+        for (int k = 0; k < prm.p; k++) begin
+          if (k < 64) flat_codes[k] = k - 32;
+          else flat_codes[k] = (k % 2) ? prm.code_max() : prm.code_min();
+        end
+        for (int k = prm.p - 1; k > 0; k--) begin
+          other = rng.range(0, k);
+          swap = flat_codes[k];
+          flat_codes[k] = flat_codes[other];
+          flat_codes[other] = swap;
+        end
+        flat_ready = 1'b1;
+      end
+      for (int k = 0; k < prm.p; k++) begin
+        for (int s = 0; s < prm.sps; s++) samples[k * prm.sps + s] = flat_codes[k];
+      end
+    endfunction
+  endclass
+
+  // SCOREBOARD
+  // Samples every cycle two time units before the rising edge that ends it, feeds
+  // the model in the order cycle, word, transfer, and compares every output.
+  class tme_scoreboard;
+    virtual tme_adc_if adc;
+    virtual tme_apb_if apb;
+    tme_tb_params prm;
+
+    longint cycle;
+    bit rst_seen;
+    bit presetn_seen;
+
+    // expected block
+    bit have_block;
+    longint block_cycle;
+    int unsigned block_bits[8];
+
+    // totals
+    longint words;
+    longint blocks;
+    longint transfers;
+    longint refused;
+    int errors;
+    int max_errors = 4;
+
+    // word index by cycle, for reports
+    longint recent_cycle[$];
+    longint recent_index[$];
+
+    // latency, PAM4 only
+    bit measure_latency;
+    longint latency_words[$];
+    int latency_min = 1 << 30;
+    int latency_max = -1;
+
+    // decisions against transmitted symbols, fixed modulation only
+    bit count_errors;
+    bit pam4 = 1'b1;
+    int transmitted[$];
+    longint decided;
+    longint decision_errors;
+    longint error_symbols[$];
+    longint dut_blocks_since_reset;
+
+    // los and irq seen at the ports
+    bit los_now;
+    bit irq_now;
+    longint los_high_cycles;
+
+    // first cycles after a reset
+    bit last_rst_n;
+    bit last_presetn;
+    int words_after_reset;
+    int accesses_after_reset;
+
+    // watchdog
+    int watchdog_limit = 4000;
+    int quiet_cycles;
+
+    function new(virtual tme_adc_if adc, virtual tme_apb_if apb, tme_tb_params prm);
+      this.adc = adc;
+      this.apb = apb;
+      this.prm = prm;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge adc.clk);
+        #3;
+        sample();
+        cycle++;
+      end
+    endtask
+
+    function void fail(string what);
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+      if (errors >= max_errors) begin
+        $display("stopping after %0d mismatches", errors);
+        $finish;
+      end
+    endfunction
+
+    function longint word_at(longint at_cycle);
+      foreach (recent_cycle[i]) if (recent_cycle[i] == at_cycle) return recent_index[i];
+      return -1;
+    endfunction
+
+    function void unpack_samples(output int samples[256]);
+      int value;
+      for (int i = 0; i < 256; i++) samples[i] = 0;
+      for (int i = 0; i < prm.ns; i++) begin
+        value = int'(adc.adc_data[i * prm.adc_w +: 8]) & ((1 << prm.adc_w) - 1);
+        if (value >= (1 << (prm.adc_w - 1))) value -= 1 << prm.adc_w;
+        samples[i] = value;
+      end
+    endfunction
+
+    function void sample();
+      int samples[256];
+      int symbols[128];
+      int expect_err;
+      int unsigned expect_rdata;
+      bit rst_n;
+      bit presetn;
+      bit expect_valid;
+      logic [255:0] expect_bits;
+      logic [255:0] mask;
+      bit progress;
+
+      rst_n = (adc.rst_n === 1'b1);
+      presetn = (apb.presetn === 1'b1);
+      tme_model_cycle(cycle, int'(rst_n), int'(presetn));
+
+      // input word
+      if (rst_n && adc.adc_valid === 1'b1) begin
+        unpack_samples(samples);
+        symbols = adc.symbol;
+        tme_model_word(cycle, samples, symbols);
+        recent_cycle.push_back(cycle);
+        recent_index.push_back(words);
+        if (recent_cycle.size() > 256) begin
+          void'(recent_cycle.pop_front());
+          void'(recent_index.pop_front());
+        end
+        words++;
+        if (measure_latency) latency_words.push_back(cycle);
+        if (count_errors) for (int k = 0; k < prm.p; k++) transmitted.push_back(symbols[k]);
+      end else if (rst_n && adc.adc_valid !== 1'b0 && rst_seen) begin
+        fail("adc_valid is unknown");
+      end
+
+      // register transfer
+      if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1) begin
+        expect_err = tme_model_apb(cycle, int'(apb.pwrite), int'(apb.paddr), apb.pwdata,
+                                   int'(apb.pstrb), expect_rdata);
+        transfers++;
+        progress = 1'b1;
+        if (expect_err != 0) refused++;
+        if (apb.pslverr !== expect_err[0]) begin
+          fail($sformatf("%s 0x%03h data 0x%08h strb %b: pslverr expected %0d, got %b",
+                         apb.pwrite ? "write" : "read", apb.paddr, apb.pwdata, apb.pstrb,
+                         expect_err, apb.pslverr));
+        end else if (apb.pwrite === 1'b0 && apb.prdata !== expect_rdata) begin
+          fail($sformatf("read 0x%03h: expected 0x%08h, got 0x%08h", apb.paddr, expect_rdata,
+                         apb.prdata));
+        end
+      end
+
+      // los and irq
+      los_now = (adc.los === 1'b1);
+      irq_now = (adc.irq === 1'b1);
+      if (los_now) los_high_cycles++;
+      if (rst_seen && adc.los !== tme_model_los(cycle)) begin
+        fail($sformatf("los expected %0d, got %b", tme_model_los(cycle), adc.los));
+      end
+      if (presetn_seen && adc.irq !== tme_model_irq(cycle)) begin
+        fail($sformatf("irq expected %0d, got %b", tme_model_irq(cycle), adc.irq));
+      end
+
+      // Blocks of words still in the pipeline are lost when rst_n is asserted.
+      if (!rst_n) begin
+        if (have_block && block_cycle >= cycle) have_block = 1'b0;
+        latency_words.delete();
+        transmitted.delete();
+        dut_blocks_since_reset = 0;
+      end
+
+      // output block
+      if (!have_block) have_block = tme_model_pop_block(block_cycle, block_bits) != 0;
+      while (have_block && block_cycle < cycle) begin
+        fail($sformatf("expected block at cycle %0d (word %0d) was not checked", block_cycle,
+                       word_at(block_cycle - 20)));
+        have_block = tme_model_pop_block(block_cycle, block_bits) != 0;
+      end
+      expect_valid = have_block && block_cycle == cycle;
+      if (rst_seen) begin
+        if (adc.rx_valid !== expect_valid) begin
+          fail($sformatf("word %0d: rx_valid expected %0d, got %b", word_at(cycle - 20),
+                         expect_valid, adc.rx_valid));
+        end else if (expect_valid) begin
+          mask = (256'd1 << (2 * prm.p)) - 1;
+          for (int i = 0; i < 8; i++) expect_bits[32*i +: 32] = block_bits[i];
+          expect_bits &= mask;
+          if ((adc.rx_bits & mask) !== expect_bits) report_bits(expect_bits, adc.rx_bits & mask);
+          blocks++;
+          progress = 1'b1;
+        end
+      end
+      if (expect_valid) have_block = 1'b0;
+
+      // measures taken from the design's own output
+      if (adc.rx_valid === 1'b1 && rst_n) begin
+        if (measure_latency && latency_words.size() > 0) begin
+          int latency;
+          latency = int'(cycle - latency_words.pop_front());
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+        end
+        if (count_errors) count_decisions(adc.rx_bits);
+        dut_blocks_since_reset++;
+      end
+
+      if (rst_n && !last_rst_n && rst_seen && adc.adc_valid === 1'b1) words_after_reset++;
+      if (((rst_n && !last_rst_n && rst_seen) || (presetn && !last_presetn && presetn_seen))
+          && apb.psel === 1'b1) begin
+        accesses_after_reset++;
+      end
+      last_rst_n = rst_n;
+      last_presetn = presetn;
+      if (!rst_n) rst_seen = 1'b1;
+      if (!presetn) presetn_seen = 1'b1;
+
+      // watchdog
+      if (progress) quiet_cycles = 0;
+      else quiet_cycles++;
+      if (quiet_cycles > watchdog_limit) begin
+        $error("watchdog: no block and no register transfer for %0d cycles at cycle %0d",
+               watchdog_limit, cycle);
+        $finish;
+      end
+    endfunction
+
+    function void report_bits(logic [255:0] expect_bits, logic [255:0] got_bits);
+      logic [255:0] diff;
+      int first = -1;
+      int count = 0;
+      diff = expect_bits ^ got_bits;
+      for (int i = 0; i < 2 * prm.p; i++) begin
+        if (diff[i] !== 1'b0) begin
+          count++;
+          if (first < 0) first = i;
+        end
+      end
+      fail($sformatf("word %0d: rx_bits differ in %0d of %0d bits, first at bit %0d; bits %0d+:32 expected 0x%08h, got 0x%08h",
+                     word_at(cycle - 20), count, 2 * prm.p, first, (first / 32) * 32,
+                     expect_bits[(first/32)*32 +: 32], got_bits[(first/32)*32 +: 32]));
+    endfunction
+
+    // Decided symbol m is the transmitted symbol m - DSYM counted from the first
+    // word after rst_n. Without commits, block k holds words k (PAM4) or 2k and 2k+1 (NRZ).
+    function void count_decisions(logic [255:0] bits);
+      int decision;
+      longint m;
+      longint first_symbol;
+      int count;
+      count = pam4 ? prm.p : 2 * prm.p;
+      first_symbol = dut_blocks_since_reset * count;
+      for (int k = 0; k < count; k++) begin
+        if (pam4) begin
+          case ({bits[2*k], bits[2*k+1]})
+            2'b00: decision = 0;
+            2'b01: decision = 1;
+            2'b11: decision = 2;
+            default: decision = 3;
+          endcase
+        end else begin
+          decision = bits[k] ? 3 : 0;
+        end
+        m = first_symbol + k - prm.dsym;
+        if (m >= 0 && m < transmitted.size() && transmitted[m] >= 0) begin
+          decided++;
+          if (decision != transmitted[m]) begin
+            decision_errors++;
+            if (error_symbols.size() < 1000) error_symbols.push_back(m);
+          end
+        end
+      end
+    endfunction
+
+    // Blocks that the model still holds must all have come out.
+    function void check_drained();
+      if (have_block) begin
+        fail($sformatf("block expected at cycle %0d is still outstanding", block_cycle));
+      end else if (tme_model_pop_block(block_cycle, block_bits) != 0) begin
+        fail($sformatf("model holds a block for cycle %0d after the run", block_cycle));
+      end
+    endfunction
+  endclass
+
+  // WORD DRIVER
+  class tme_word_driver;
+    virtual tme_adc_if vif;
+    tme_tb_params prm;
+    tme_rng rng;
+    tme_scoreboard sb;
+    tme_word_source source;
+
+    int gap_percent = 10;
+    int gap_max = 3;
+    int gap_left;
+    longint force_cycle = -1;  // a word is driven in this cycle whatever the gap draw
+    bit stop_request;
+    bit paused;
+
+    // one sample moved far off
+    longint corrupt_word = -1;
+    int corrupt_symbol;
+    int corrupt_code;
+
+    longint words_driven;
+
+    function new(virtual tme_adc_if vif, tme_tb_params prm, tme_rng rng, tme_scoreboard sb);
+      this.vif = vif;
+      this.prm = prm;
+      this.rng = rng;
+      this.sb = sb;
+      source = new(prm, rng);
+    endfunction
+
+    task next_drive();
+      @(posedge vif.clk);
+      #1;
+    endtask
+
+    function void put_idle();
+      vif.adc_valid = 1'b0;
+      for (int i = 0; i < 64; i++) vif.adc_data[32*i +: 32] = rng.next();
+      foreach (vif.symbol[k]) vif.symbol[k] = -1;
+    endfunction
+
+    function void put_word(int samples[256], int symbols[128]);
+      vif.adc_data = '0;
+      for (int i = 0; i < prm.ns; i++) vif.adc_data[i * prm.adc_w +: 8] = 8'(samples[i]);
+      vif.symbol = symbols;
+      vif.adc_valid = 1'b1;
+    endfunction
+
+    // Drives count words, or words until stop() when count is negative.
+    task drive_words(longint count);
+      int samples[256];
+      int symbols[128];
+      longint done = 0;
+      bit valid;
+      stop_request = 1'b0;
+      while ((count < 0 && !stop_request) || (count >= 0 && done < count)) begin
+        valid = !paused && gap_left == 0;
+        if (sb.cycle == force_cycle) valid = 1'b1;
+        if (valid) begin
+          source.next(samples, symbols);
+          if (words_driven == corrupt_word) begin
+            for (int s = 0; s < prm.sps; s++) samples[corrupt_symbol * prm.sps + s] = corrupt_code;
+          end
+          put_word(samples, symbols);
+          words_driven++;
+          done++;
+          if (rng.chance(gap_percent)) gap_left = rng.range(1, gap_max);
+        end else begin
+          put_idle();
+          if (gap_left > 0) gap_left--;
+        end
+        next_drive();
+      end
+      put_idle();
+    endtask
+
+    function void stop();
+      stop_request = 1'b1;
+    endfunction
+  endclass
+
+  // APB DRIVER
+  class tme_apb_driver;
+    virtual tme_apb_if vif;
+    tme_rng rng;
+    int idle_max = 3;
+    bit busy;
+
+    function new(virtual tme_apb_if vif, tme_rng rng);
+      this.vif = vif;
+      this.rng = rng;
+    endfunction
+
+    task next_drive();
+      @(posedge vif.clk);
+      #1;
+    endtask
+
+    function void put_idle();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.paddr = 12'(rng.next());
+      vif.pwrite = rng.next() & 1;
+      vif.pwdata = rng.next();
+      vif.pstrb = 4'(rng.next());
+      vif.pprot = 3'(rng.next());
+    endfunction
+
+    // Starts at a drive phase and returns at the drive phase after completion,
+    // with the bus idle. idle < 0 draws the idle cycles before the setup phase.
+    task transfer(bit write, int addr, int unsigned wdata, int strb, output int unsigned rdata,
+                  output bit err, input int idle = -1);
+      int gap;
+      if (busy) $fatal(1, "two register transfers were started at once");
+      busy = 1'b1;
+      gap = (idle < 0) ? rng.range(0, idle_max) : idle;
+      repeat (gap) begin
+        put_idle();
+        next_drive();
+      end
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = 12'(addr);
+      vif.pwdata = write ? wdata : rng.next();
+      vif.pstrb = write ? 4'(strb) : 4'b0000;
+      vif.pprot = 3'(rng.next());
+      next_drive();
+      vif.penable = 1'b1;
+      forever begin
+        #7;
+        if (vif.pready === 1'b1) break;
+        next_drive();
+      end
+      rdata = vif.prdata;
+      err = (vif.pslverr === 1'b1);
+      next_drive();
+      put_idle();
+      busy = 1'b0;
+    endtask
+  endclass
+
+  // ENVIRONMENT
+  class tme_env;
+    virtual tme_adc_if adc;
+    virtual tme_apb_if apb;
+    tme_tb_params prm;
+    tme_rng rng;
+    tme_scoreboard sb;
+    tme_word_driver words;
+    tme_apb_driver bus;
+    int unsigned seed;
+
+    function new(virtual tme_adc_if adc, virtual tme_apb_if apb, tme_tb_params prm,
+                 int unsigned seed);
+      this.adc = adc;
+      this.apb = apb;
+      this.prm = prm;
+      this.seed = seed;
+      rng = new(seed);
+      sb = new(adc, apb, prm);
+      words = new(adc, prm, rng, sb);
+      bus = new(apb, rng);
+    endfunction
+
+    task next_drive();
+      @(posedge adc.clk);
+      #1;
+    endtask
+
+    task cycles(int count);
+      repeat (count) next_drive();
+    endtask
+
+    // Both resets are asserted from time zero and released after their own
+    // random lengths. Returns at the drive phase of a cycle with both high.
+    task start();
+      int rst_cycles;
+      int presetn_cycles;
+      tme_model_init(prm.p, prm.ntaps, prm.adc_w, prm.coef_w, prm.sps, prm.max_pos);
+      adc.rst_n = 1'b0;
+      apb.presetn = 1'b0;
+      words.put_idle();
+      bus.put_idle();
+      fork
+        sb.run();
+      join_none
+      rst_cycles = rng.range(2, 12);
+      presetn_cycles = rng.range(2, 12);
+      $display("reset: rst_n low in cycles 0 to %0d, presetn low in cycles 0 to %0d", rst_cycles - 1,
+               presetn_cycles - 1);
+      next_drive();
+      for (int i = 1; i <= 12; i++) begin
+        if (i == rst_cycles) adc.rst_n = 1'b1;
+        if (i == presetn_cycles) apb.presetn = 1'b1;
+        next_drive();
+      end
+    endtask
+
+    // REGISTER ACCESS
+    task write(int addr, int unsigned data, int strb = 'hF);
+      int unsigned rdata;
+      bit err;
+      bus.transfer(1'b1, addr, data, strb, rdata, err);
+    endtask
+
+    // Writes a value that the specification allows and fails when it is refused.
+    task write_ok(int addr, int unsigned data);
+      int unsigned rdata;
+      bit err;
+      bus.transfer(1'b1, addr, data, 'hF, rdata, err);
+      if (err) sb.fail($sformatf("legal write 0x%08h to 0x%03h was refused", data, addr));
+    endtask
+
+    task write_err(int addr, int unsigned data, int strb, output bit err);
+      int unsigned rdata;
+      bus.transfer(1'b1, addr, data, strb, rdata, err);
+    endtask
+
+    task read(int addr, output int unsigned data);
+      bit err;
+      bus.transfer(1'b0, addr, 0, 0, data, err);
+    endtask
+
+    task read_err(int addr, output int unsigned data, output bit err);
+      bus.transfer(1'b0, addr, 0, 0, data, err);
+    endtask
+
+    // Waits for STATUS to show no pending commit, at most limit polls.
+    task wait_not_pending(int limit = 400);
+      int unsigned status;
+      for (int i = 0; i < limit; i++) begin
+        read(REG_STATUS, status);
+        if ((status & STATUS_PENDING) == 0) return;
+      end
+      sb.fail($sformatf("commit still pending after %0d status reads", limit));
+    endtask
+
+    task commit(int unsigned bits = COMMIT_GO);
+      wait_not_pending();
+      write_ok(REG_COMMIT, bits | COMMIT_GO);
+      wait_not_pending();
+    endtask
+
+    // Takes a snapshot and reads every readback register. The model checks each
+    // read, and the values are returned for the test's own comparisons.
+    task snapshot(output int unsigned values[$]);
+      int unsigned data;
+      int addresses[$];
+      values.delete();
+      readback_list(addresses);
+      write_ok(REG_SNAP, 1);
+      foreach (addresses[i]) begin
+        read(addresses[i], data);
+        values.push_back(data);
+      end
+    endtask
+
+    function void readback_list(ref int list[$]);
+      list.delete();
+      list.push_back(REG_TAP_RB);
+      list.push_back(REG_LEVEL01_RB);
+      list.push_back(REG_LEVEL23_RB);
+      list.push_back(REG_THR01_RB);
+      list.push_back(REG_THR2_RB);
+      for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_RB + 4 * j);
+    endfunction
+
+    // Leaves the inputs idle until every expected block has come out.
+    task drain(int limit = 200);
+      for (int i = 0; i < limit; i++) begin
+        next_drive();
+        if (!sb.have_block && i > 40) break;
+      end
+    endtask
+
+    // DATAPATH RESET
+    task datapath_reset(int length);
+      adc.rst_n = 1'b0;
+      cycles(length);
+      adc.rst_n = 1'b1;
+    endtask
+
+    task register_reset(int length);
+      apb.presetn = 1'b0;
+      cycles(length);
+      apb.presetn = 1'b1;
+    endtask
+
+    // MEASURES
+    function void model_stats(longint from_symbol, output real mse, output longint errors,
+                              output longint count);
+      tme_model_stats(from_symbol, mse, errors, count);
+    endfunction
+
+    function real wiener(output real coef[31], output real tap);
+      return tme_model_wiener(coef, tap);
+    endfunction
+
+    // Closing line of every test.
+    task finish(string name);
+      drain();
+      sb.check_drained();
+      $display("%s: %0d words, %0d blocks checked, %0d transfers (%0d refused), %0d cycles", name,
+               sb.words, sb.blocks, sb.transfers, sb.refused, sb.cycle);
+      if (sb.blocks == 0 && sb.words > 1) sb.fail("no block was checked");
+      if (sb.errors == 0) $display("%s: PASS", name);
+      else $error("%s: FAIL, %0d mismatches", name, sb.errors);
+    endtask
+  endclass
+
+endpackage

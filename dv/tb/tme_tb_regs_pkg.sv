@@ -1,0 +1,184 @@
+package tme_tb_regs_pkg;
+
+  // CONTROL AND STATUS
+  localparam int REG_ID           = 'h000;
+  localparam int REG_BUILD        = 'h004;
+  localparam int REG_CTRL         = 'h008;
+  localparam int REG_COMMIT       = 'h00C;
+  localparam int REG_STATUS       = 'h010;
+  localparam int REG_IRQ_STATUS   = 'h014;
+  localparam int REG_IRQ_ENABLE   = 'h018;
+
+  // SHADOW REGISTERS
+  localparam int REG_MODE         = 'h020;
+  localparam int REG_STEP         = 'h024;
+  localparam int REG_FFE          = 'h028;
+  localparam int REG_NPOS         = 'h02C;
+  localparam int REG_POS0         = 'h030;
+  localparam int REG_POS1         = 'h034;
+  localparam int REG_ETH          = 'h038;
+  localparam int REG_LEVEL01      = 'h040;
+  localparam int REG_LEVEL23      = 'h044;
+  localparam int REG_THR01        = 'h048;
+  localparam int REG_THR2         = 'h04C;
+  localparam int REG_TAP_INIT     = 'h050;
+  localparam int REG_DC           = 'h054;
+  localparam int REG_GAIN         = 'h058;
+  localparam int REG_LOS_CFG      = 'h05C;
+  localparam int REG_LOS_ASSERT   = 'h060;
+  localparam int REG_LOS_DEASSERT = 'h064;
+  localparam int REG_ATC          = 'h068;
+  localparam int REG_COEF_INIT    = 'h100;  // plus 4j
+
+  // DATAPATH WINDOWS
+  localparam int REG_SNAP         = 'h200;
+  localparam int REG_TAP_RB       = 'h204;
+  localparam int REG_LEVEL01_RB   = 'h208;
+  localparam int REG_LEVEL23_RB   = 'h20C;
+  localparam int REG_THR01_RB     = 'h210;
+  localparam int REG_THR2_RB      = 'h214;
+  localparam int REG_COEF_RB      = 'h280;  // plus 4j
+
+  // FIELDS
+  localparam int unsigned COMMIT_GO         = 32'h1;
+  localparam int unsigned COMMIT_RELOAD_FFE = 32'h2;
+  localparam int unsigned COMMIT_RELOAD_LVL = 32'h4;
+
+  localparam int unsigned STATUS_PENDING    = 32'h01;
+  localparam int unsigned STATUS_IN_FLIGHT  = 32'h02;
+  localparam int unsigned STATUS_LOS        = 32'h04;
+  localparam int unsigned STATUS_RST        = 32'h08;
+
+  localparam int unsigned IRQ_COMMIT        = 32'h1;
+  localparam int unsigned IRQ_LOS_SET       = 32'h2;
+  localparam int unsigned IRQ_LOS_CLEAR     = 32'h4;
+  localparam int unsigned IRQ_WINDOW        = 32'h8;
+
+  localparam int ALG_LMS = 0;
+  localparam int ALG_LMF = 1;
+  localparam int ALG_SIGN_SIGN = 2;
+  localparam int ALG_ERROR_THRESHOLD = 3;
+
+  localparam int unsigned ID_VALUE = 32'h544D_4501;
+
+  // FIELD PACKING
+  function automatic int unsigned mode_value(bit pam4, int alg, bit adapt_ffe, bit adapt_tap,
+                                             bit adapt_lvl, bit atc_en);
+    return int'(pam4) | (alg << 4) | (int'(adapt_ffe) << 8) | (int'(adapt_tap) << 9)
+         | (int'(adapt_lvl) << 10) | (int'(atc_en) << 11);
+  endfunction
+
+  function automatic int unsigned step_value(int ffe, int tap, int lvl, int leak);
+    return ffe | (tap << 8) | (lvl << 16) | (leak << 24);
+  endfunction
+
+  function automatic int unsigned ffe_value(int nact, int cursor);
+    return nact | (cursor << 8);
+  endfunction
+
+  function automatic int unsigned atc_value(int win, int bin, int smooth, int step);
+    return win | (bin << 8) | (smooth << 12) | (step << 16);
+  endfunction
+
+  function automatic int unsigned dc_value(bit enable, int shift);
+    return int'(enable) | (shift << 8);
+  endfunction
+
+  function automatic int unsigned los_cfg_value(int mag, int window);
+    return mag | (window << 16);
+  endfunction
+
+  // Two signed 16-bit fields, as in LEVEL01 and THR01.
+  function automatic int unsigned pair_value(int low, int high);
+    return (low & 'hFFFF) | ((high & 'hFFFF) << 16);
+  endfunction
+
+  function automatic int low_field(int unsigned value);
+    return int'(signed'(value[15:0]));
+  endfunction
+
+  function automatic int high_field(int unsigned value);
+    return int'(signed'(value[31:16]));
+  endfunction
+
+  // DOCUMENTED RESET VALUES
+  function automatic int scaled(int value, int adc_w);
+    return (value * (1 << adc_w)) / 256;
+  endfunction
+
+  function automatic int decision_delay(int ntaps, int sps);
+    return sps * ((ntaps - 1) / sps);
+  endfunction
+
+  // Reset value of a register after both resets, or 0 with known clear where the
+  // specification leaves it open (readback windows before a snapshot).
+  function automatic int unsigned reset_value(int addr, int p, int ntaps, int adc_w, int coef_w,
+                                              int sps, int max_pos, output bit known);
+    int unsigned pos_word;
+    known = 1'b1;
+    if (addr >= REG_COEF_INIT && addr < REG_COEF_INIT + 4 * ntaps) begin
+      return ((addr - REG_COEF_INIT) / 4 == (ntaps - 1) / 2) ? (1 << (coef_w - 2)) : 0;
+    end
+    case (addr)
+      REG_ID:           return ID_VALUE;
+      REG_BUILD:        return p | (ntaps << 8) | (adc_w << 13) | (coef_w << 17) | (sps << 21)
+                             | (max_pos << 23);
+      REG_CTRL:         return 0;
+      REG_COMMIT:       return 0;
+      REG_STATUS:       return 0;
+      REG_IRQ_STATUS:   return 0;
+      REG_IRQ_ENABLE:   return 0;
+      REG_MODE:         return mode_value(1, ALG_LMS, 1, 1, 1, 0);
+      REG_STEP:         return step_value(10, 10, 10, 0);
+      REG_FFE:          return ffe_value(ntaps, (ntaps - 1) / 2);
+      REG_NPOS:         return max_pos;
+      REG_POS0, REG_POS1: begin
+        pos_word = 0;
+        for (int i = 0; i < 4; i++) begin
+          int index = (addr == REG_POS1) ? i + 4 : i;
+          if (index < max_pos) pos_word |= ((index * p) / max_pos) << (8 * i);
+        end
+        return pos_word;
+      end
+      REG_ETH:          return 64;
+      REG_LEVEL01:      return pair_value(scaled(-384, adc_w), scaled(-128, adc_w));
+      REG_LEVEL23:      return pair_value(scaled(128, adc_w), scaled(384, adc_w));
+      REG_THR01:        return pair_value(scaled(-256, adc_w), 0);
+      REG_THR2:         return pair_value(scaled(256, adc_w), 0);
+      REG_TAP_INIT:     return 0;
+      REG_DC:           return dc_value(1, 12);
+      REG_GAIN:         return 64;
+      REG_LOS_CFG:      return los_cfg_value(16, 16);
+      REG_LOS_ASSERT:   return 16;
+      REG_LOS_DEASSERT: return 64;
+      REG_ATC:          return atc_value(16, 2, 1, 8);
+      default: begin
+        known = 1'b0;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  // Every mapped register, in address order.
+  function automatic void mapped_registers(int ntaps, ref int list[$]);
+    int fixed[] = '{REG_ID, REG_BUILD, REG_CTRL, REG_COMMIT, REG_STATUS, REG_IRQ_STATUS,
+                    REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0, REG_POS1,
+                    REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2, REG_TAP_INIT, REG_DC,
+                    REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT, REG_LOS_DEASSERT, REG_ATC};
+    list.delete();
+    foreach (fixed[i]) list.push_back(fixed[i]);
+    for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
+    list.push_back(REG_SNAP);
+    list.push_back(REG_TAP_RB);
+    list.push_back(REG_LEVEL01_RB);
+    list.push_back(REG_LEVEL23_RB);
+    list.push_back(REG_THR01_RB);
+    list.push_back(REG_THR2_RB);
+    for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_RB + 4 * j);
+  endfunction
+
+  function automatic bit is_shadow(int addr);
+    return (addr >= REG_MODE && addr <= REG_ATC) || (addr >= REG_COEF_INIT && addr < REG_SNAP);
+  endfunction
+
+endpackage

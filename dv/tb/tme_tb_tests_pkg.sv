@@ -1,0 +1,965 @@
+package tme_tb_tests_pkg;
+
+  import tme_tb_regs_pkg::*;
+  import tme_tb_pkg::*;
+
+  class tme_tests;
+    tme_env env;
+    tme_tb_params prm;
+    tme_rng rng;
+    tme_scoreboard sb;
+
+    string name;
+    string record;
+    longint words;
+    bit traffic_done;
+
+    function new(tme_env env);
+      int gap;
+      this.env = env;
+      prm = env.prm;
+      rng = env.rng;
+      sb = env.sb;
+      if (!$value$plusargs("test=%s", name)) name = "smoke";
+      if (!$value$plusargs("record=%s", record)) record = "";
+      if (!$value$plusargs("words=%d", words)) words = 0;
+      if ($value$plusargs("gap=%d", gap)) env.words.gap_percent = gap;
+      void'($value$plusargs("watchdog=%d", sb.watchdog_limit));
+      void'($value$plusargs("max_mismatch=%d", sb.max_errors));
+    endfunction
+
+    task run();
+      $display("%s: P %0d NTAPS %0d ADC_W %0d COEF_W %0d SPS %0d MAX_POS %0d seed %0d gap %0d%%",
+               name, prm.p, prm.ntaps, prm.adc_w, prm.coef_w, prm.sps, prm.max_pos, env.seed,
+               env.words.gap_percent);
+      env.start();
+      case (name)
+        "smoke": smoke();
+        "play_pam4": play(1'b1);
+        "play_nrz": play(1'b0);
+        "converge": converge();
+        "algorithm": algorithm();
+        "reconfig": reconfig();
+        "commit_cases": commit_cases();
+        "reset_datapath": reset_datapath();
+        "reset_register": reset_register();
+        "reset_both": reset_both();
+        "zero_input": zero_input();
+        "full_scale": full_scale();
+        "forced_error": forced_error();
+        "step_change": step_change();
+        "atc_flat": atc_flat();
+        "atc_asym": atc_asym();
+        "regs_reset": regs_reset();
+        "regs_access": regs_access();
+        "regs_pending": regs_pending();
+        default: $fatal(1, "unknown test %s", name);
+      endcase
+      env.finish(name);
+    endtask
+
+    // SHARED STEPS
+    function longint words_or(longint fallback);
+      return (words > 0) ? words : fallback;
+    endfunction
+
+    function void use_source(string fallback);
+      if (record != "") env.words.source.use_record(record);
+      else env.words.source.use_pattern(fallback);
+    endfunction
+
+    function longint record_words();
+      return (env.words.source.record_symbols + prm.p - 1) / prm.p;
+    endfunction
+
+    task play_words(longint count);
+      traffic_done = 1'b0;
+      env.words.drive_words(count);
+      traffic_done = 1'b1;
+    endtask
+
+    // Reads harmless registers at random times until the traffic ends.
+    task register_traffic();
+      int unsigned data;
+      int list[] = '{REG_ID, REG_BUILD, REG_STATUS, REG_MODE, REG_STEP, REG_IRQ_STATUS};
+      while (!traffic_done) begin
+        env.read(list[rng.range(0, list.size() - 1)], data);
+        env.cycles(rng.range(0, 20));
+      end
+    endtask
+
+    // Readback fields are 16 bits wide and hold a sign extension of their own
+    // width, so nothing that saturates can show a wrapped value.
+    function void check_readback_widths(int unsigned values[$]);
+      if (!fits_signed(values[0], 10)) begin
+        sb.fail($sformatf("TAP_RB 0x%08h is not a 10-bit signed value", values[0]));
+      end
+      for (int i = 1; i <= 4; i++) begin
+        if (!fits_signed(values[i] & 'hFFFF, prm.y_w) || !fits_signed(values[i] >> 16, prm.y_w)) begin
+          sb.fail($sformatf("level or threshold readback 0x%08h exceeds %0d bits", values[i], prm.y_w));
+        end
+      end
+      for (int j = 0; j < prm.ntaps; j++) begin
+        if (!fits_signed(values[5 + j], prm.coef_w)) begin
+          sb.fail($sformatf("COEF_RB_%0d 0x%08h is not a %0d-bit signed value", j, values[5 + j],
+                            prm.coef_w));
+        end
+      end
+    endfunction
+
+    function bit fits_signed(int unsigned value, int width);
+      int field;
+      if (value[31:16] != 0) return 1'b0;
+      field = int'(signed'(value[15:0]));
+      return field >= -(1 << (width - 1)) && field < (1 << (width - 1));
+    endfunction
+
+    task checkpoint(output int unsigned values[$]);
+      env.snapshot(values);
+      check_readback_widths(values);
+    endtask
+
+    // The commit is written before the traffic starts, so it is taken at the
+    // first word and every block belongs to the new epoch.
+    task commit_with_traffic(int unsigned bits, longint count);
+      env.wait_not_pending();
+      env.write_ok(REG_COMMIT, bits | COMMIT_GO);
+      fork
+        play_words(count);
+        env.wait_not_pending();
+      join
+    endtask
+
+    task model_mse(longint from_symbol, output real mse, output longint count);
+      longint symbol_errors;
+      env.model_stats(from_symbol, mse, symbol_errors, count);
+      $display("%s: model from symbol %0d: MSE %g over %0d symbols, %0d symbol errors", name,
+               from_symbol, mse, count, symbol_errors);
+    endtask
+
+    // Waits until the model has seen at least the given number of words.
+    task wait_words(longint count);
+      while (sb.words < count && !traffic_done) env.cycles(1);
+    endtask
+
+    function void print_decisions();
+      $display("%s: %0d of %0d decisions differ from the transmitted symbols", name,
+               sb.decision_errors, sb.decided);
+    endfunction
+
+    // SMOKE
+    task smoke();
+      use_source("pam4");
+      sb.measure_latency = 1'b1;
+      sb.count_errors = 1'b1;
+      fork
+        play_words(words_or(400));
+        register_traffic();
+      join
+      env.drain();
+      print_decisions();
+      if (sb.latency_max < 0) begin
+        sb.fail("no block came out, latency not measured");
+      end else begin
+        $display("%s: latency %0d to %0d cycles (specified 20, limit 32)", name, sb.latency_min,
+                 sb.latency_max);
+        if (sb.latency_max > 32) sb.fail($sformatf("latency %0d exceeds 32 cycles", sb.latency_max));
+      end
+    endtask
+
+    // RECORD PLAYBACK
+    task play(bit pam4);
+      longint count;
+      use_source(pam4 ? "pam4" : "nrz");
+      count = (record != "") ? words_or(record_words()) : words_or(600);
+      sb.count_errors = 1'b1;
+      sb.pam4 = pam4;
+      if (!pam4) begin
+        env.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
+        commit_with_traffic(COMMIT_GO, count);
+      end else begin
+        fork
+          play_words(count);
+          register_traffic();
+        join
+      end
+      env.drain();
+      print_decisions();
+    endtask
+
+    // CONVERGENCE
+    // The model's MSE over the last quarter of 2^18 symbols against its Wiener MMSE
+    // at the same taps and delay, from the reset state (unity centre tap).
+    task converge();
+      longint total_words;
+      longint total;
+      longint count;
+      real mse_first;
+      real mse_last;
+      real mmse;
+      real coef[31];
+      real tap;
+      real gap_db;
+      use_source("pam4");
+      total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
+      total = total_words * prm.p;
+      sb.count_errors = 1'b1;
+      fork
+        play_words(total_words);
+        begin
+          wait_words(total_words / 4);
+          model_mse(0, mse_first, count);
+        end
+      join
+      env.drain();
+      model_mse(total * 3 / 4, mse_last, count);
+      mmse = env.wiener(coef, tap);
+      print_decisions();
+      if (count <= 0 || mmse <= 0.0 || mse_last <= 0.0) begin
+        sb.fail($sformatf("model gave no MSE (count %0d, MSE %g, MMSE %g)", count, mse_last, mmse));
+        return;
+      end
+      gap_db = 10.0 * $log10(mse_last / mmse);
+      $display("%s: MSE first quarter %g, last quarter %g over %0d symbols, Wiener MMSE %g, gap %.2f dB (limit 1 dB)",
+               name, mse_first, mse_last, count, mmse, gap_db);
+      if (mse_last >= mse_first) sb.fail("MSE did not fall during the run");
+      if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
+    endtask
+
+    // ALGORITHMS
+    // +alg and +step select the FFE update. The MSE must fall toward the Wiener
+    // value, which an update of the wrong sign would not do.
+    task algorithm();
+      string alg_name;
+      int alg;
+      int step = 10;
+      longint total;
+      longint count;
+      real mse_first;
+      real mse_last;
+      real mmse;
+      real coef[31];
+      real tap;
+      if (!$value$plusargs("alg=%s", alg_name)) alg_name = "lms";
+      void'($value$plusargs("step=%d", step));
+      case (alg_name)
+        "lms": alg = ALG_LMS;
+        "lmf": alg = ALG_LMF;
+        "sign_sign": alg = ALG_SIGN_SIGN;
+        "error_threshold": alg = ALG_ERROR_THRESHOLD;
+        default: $fatal(1, "unknown +alg=%s", alg_name);
+      endcase
+      use_source("pam4");
+      total = ((record != "") ? words_or(record_words()) : words_or(600)) * prm.p;
+      env.write_ok(REG_MODE, mode_value(1, alg, 1, 1, 1, 0));
+      env.write_ok(REG_STEP, step_value(step, 10, 10, 0));
+      fork
+        commit_with_traffic(COMMIT_GO, total / prm.p);
+        begin
+          wait_words(total / 4 / prm.p);
+          model_mse(0, mse_first, count);
+        end
+      join
+      env.drain();
+      model_mse(total * 3 / 4, mse_last, count);
+      mmse = env.wiener(coef, tap);
+      if (count <= 0 || mmse <= 0.0) begin
+        sb.fail($sformatf("model gave no MSE (count %0d, MMSE %g)", count, mmse));
+        return;
+      end
+      $display("%s: %s step %0d, MSE first quarter %g (%.2f dB over MMSE), last quarter %g (%.2f dB), Wiener MMSE %g",
+               name, alg_name, step, mse_first, 10.0 * $log10(mse_first / mmse), mse_last,
+               10.0 * $log10(mse_last / mmse), mmse);
+      if (mse_last >= mse_first) sb.fail("MSE did not fall toward the Wiener value");
+    endtask
+
+    // RECONFIGURATION UNDER TRAFFIC
+    int nact;
+    int cursor;
+
+    task random_settings();
+      bit pam4;
+      pam4 = rng.chance(70);
+      if (rng.chance(60)) begin
+        env.write_ok(REG_MODE, mode_value(pam4, rng.range(0, 3), rng.chance(85), rng.chance(85),
+                                          rng.chance(85), rng.chance(20)));
+      end
+      if (rng.chance(50)) begin
+        env.write_ok(REG_STEP, step_value(rng.range(6, 18), rng.range(6, 18), rng.range(6, 18),
+                                          rng.chance(20) ? rng.range(8, 31) : 0));
+      end
+      if (rng.chance(50)) begin
+        nact = rng.range(5, prm.ntaps);
+        cursor = rng.range(0, prm.max_cursor(nact));
+        env.write_ok(REG_FFE, ffe_value(nact, cursor));
+      end
+      if (rng.chance(30)) begin
+        int unsigned positions = 0;
+        env.write_ok(REG_NPOS, rng.range(1, prm.max_pos));
+        for (int i = 0; i < 4; i++) positions |= rng.range(0, prm.p - 1) << (8 * i);
+        env.write_ok(rng.chance(50) ? REG_POS0 : REG_POS1, positions);
+      end
+      if (rng.chance(20)) env.write_ok(REG_ETH, rng.range(0, 1 << (prm.y_w - 2)));
+    endtask
+
+    task reconfig();
+      int unsigned values[$];
+      int unsigned status;
+      int in_flight_commits = 0;
+      int commits = 0;
+      int epoch_errors = 0;
+      int unsigned epoch_before;
+      use_source("pam4");
+      nact = prm.ntaps;
+      cursor = (prm.ntaps - 1) / 2;
+      fork
+        env.words.drive_words(-1);
+        begin
+          while (sb.words < words_or(1500)) begin
+            env.cycles(rng.range(0, 150));
+            random_settings();
+            env.read(REG_STATUS, epoch_before);
+            env.commit(rng.chance(25) ? rng.range(0, 3) << 1 : 0);
+            commits++;
+            env.read(REG_STATUS, status);
+            if (((status >> 4) & 3) != (((epoch_before >> 4) + 1) & 3)) epoch_errors++;
+
+            // a second commit while the first flag is still in flight
+            if ((status & STATUS_IN_FLIGHT) != 0 && (commits == 1 || rng.chance(50))) begin
+              env.write_ok(REG_COMMIT, COMMIT_GO);
+              in_flight_commits++;
+              env.wait_not_pending();
+              commits++;
+            end
+            if (rng.chance(40)) checkpoint(values);
+          end
+          env.words.stop();
+        end
+      join
+      env.drain();
+      checkpoint(values);
+      $display("%s: %0d commits, %0d of them while a flag was in flight", name, commits,
+               in_flight_commits);
+      if (commits == 0) sb.fail("no commit was taken");
+      if (epoch_errors != 0) sb.fail($sformatf("%0d commits did not advance STATUS epoch by one", epoch_errors));
+    endtask
+
+    // Directed commit cases: no traffic, GO while pending, reload bits.
+    task commit_cases();
+      int unsigned values[$];
+      int unsigned data;
+      int unsigned status;
+      bit err;
+      use_source("pam4");
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.cycles(200);
+
+          // commit with no traffic waits for the next word
+          env.words.paused = 1'b1;
+          env.cycles(30);
+          env.write_ok(REG_STEP, step_value(12, 11, 9, 0));
+          env.write_ok(REG_COMMIT, COMMIT_GO);
+          env.cycles(100);
+          env.read(REG_STATUS, status);
+          if ((status & STATUS_PENDING) == 0) sb.fail("commit was taken without a word");
+          env.write_err(REG_COMMIT, COMMIT_GO, 'hF, err);
+          if (!err) sb.fail("GO while a commit is pending was accepted");
+          env.write_err(REG_MODE, mode_value(0, ALG_LMF, 1, 1, 1, 0), 'hF, err);
+          if (!err) sb.fail("shadow write while a commit is pending was accepted");
+          env.words.paused = 1'b0;
+          env.wait_not_pending();
+          env.read(REG_MODE, data);
+          if (data != mode_value(1, ALG_LMS, 1, 1, 1, 0)) sb.fail("refused MODE write changed MODE");
+          env.cycles(100);
+
+          // Reload with adaptation off brings back the initial values exactly.
+          env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 0, 0, 0, 0));
+          env.write_ok(REG_TAP_INIT, 'h020);
+          env.commit(COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL);
+          env.cycles(80);
+          checkpoint(values);
+          check_reload(values);
+
+          // adaptation back on, reload of the FFE only
+          env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 0));
+          env.commit();
+          env.cycles(300);
+          env.commit(COMMIT_RELOAD_FFE);
+          env.cycles(10);
+          checkpoint(values);
+          env.cycles(200);
+          env.commit(COMMIT_RELOAD_LVL);
+          checkpoint(values);
+          env.cycles(100);
+          env.words.stop();
+        end
+      join
+    endtask
+
+    function void check_reload(int unsigned values[$]);
+      int centre;
+      int unsigned expect_coef;
+      centre = (prm.ntaps - 1) / 2;
+      if (values[0] != 'h020) sb.fail($sformatf("TAP_RB 0x%08h after reload, TAP_INIT 0x020", values[0]));
+      if (values[1] != reset_field(REG_LEVEL01) || values[2] != reset_field(REG_LEVEL23)) begin
+        sb.fail($sformatf("levels 0x%08h 0x%08h after reload differ from LEVEL01 and LEVEL23",
+                          values[1], values[2]));
+      end
+      if (values[3] != reset_field(REG_THR01) || values[4] != reset_field(REG_THR2)) begin
+        sb.fail($sformatf("thresholds 0x%08h 0x%08h after reload differ from THR01 and THR2",
+                          values[3], values[4]));
+      end
+      for (int j = 0; j < prm.ntaps; j++) begin
+        expect_coef = (j == centre) ? 1 << (prm.coef_w - 2) : 0;
+        if (values[5 + j] != expect_coef) begin
+          sb.fail($sformatf("COEF_RB_%0d 0x%08h after reload, COEF_INIT 0x%08h", j, values[5 + j],
+                            expect_coef));
+        end
+      end
+    endfunction
+
+    function int unsigned reset_field(int addr);
+      bit known;
+      return reset_value(addr, prm.p, prm.ntaps, prm.adc_w, prm.coef_w, prm.sps, prm.max_pos, known);
+    endfunction
+
+    // RESETS
+    // One register access chosen at random, used around resets.
+    task some_access(int idle);
+      int unsigned data;
+      bit err;
+      case (rng.range(0, 4))
+        0: env.bus.transfer(1'b0, REG_STATUS, 0, 0, data, err, idle);
+        1: env.bus.transfer(1'b1, REG_SNAP, 1, 'hF, data, err, idle);
+        2: env.bus.transfer(1'b0, REG_COEF_RB + 4 * rng.range(0, prm.ntaps - 1), 0, 0, data, err, idle);
+        3: env.bus.transfer(1'b1, REG_COMMIT, COMMIT_GO, 'hF, data, err, idle);
+        default: env.bus.transfer(1'b0, REG_MODE, 0, 0, data, err, idle);
+      endcase
+    endtask
+
+    // Asserts the chosen resets for their lengths. A word is driven in the first
+    // cycle after the last one ends, and a register access either begins in that
+    // cycle or began in the last reset cycle, so that its access phase is that cycle.
+    task reset_pulse(bit datapath, bit registers);
+      longint start;
+      int datapath_length;
+      int register_length;
+      int last;
+      int unsigned data;
+      bit err;
+      start = sb.cycle;
+      datapath_length = datapath ? rng.range(1, 20) : 0;
+      register_length = registers ? rng.range(1, 20) : 0;
+      last = (datapath_length > register_length) ? datapath_length : register_length;
+      env.words.force_cycle = start + last;
+      if (datapath) env.adc.rst_n = 1'b0;
+      if (registers) env.apb.presetn = 1'b0;
+
+      // datapath windows refuse access during rst_n
+      if (datapath && !registers && datapath_length >= 4) begin
+        env.bus.transfer(1'b0, REG_TAP_RB, 0, 0, data, err, 0);
+        if (!err) sb.fail("TAP_RB read during rst_n completed without PSLVERR");
+      end
+      while (sb.cycle < start + last - 1) begin
+        env.cycles(1);
+        release_resets(start, datapath_length, register_length);
+      end
+      if (rng.chance(50)) begin
+        fork
+          some_access(0);
+          begin
+            env.cycles(1);
+            release_resets(start, datapath_length, register_length);
+          end
+        join
+      end else begin
+        env.cycles(1);
+        release_resets(start, datapath_length, register_length);
+        some_access(0);
+      end
+    endtask
+
+    function void release_resets(longint start, int datapath_length, int register_length);
+      if (datapath_length > 0 && sb.cycle >= start + datapath_length) env.adc.rst_n = 1'b1;
+      if (register_length > 0 && sb.cycle >= start + register_length) env.apb.presetn = 1'b1;
+    endfunction
+
+    task reset_test(bit datapath, bit registers);
+      int unsigned values[$];
+      int resets = 0;
+      use_source("pam4");
+      fork
+        env.words.drive_words(-1);
+        begin
+          while (sb.words < words_or(2000)) begin
+            repeat (rng.range(1, 6)) begin
+              case (rng.range(0, 3))
+                0: checkpoint(values);
+                1: begin
+                  env.wait_not_pending();
+                  random_settings();
+                  env.commit();
+                end
+                default: some_access(-1);
+              endcase
+            end
+            reset_pulse(datapath, registers);
+            resets++;
+            env.wait_not_pending();
+          end
+          env.words.stop();
+        end
+      join
+      env.drain();
+      $display("%s: %0d resets under traffic, %0d words and %0d register accesses in the first cycle after one",
+               name, resets, sb.words_after_reset, sb.accesses_after_reset);
+      if (resets == 0) sb.fail("no reset was applied");
+      if (datapath && sb.words_after_reset < resets) sb.fail("a reset was not followed by a word at once");
+      if (sb.accesses_after_reset < resets) sb.fail("a reset was not followed by a register access at once");
+    endtask
+
+    task reset_datapath();
+      reset_test(1'b1, 1'b0);
+    endtask
+
+    task reset_register();
+      reset_test(1'b0, 1'b1);
+    endtask
+
+    task reset_both();
+      reset_test(1'b1, 1'b1);
+    endtask
+
+    // CORNER CASES
+    task zero_input();
+      int unsigned frozen_a[$];
+      int unsigned frozen_b[$];
+      int unsigned data;
+      env.write_ok(REG_IRQ_ENABLE, IRQ_LOS_SET | IRQ_LOS_CLEAR);
+      env.words.source.use_pattern("pam4");
+      play_words(200);
+      if (sb.los_now) sb.fail("los is set on a clean PAM4 signal");
+
+      env.words.source.use_pattern("zero");
+      fork
+        play_words(600);
+        begin
+          wait_words(sb.words + 60);
+          checkpoint(frozen_a);
+          wait_words(sb.words + 150);
+          checkpoint(frozen_b);
+        end
+      join
+      if (!sb.los_now) sb.fail("los is not set after 600 all-zero words");
+      foreach (frozen_a[i]) begin
+        if (i != 3 && i != 4 && frozen_a[i] != frozen_b[i]) begin
+          sb.fail($sformatf("readback %0d changed from 0x%08h to 0x%08h while los was set", i,
+                            frozen_a[i], frozen_b[i]));
+        end
+      end
+      env.read(REG_IRQ_STATUS, data);
+      if ((data & IRQ_LOS_SET) == 0) sb.fail("IRQ_STATUS shows no los set event");
+
+      env.words.source.use_pattern("pam4");
+      play_words(200);
+      if (sb.los_now) sb.fail("los is still set 200 words after the signal returned");
+      env.read(REG_IRQ_STATUS, data);
+      if ((data & IRQ_LOS_CLEAR) == 0) sb.fail("IRQ_STATUS shows no los cleared event");
+      env.write_ok(REG_IRQ_STATUS, 'hF);
+      $display("%s: los high for %0d cycles", name, sb.los_high_cycles);
+    endtask
+
+    task full_scale();
+      int unsigned values[$];
+      env.words.source.use_pattern("fullscale");
+      env.write_ok(REG_STEP, step_value(4, 4, 4, 0));
+      env.write_ok(REG_GAIN, 255);
+      commit_with_traffic(COMMIT_GO, words_or(600) / 2);
+      checkpoint(values);
+      env.words.source.use_pattern("random");
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMF, 1, 1, 1, 1));
+      commit_with_traffic(COMMIT_GO, words_or(600) / 2);
+      checkpoint(values);
+    endtask
+
+    // One sample is moved to the opposite rail after the equalizer has settled.
+    // The model sees the same input, so the burst must match bit for bit.
+    task forced_error();
+      longint forced_word;
+      longint forced_symbol;
+      int position;
+      longint burst_first = -1;
+      longint burst_last = -1;
+      longint burst_count = 0;
+      longint earlier = 0;
+      bit hit = 1'b0;
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      play_words(words_or(400));
+      position = rng.range(0, prm.p - 1);
+      forced_word = env.words.words_driven + 2;
+      env.words.corrupt_word = forced_word;
+      env.words.corrupt_symbol = position;
+      play_words(6);
+      forced_symbol = forced_word * prm.p + position;
+      play_words(200);
+      env.drain();
+      foreach (sb.error_symbols[i]) begin
+        longint m = sb.error_symbols[i];
+        if (m < forced_symbol) earlier++;
+        else if (m <= forced_symbol + 20 * prm.p) begin
+          if (burst_first < 0) burst_first = m;
+          burst_last = m;
+          burst_count++;
+          if (m == forced_symbol) hit = 1'b1;
+        end
+      end
+      $display("%s: symbol %0d forced; %0d errors before it, burst of %0d errors from symbol %0d to %0d",
+               name, forced_symbol, earlier, burst_count, burst_first, burst_last);
+      print_decisions();
+      if (!hit) sb.fail("the forced symbol was decided correctly, no wrong decision was made");
+    endtask
+
+    // Step change while the FFE is still converging.
+    task step_change();
+      longint count;
+      real mse_before;
+      real mse_after;
+      int unsigned status;
+      use_source("pam4");
+      fork
+        play_words(words_or(1200));
+        begin
+          wait_words(sb.words + 300);
+          model_mse(0, mse_before, count);
+          env.write_ok(REG_STEP, step_value(13, 10, 10, 0));
+          env.commit();
+          env.read(REG_STATUS, status);
+          if (((status >> 4) & 3) != 1) sb.fail($sformatf("epoch %0d after the first commit", (status >> 4) & 3));
+          wait_words(sb.words + 300);
+          env.write_ok(REG_STEP, step_value(8, 9, 11, 0));
+          env.commit();
+        end
+      join
+      env.drain();
+      model_mse(sb.words * prm.p / 2, mse_after, count);
+      $display("%s: model MSE %g before the first step change, %g over the second half", name,
+               mse_before, mse_after);
+    endtask
+
+    // Flat t_1 histogram and empty t_0 and t_2 histograms leave every threshold.
+    task atc_flat();
+      int unsigned values[$];
+      int unsigned data;
+      int windows = 0;
+      env.words.source.use_pattern("flat");
+      env.write_ok(REG_DC, dc_value(0, 12));
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 0, 0, 0, 1));
+      env.write_ok(REG_ATC, atc_value(12, 2, 1, 8));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW);
+      fork
+        play_words(words_or(400));
+        begin
+          // The commit lands once the FFE history holds the pattern, so the first
+          // window sees no zeros from before the first word.
+          wait_words(60);
+          env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL);
+          env.wait_not_pending();
+          while (!traffic_done) begin
+            env.read(REG_IRQ_STATUS, data);
+            if ((data & IRQ_WINDOW) != 0) begin
+              windows++;
+              env.write_ok(REG_IRQ_STATUS, IRQ_WINDOW);
+            end
+            env.cycles(20);
+          end
+        end
+      join
+      checkpoint(values);
+      $display("%s: %0d windows seen, thresholds 0x%08h 0x%08h", name, windows, values[3], values[4]);
+      if (windows < 3) sb.fail($sformatf("only %0d threshold windows closed", windows));
+      if (values[3] != reset_field(REG_THR01) || values[4] != reset_field(REG_THR2)) begin
+        sb.fail("a flat or empty histogram moved a threshold");
+      end
+    endtask
+
+    // Threshold tracking on the asymmetric record, eight windows of 2^14 symbols.
+    task atc_asym();
+      int unsigned values[$];
+      int unsigned data;
+      int windows = 0;
+      use_source("pam4");
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
+      env.write_ok(REG_ATC, atc_value(14, 2, 1, 8));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW);
+      fork
+        play_words(words_or(8 * ((1 << 14) / prm.p + 40) + 100));
+        begin
+          env.write_ok(REG_COMMIT, COMMIT_GO);
+          env.wait_not_pending();
+          while (!traffic_done) begin
+            env.read(REG_IRQ_STATUS, data);
+            if ((data & IRQ_WINDOW) != 0) begin
+              windows++;
+              env.write_ok(REG_IRQ_STATUS, IRQ_WINDOW);
+              checkpoint(values);
+              $display("%s: window %0d thresholds %0d %0d %0d", name, windows, low_field(values[3]),
+                       high_field(values[3]), low_field(values[4]));
+            end
+            env.cycles(20);
+          end
+        end
+      join
+      $display("%s: distance to the ideal threshold search not measured, the model offers no such search",
+               name);
+      if (windows < 8) sb.fail($sformatf("only %0d threshold windows closed", windows));
+    endtask
+
+    // REGISTERS
+    task read_all_documented();
+      int list[$];
+      int unsigned data;
+      bit known;
+      int unsigned expect_value;
+      mapped_registers(prm.ntaps, list);
+      foreach (list[i]) begin
+        env.read(list[i], data);
+        expect_value = reset_value(list[i], prm.p, prm.ntaps, prm.adc_w, prm.coef_w, prm.sps,
+                                   prm.max_pos, known);
+        if (known && data != expect_value) begin
+          sb.fail($sformatf("register 0x%03h reads 0x%08h, documented reset 0x%08h", list[i], data,
+                            expect_value));
+        end
+      end
+    endtask
+
+    task regs_reset();
+      read_all_documented();
+      for (int i = 0; i < 20; i++) regs_write_one_legal();
+      env.register_reset(rng.range(1, 10));
+      read_all_documented();
+    endtask
+
+    // A legal value for a register, reserved bits clear.
+    function int unsigned legal_value(int addr);
+      int n;
+      int unsigned value;
+      int half = 1 << (prm.y_w - 1);
+      if (addr >= REG_COEF_INIT && addr < REG_COEF_INIT + 4 * prm.ntaps) begin
+        return pair_value(rng.range(-(1 << (prm.coef_w - 1)), (1 << (prm.coef_w - 1)) - 1), 0);
+      end
+      case (addr)
+        REG_CTRL: return rng.range(0, 1);
+        REG_IRQ_ENABLE: return rng.range(0, 15);
+        REG_MODE: return mode_value(rng.range(0, 1), rng.range(0, 3), rng.range(0, 1),
+                                    rng.range(0, 1), rng.range(0, 1), rng.range(0, 1));
+        REG_STEP: return step_value(rng.range(4, 20), rng.range(4, 20), rng.range(4, 20),
+                                    rng.chance(50) ? 0 : rng.range(8, 31));
+        REG_FFE: begin
+          n = rng.range(5, prm.ntaps);
+          return ffe_value(n, rng.range(0, prm.max_cursor(n)));
+        end
+        REG_NPOS: return rng.range(1, prm.max_pos);
+        REG_POS0, REG_POS1: begin
+          value = 0;
+          for (int i = 0; i < 4; i++) value |= rng.range(0, prm.p - 1) << (8 * i);
+          return value;
+        end
+        REG_ETH: return rng.range(0, half - 1);
+        REG_LEVEL01, REG_LEVEL23: return pair_value(rng.range(-half, half - 1), rng.range(-half, half - 1));
+        REG_THR01: begin
+          n = rng.range(-half, half - 2);
+          return pair_value(n, rng.range(n + 1, half - 1));
+        end
+        REG_THR2: return pair_value(rng.range(1, half - 1), 0);
+        REG_TAP_INIT: return pair_value(rng.range(-512, 511), 0);
+        REG_DC: return dc_value(rng.range(0, 1), rng.range(9, 24));
+        REG_GAIN: return rng.range(0, 255);
+        REG_LOS_CFG: return los_cfg_value(rng.range(0, 255), rng.range(1, 65535));
+        REG_LOS_ASSERT: return rng.range(0, 64);
+        REG_LOS_DEASSERT: return rng.range(64, (1 << 24) - 1);
+        REG_ATC: return atc_value(rng.range(12, 20), rng.range(0, 4), rng.range(0, 3), rng.range(1, 255));
+        default: return 0;
+      endcase
+    endfunction
+
+    function void writable_registers(ref int list[$]);
+      int fixed[] = '{REG_CTRL, REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0,
+                      REG_POS1, REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2,
+                      REG_TAP_INIT, REG_DC, REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT,
+                      REG_LOS_DEASSERT, REG_ATC};
+      list.delete();
+      foreach (fixed[i]) list.push_back(fixed[i]);
+      for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
+    endfunction
+
+    task regs_write_one_legal();
+      int list[$];
+      int addr;
+      writable_registers(list);
+      addr = list[rng.range(0, list.size() - 1)];
+      env.write_ok(addr, legal_value(addr));
+    endtask
+
+    task regs_access();
+      int list[$];
+      int unsigned value;
+      int unsigned data;
+      int unsigned old_value;
+      int unsigned merged;
+      bit [3:0] strb;
+      bit err;
+      int half = 1 << (prm.y_w - 1);
+      int dsym_cursor;
+
+      // read and write every writable register
+      writable_registers(list);
+      foreach (list[i]) begin
+        repeat (2) begin
+          value = legal_value(list[i]);
+          env.write_ok(list[i], value);
+          env.read(list[i], data);
+          if (data != value) sb.fail($sformatf("0x%03h wrote 0x%08h, read 0x%08h", list[i], value, data));
+        end
+      end
+
+      // byte strobes merge into the old value before the check
+      foreach (list[i]) begin
+        env.read(list[i], old_value);
+        value = legal_value(list[i]);
+        strb = rng.range(1, 14);
+        merged = old_value;
+        for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b +: 8] = value[8*b +: 8];
+        env.write_err(list[i], value, strb, err);
+        env.read(list[i], data);
+        if (!err && data != merged) begin
+          sb.fail($sformatf("0x%03h strobes %b over 0x%08h with 0x%08h read 0x%08h", list[i], strb,
+                            old_value, value, data));
+        end
+        if (err && data != old_value) sb.fail($sformatf("refused write changed 0x%03h", list[i]));
+      end
+
+      // illegal values are refused and change nothing
+      dsym_cursor = prm.max_cursor(prm.ntaps) + 1;
+      illegal(REG_STEP, step_value(3, 10, 10, 0));
+      illegal(REG_STEP, step_value(10, 21, 10, 0));
+      illegal(REG_STEP, step_value(10, 10, 31, 0));
+      illegal(REG_STEP, step_value(10, 10, 10, 7));
+      illegal(REG_STEP, step_value(10, 10, 10, 1));
+      illegal(REG_FFE, ffe_value(4, 0));
+      if (prm.ntaps < 31) illegal(REG_FFE, ffe_value(prm.ntaps + 1, 0));
+      illegal(REG_FFE, ffe_value(prm.ntaps, dsym_cursor));
+      illegal(REG_FFE, ffe_value(5, 5));
+      illegal(REG_NPOS, 0);
+      if (prm.max_pos < 8) illegal(REG_NPOS, prm.max_pos + 1);
+      if (prm.p < 128) illegal(REG_POS0, prm.p << 16);
+      illegal(REG_ETH, half);
+      illegal(REG_LEVEL01, pair_value(0, half));
+      illegal(REG_THR2, pair_value(-half - 1, 0));
+      illegal(REG_TAP_INIT, pair_value(512, 0));
+      illegal(REG_COEF_INIT, pair_value(1 << (prm.coef_w - 1), 0));
+      illegal(REG_DC, dc_value(1, 8));
+      illegal(REG_DC, dc_value(1, 25));
+      illegal(REG_LOS_CFG, los_cfg_value(16, 0));
+      illegal(REG_ATC, atc_value(11, 2, 1, 8));
+      illegal(REG_ATC, atc_value(21, 2, 1, 8));
+      illegal(REG_ATC, atc_value(16, 5, 1, 8));
+      illegal(REG_ATC, atc_value(16, 2, 1, 0));
+      env.write_ok(REG_LOS_DEASSERT, 64);
+      illegal(REG_LOS_ASSERT, 65);
+
+      // read-only registers and unmapped addresses
+      illegal(REG_ID, 0);
+      illegal(REG_BUILD, 0);
+      illegal(REG_STATUS, 'hFF);
+      illegal(REG_TAP_RB, 1);
+      illegal(REG_COEF_RB, 1);
+      unmapped(list);
+      foreach (list[i]) begin
+        env.write_err(list[i], rng.next(), 'hF, err);
+        if (!err) sb.fail($sformatf("write to unmapped 0x%03h was accepted", list[i]));
+        env.read_err(list[i], data, err);
+        if (!err || data != 0) begin
+          sb.fail($sformatf("read of unmapped 0x%03h: pslverr %0d, data 0x%08h", list[i], err, data));
+        end
+      end
+
+      // interrupt status clears by writing ones
+      env.write_ok(REG_IRQ_STATUS, 'hF);
+      env.read(REG_IRQ_STATUS, data);
+      if (data != 0) sb.fail($sformatf("IRQ_STATUS 0x%08h after clearing", data));
+    endtask
+
+    function void unmapped(ref int list[$]);
+      list = '{'h01C, 'h03C, 'h06C, 'h0FC, 'h17C, 'h218, 'h27C, 'h300, 'h7F0, 'hFFC};
+      if (prm.ntaps < 31) begin
+        list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
+        list.push_back(REG_COEF_RB + 4 * prm.ntaps);
+      end
+    endfunction
+
+    task illegal(int addr, int unsigned value);
+      int unsigned old_value;
+      int unsigned after;
+      bit err;
+      env.read(addr, old_value);
+      env.write_err(addr, value, 'hF, err);
+      env.read(addr, after);
+      if (!err) sb.fail($sformatf("illegal write 0x%08h to 0x%03h was accepted", value, addr));
+      if (after != old_value) sb.fail($sformatf("refused write to 0x%03h changed it", addr));
+    endtask
+
+    // Shadow writes and GO while a commit is pending, up to the cycle it is taken.
+    task regs_pending();
+      int list[$];
+      int unsigned data;
+      int unsigned old_value;
+      bit err;
+      use_source("pam4");
+      writable_registers(list);
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.cycles(100);
+          env.words.paused = 1'b1;
+          env.cycles(40);
+          env.write_ok(REG_COMMIT, COMMIT_GO);
+          env.read(REG_COMMIT, data);
+          if ((data & 1) == 0) sb.fail("COMMIT does not read pending");
+          foreach (list[i]) begin
+            if (!is_shadow(list[i])) continue;
+            env.write_err(list[i], legal_value(list[i]), 'hF, err);
+            if (!err) sb.fail($sformatf("shadow write to 0x%03h while pending was accepted", list[i]));
+          end
+          env.write_err(REG_COMMIT, COMMIT_GO, 'hF, err);
+          if (!err) sb.fail("GO while pending was accepted");
+          env.write_ok(REG_CTRL, 0);
+          env.write_ok(REG_IRQ_ENABLE, 1);
+
+          // a shadow write that completes in the cycle the commit is taken
+          env.read(REG_STEP, old_value);
+          env.words.force_cycle = sb.cycle + 1;
+          env.write_err(REG_STEP, step_value(14, 10, 10, 0), 'hF, err);
+          env.read(REG_STEP, data);
+          if (!err) sb.fail("shadow write in the cycle the commit was taken was accepted");
+          if (data != old_value) sb.fail("refused STEP write changed STEP");
+          env.read(REG_STATUS, data);
+          if ((data & STATUS_PENDING) != 0) sb.fail("commit still pending after its word");
+
+          // presetn cancels a pending commit
+          env.cycles(40);
+          env.write_ok(REG_COMMIT, COMMIT_GO);
+          env.register_reset(3);
+          env.read(REG_STATUS, data);
+          if ((data & STATUS_PENDING) != 0) sb.fail("presetn did not cancel the pending commit");
+          env.words.paused = 1'b0;
+          env.cycles(200);
+          env.words.stop();
+        end
+      join
+    endtask
+  endclass
+
+endpackage
