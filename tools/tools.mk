@@ -3,10 +3,9 @@
 
 # SIMULATOR
 # Templates filled in by dv/scripts/run_tests.py.
-export TME_SIM := poppy sim --top {top} --seed {seed} -F {filelist} {sources} {params} {plusargs} {extra}
+export TME_SIM := poppy sim --top {top} --seed {seed} -f {filelist} {sources} {params} {plusargs} {extra}
 export TME_SIM_PARAM := -G{name}={value}
 export TME_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
-SIM_UNIT = poppy sim --top $(1) --seed 1 $(2)
 
 # ELABORATION CHECK
 # Chip rules refuse latches, combinational loops, undriven and multiply driven nets.
@@ -20,10 +19,13 @@ ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,\
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# Macro libraries come last because the first library sets the units.
+ASAP7_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,\
+  fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
 SYNTH_THREADS ?= $(shell nproc)
 # $(1) file list, $(2) parameters, $(3) output folder
-SYNTH = gatesyn --top tme_edc $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib)) \
+SYNTH = gatesyn --top tme_edc $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
+  -D TME_USE_MACROS \
   --threads $(SYNTH_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/tme_edc.sdc --same-polarity \
   --stat $(3)/cells.txt -o $(3)/tme_edc.v $(2) -F $(1) > $(3)/synth.log 2>&1
-SYNTH_PARAM = -G $(1)
