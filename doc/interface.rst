@@ -430,8 +430,9 @@ completes. A transfer in progress completes normally after reset ends.
 APB4
 ----
 
-Writes complete in their first access cycle. Reads take one wait state and
-complete in the second access cycle. ``pstrb`` merges byte lanes into the old
+Every transfer takes one wait state. It is judged in its first access cycle,
+where a read samples its data and every refusal below is decided, and it
+completes in the second, where a write takes effect. ``pstrb`` merges byte lanes into the old
 value before the legality check. ``pslverr`` is set, and a write has no
 effect, for an unmapped address, a write to a read-only register, an illegal
 value (see the field ranges), a shadow write while a commit is pending, and

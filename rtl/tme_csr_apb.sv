@@ -1,4 +1,4 @@
-// APB4 slave protocol with one read wait state.
+// APB4 slave protocol with one wait state.
 module tme_csr_apb
   import tme_csr_pkg::*;
 (
@@ -12,46 +12,45 @@ module tme_csr_apb
     output logic              pready,
     output logic              pslverr,
 
-    output logic              write_enable,  // write completes this cycle
+    output logic              write_enable,  // accepted write completes this cycle
     input  logic              write_error,
     input  logic [DATA_W-1:0] read_data,     // read mux, sampled in the first access cycle
     input  logic              read_error
 );
 
   logic              access;
-  logic              read_access;
-  logic              read_sample;
-  logic              read_complete;
-  logic              read_wait_q;
+  logic              first_access;
+  logic              complete;
+  logic              wait_q;
+  logic              error_q;
   logic [DATA_W-1:0] read_data_q;
 
   // ACCESS PHASE
+  // Every access is judged in its first access cycle and completes in the
+  // next, so that no response depends on the address decode combinationally.
   assign access = psel & penable & presetn;
-  assign read_access = access & ~pwrite;
-  assign write_enable = access & pwrite;
-  assign read_sample = read_access & ~read_wait_q;
-  assign read_complete = read_access & read_wait_q;
+  assign first_access = access & ~wait_q;
+  assign complete = access & wait_q;
+  assign write_enable = complete & pwrite & ~error_q;
 
-  // READ PIPELINE
   always_ff @(posedge clk) begin
     if (!presetn) begin
-      read_wait_q <= 1'b0;
+      wait_q <= 1'b0;
     end else begin
-      read_wait_q <= read_sample;
+      wait_q <= first_access;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_sample) begin
+    if (first_access) begin
+      error_q <= pwrite ? write_error : read_error;
       read_data_q <= read_data;
     end
   end
 
   // RESPONSE
-  // The read error is taken in the completion cycle, so a datapath reset
-  // that starts during the wait state still refuses the read.
-  assign pready  = write_enable | read_complete;
-  assign pslverr = (write_enable & write_error) | (read_complete & read_error);
-  assign prdata  = (read_complete & ~read_error) ? read_data_q : '0;
+  assign pready  = complete;
+  assign pslverr = complete & error_q;
+  assign prdata  = (complete & ~pwrite & ~error_q) ? read_data_q : '0;
 
 endmodule

@@ -374,7 +374,7 @@ module tme_csr_regs
       || (shadow_register && pending)
       || (commit_register && go_bit && pending)
       || ((window || commit_register) && !rst_n);
-  assign write_accept = write_enable && !write_error;
+  assign write_accept = write_enable;
   assign read_error = !mapped || (window && !rst_n);
   assign read_data = register_value;
 

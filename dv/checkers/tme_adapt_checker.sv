@@ -111,12 +111,17 @@ module tme_adapt_checker #(
       end
     end
 
+    // Registered so that the check does not lean on $past of a combinational
+    // variable, which the two simulators sample differently.
+    longint expected_q;
+
+    always_ff @(posedge clk) begin
+      expected_q <= expected;
+    end
+
     accumulator_step :
-    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> longint'($signed(
-        accumulator[j]
-    )) == $past(
-        expected
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+        longint'($signed(accumulator[j])) == expected_q);
 
     accumulator_no_wrap_high :
     assert property (@(posedge clk) disable iff (!rst_n)

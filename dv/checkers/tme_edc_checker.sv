@@ -84,14 +84,11 @@ module tme_edc_checker #(
       access_done && !pwrite && pslverr |-> prdata == '0)
     else $error("refused read returned nonzero data");
 
-  // Writes complete in the first access cycle and reads in the second, for a
-  // transfer whose setup and access phases see presetn high.
-  a_write_timing : assert property (@(posedge clk)
-      presetn && psel && !penable ##1 presetn && access && pwrite |-> pready)
-    else $error("write did not complete in its first access cycle");
-  a_read_timing : assert property (@(posedge clk)
-      presetn && psel && !penable ##1 presetn && access && !pwrite |-> !pready ##1 (!presetn || pready))
-    else $error("read did not complete in its second access cycle");
+  // Every transfer completes in its second access cycle, for a transfer whose
+  // setup and access phases see presetn high.
+  a_transfer_timing : assert property (@(posedge clk)
+      presetn && psel && !penable ##1 presetn && access |-> !pready ##1 (!presetn || pready))
+    else $error("transfer did not complete in its second access cycle");
 
 endmodule
 

@@ -46,25 +46,21 @@ module tme_mon_csr_checker (
   assert property (@(posedge clk) !presetn |-> !pready)
   else $error("transfer completed while presetn is low");
 
-  a_write_no_wait :
-  assert property (@(posedge clk) psel && penable && pwrite && presetn |-> pready)
-  else $error("write did not complete in its access cycle");
+  a_wait_state :
+  assert property (@(posedge clk) psel && !penable ##1 psel && penable |-> !pready)
+  else $error("transfer completed without a wait state");
 
-  a_read_wait_state :
-  assert property (@(posedge clk) psel && !penable && !pwrite ##1 psel && penable |-> !pready)
-  else $error("read completed without a wait state");
-
-  a_read_second_cycle :
+  a_second_cycle :
   assert property (@(posedge clk)
-      psel && !penable && !pwrite ##1 psel && penable && presetn ##1 psel && penable && presetn
+      psel && !penable ##1 psel && penable && presetn ##1 psel && penable && presetn
       |-> pready)
-  else $error("read did not complete in its second access cycle");
+  else $error("transfer did not complete in its second access cycle");
 
-  a_read_after_access :
-  assert property (@(posedge clk) psel && penable && !pwrite && pready |-> $past(
-      psel && penable && !pwrite && presetn
+  a_after_access :
+  assert property (@(posedge clk) psel && penable && pready |-> $past(
+      psel && penable && presetn
   ))
-  else $error("read completed without a sampled access cycle");
+  else $error("transfer completed without a judged access cycle");
 
   a_read_data_zero :
   assert property (@(posedge clk) !(pready && !pwrite && !pslverr) |-> prdata == '0)

@@ -1273,25 +1273,25 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
         m.staged_clear |= wdata & mask & TME_EDC_IRQ_ALL_MASK;
         return 0;
     case COMMIT:
-        if (!m.rst_n)
+        if (m.view.rst_low)
             return 1;
         merged = wdata & mask;
         if (FIELD(merged, TME_EDC_COMMIT_GO)) {
-            if (m.cur.pending)
+            if (m.view.pending)
                 return 1;
-            m.staged_go = 1;
+            m.staged_go = m.rst_n;
             m.staged_go_ffe = FIELD(merged, TME_EDC_COMMIT_RELOAD_FFE);
             m.staged_go_lvl = FIELD(merged, TME_EDC_COMMIT_RELOAD_LVL);
         }
         return 0;
     case SNAP:
-        if (!m.rst_n)
+        if (m.view.rst_low)
             return 1;
         if (FIELD(wdata & mask, TME_EDC_SNAP_TAKE))
-            m.staged_snap = 1;
+            m.staged_snap = m.rst_n;
         return 0;
     case SHADOW:
-        if (m.cur.pending)
+        if (m.view.pending)
             return 1;
         old = m.cur.reg[reg_index(addr)];
         merged = (old & ~mask) | (wdata & mask);
@@ -1327,7 +1327,7 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     *rdata = 0;
     if (kind == UNMAPPED)
         return 1;
-    if ((kind == SNAP || kind == READBACK) && !m.rst_n)
+    if ((kind == SNAP || kind == READBACK) && v->rst_low)
         return 1;
 
     switch (addr) {

@@ -453,12 +453,12 @@ package tme_tb_tests_pkg;
       datapath_length = datapath ? rng.range(1, 20) : 0;
       register_length = registers ? rng.range(1, 20) : 0;
       last = (datapath_length > register_length) ? datapath_length : register_length;
-      env.words.force_cycle = start + last;
+      env.words.force_cycle = start + (datapath ? datapath_length : last);
       if (datapath) env.adc.rst_n = 1'b0;
       if (registers) env.apb.presetn = 1'b0;
 
       // datapath windows refuse access during rst_n
-      if (datapath && !registers && datapath_length >= 4) begin
+      if (datapath && !registers && datapath_length >= 6) begin
         env.bus.transfer(1'b0, REG_TAP_RB, 0, 0, data, err, 0);
         if (!err) sb.fail("TAP_RB read during rst_n completed without PSLVERR");
       end
@@ -938,9 +938,9 @@ package tme_tb_tests_pkg;
           env.write_ok(REG_CTRL, 0);
           env.write_ok(REG_IRQ_ENABLE, 1);
 
-          // a shadow write that completes in the cycle the commit is taken
+          // a shadow write judged in the cycle the commit is taken
           env.read(REG_STEP, old_value);
-          env.words.force_cycle = sb.cycle + 1;
+          env.words.force_cycle = sb.cycle + 2;
           env.write_err(REG_STEP, step_value(14, 10, 10, 0), 'hF, err);
           env.read(REG_STEP, data);
           if (!err) sb.fail("shadow write in the cycle the commit was taken was accepted");
