@@ -24,6 +24,8 @@
 #define AT_THR_RELOAD 18
 #define AT_PUBLISH 26
 #define AT_THR_PUBLISH 40
+#define AT_SLICER 17
+#define THR_DROP_LAG 22
 #define PUBLISH_LAG 24
 #define THR_LAG 30
 #define COMMIT_GAP 27
@@ -264,6 +266,7 @@ static struct {
     int64_t wl[4];
     struct adaptive consumer;
     int block_thr[3];
+    int decision_thr[3];  /* held by the blocks until a result of their own epoch */
     uint32_t block_bits[8];
 
     /* threshold control */
@@ -272,8 +275,10 @@ static struct {
     long long atc_wait;
     int64_t atc_symbols;
     uint32_t hist[3][BIN_COUNT];
-    int atc_result;
+    int atc_result;        /* not yet taken by a block */
+    int atc_result_slicer; /* not yet taken by the slicer */
     long long atc_result_cycle;
+    long long atc_result_generation;
     int atc_result_thr[3];
 
     /* queues */
@@ -287,6 +292,7 @@ static struct {
     struct vector errors;      /* int16_t per decided symbol */
     struct vector decisions;   /* int8_t per decided symbol */
     struct vector true_errors; /* int32_t per decided symbol against the transmitted symbol */
+    struct vector inputs;      /* int16_t slicer input per decided symbol */
     struct vector transmitted; /* int8_t per transmitted symbol */
 } m;
 
@@ -609,16 +615,20 @@ static void datapath_reset(void)
     memcpy(m.block_thr, m.cfg.thr, sizeof m.block_thr);
     memset(m.block_bits, 0, sizeof m.block_bits);
     memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
+    memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
     m.atc_open = 0;
     m.atc_wait = NONE;
     m.atc_symbols = 0;
     memset(m.hist, 0, sizeof m.hist);
     m.atc_result = 0;
+    m.atc_result_slicer = 0;
+    m.atc_result_cycle = NONE;
     vector_clear(&m.consumer_queue);
     vector_clear(&m.errors);
     vector_clear(&m.decisions);
     vector_clear(&m.transmitted);
     vector_clear(&m.true_errors);
+    vector_clear(&m.inputs);
     tme_wiener_reset();
 }
 
@@ -637,10 +647,10 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 {
     struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
                                &m.block_queue, &m.errors, &m.decisions, &m.transmitted,
-                               &m.true_errors};
+                               &m.true_errors, &m.inputs};
     size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
                       sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
-                      sizeof(int8_t), sizeof(int32_t)};
+                      sizeof(int8_t), sizeof(int32_t), sizeof(int16_t)};
 
     for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
         vector_init(queues[i], sizes[i]);
@@ -918,7 +928,9 @@ static void atc_count(long long t, const int64_t *x, int freeze)
     if (m.atc_symbols >= (INT64_C(1) << m.cfg.atc_win)) {
         valley_search(m.atc_result_thr);
         m.atc_result = 1;
+        m.atc_result_slicer = 1;
         m.atc_result_cycle = t;
+        m.atc_result_generation = m.generation;
         m.atc_open = 0;
         m.atc_wait = t + THR_LAG;
         thr_queue_push(t + AT_THR_PUBLISH, m.atc_result_thr, 1);
@@ -965,6 +977,7 @@ static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_cha
         m.consumer.tap = initial.tap;
         memcpy(m.consumer.level, initial.level, sizeof initial.level);
         memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
+        memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
         thr_queue_push(t + AT_THR_RELOAD, m.cfg.thr, 0);
     }
     m.wl[0] = shift_left(m.cfg.level[0], AF);
@@ -1089,14 +1102,19 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     }
 
     /* threshold result reaching this word */
-    if (m.atc_result) {
-        if (t >= m.atc_result_cycle + THR_LAG) {
-            memcpy(m.atc_thr, m.atc_result_thr, sizeof m.atc_thr);
-            m.atc_result = 0;
-        } else if (flagged) {
-            thr_queue_remove_window(m.atc_result_cycle + AT_THR_PUBLISH);
-            m.atc_result = 0;
-        }
+    if (m.atc_result_slicer && flagged && t - m.atc_result_cycle <= THR_DROP_LAG) {
+        thr_queue_remove_window(m.atc_result_cycle + AT_THR_PUBLISH);
+        m.atc_result_slicer = 0;
+        m.atc_result = 0;
+    }
+    if (m.atc_result_slicer && t + AT_SLICER >= m.atc_result_cycle + AT_THR_PUBLISH) {
+        memcpy(m.atc_thr, m.atc_result_thr, sizeof m.atc_thr);
+        m.atc_result_slicer = 0;
+    }
+    if (m.atc_result && block_start && t >= m.atc_result_cycle + THR_LAG) {
+        if (m.atc_result_generation == m.generation)
+            memcpy(m.decision_thr, m.atc_result_thr, sizeof m.decision_thr);
+        m.atc_result = 0;
     }
     if (flagged)
         start_epoch(t, reload_ffe, reload_lvl, mod_change);
@@ -1150,7 +1168,7 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
                 vector_pop_front(&m.consumer_queue);
             }
         }
-        memcpy(m.block_thr, m.atc_thr, sizeof m.block_thr);
+        memcpy(m.block_thr, m.decision_thr, sizeof m.block_thr);
         memset(m.block_bits, 0, sizeof m.block_bits);
     }
 
@@ -1205,10 +1223,12 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         int16_t *e = vector_push(&m.errors);
         int8_t *dec = vector_push(&m.decisions);
         int32_t *true_error = vector_push(&m.true_errors);
+        int16_t *input = vector_push(&m.inputs);
         long long q = (long long)m.errors.count - 1 - m.dsym;
         int8_t sent = q >= 0 ? *(int8_t *)vector_at(&m.transmitted, (size_t)q) : -1;
         *e = (int16_t)error[p];
         *dec = (int8_t)decision[p];
+        *input = (int16_t)x[p];
         *true_error = sent >= 0 ? (int32_t)(m.consumer.level[sent] - x[p]) : INT32_MIN;
     }
     tme_wiener_word(u_word, symbols);
@@ -1454,6 +1474,81 @@ void tme_model_stats(long long from_symbol, double *mse, long long *symbol_error
     *count = counted;
 }
 
+/* Exhaustive error-count search over the decided record. A symbol is on the
+   wrong side of a threshold at value v when it was sent as the lower level and
+   x >= v, or as the upper level and x < v. */
+void tme_model_ideal_thresholds(long long from_symbol, int *thresholds)
+{
+    int x_low = -(1 << m.y_w);
+    int range = 1 << (m.y_w + 1);
+    int y_low = -(1 << (m.y_w - 1));
+    int y_high = (1 << (m.y_w - 1)) - 1;
+    long long *below = calloc((size_t)3 * range, sizeof *below);
+    long long *above = calloc((size_t)3 * range, sizeof *above);
+
+    if (!below || !above)
+        abort();
+    if (from_symbol < 0)
+        from_symbol = 0;
+
+    /* class histograms */
+    for (long long k = from_symbol; k < (long long)m.inputs.count; k++) {
+        long long q = k - m.dsym;
+        int8_t sent;
+        int x;
+        if (q < 0 || q >= (long long)m.transmitted.count)
+            continue;
+        sent = *(int8_t *)vector_at(&m.transmitted, (size_t)q);
+        if (sent < 0)
+            continue;
+        x = *(int16_t *)vector_at(&m.inputs, (size_t)k) - x_low;
+        for (int i = 0; i < 3; i++) {
+            int lower = m.cfg.pam4 ? i : 0;
+            int upper = m.cfg.pam4 ? i + 1 : 3;
+            if (!active_threshold(i))
+                continue;
+            if (sent == lower)
+                below[i * range + x]++;
+            else if (sent == upper)
+                above[i * range + x]++;
+        }
+    }
+
+    /* sweep */
+    for (int i = 0; i < 3; i++) {
+        int current = m.slicer_thr[i];
+        long long lower_wrong = 0, upper_wrong = 0;
+        long long best_count = -1;
+        int best = current;
+
+        thresholds[i] = current;
+        if (!active_threshold(i))
+            continue;
+        for (int v = 0; v < range; v++)
+            lower_wrong += below[i * range + v];
+        for (int v = x_low; v <= y_high; v++) {
+            long long wrong = lower_wrong + upper_wrong;
+            if (v >= y_low && (best_count < 0 || wrong < best_count ||
+                               (wrong == best_count && abs(v - current) < abs(best - current)))) {
+                best_count = wrong;
+                best = v;
+            }
+            lower_wrong -= below[i * range + v - x_low];
+            upper_wrong += above[i * range + v - x_low];
+        }
+        thresholds[i] = best;
+    }
+    free(below);
+    free(above);
+}
+
+void tme_model_atc_times(long long *closed, long long *taken, int *open)
+{
+    *closed = m.atc_result_cycle == NONE ? -1 : m.atc_result_cycle;
+    *taken = m.last_take == NONE ? -1 : m.last_take;
+    *open = m.cfg.atc_en && m.atc_open;
+}
+
 void tme_model_wiener_config(int *nact, int *cursor, int *levels)
 {
     *nact = m.cfg.nact;
@@ -1472,5 +1567,5 @@ void tme_model_state(int *coef, int *tap, int *levels, int *thresholds)
     for (int l = 0; l < 4; l++)
         levels[l] = state.level[l];
     for (int i = 0; i < 3; i++)
-        thresholds[i] = m.atc_result ? m.atc_result_thr[i] : m.atc_thr[i];
+        thresholds[i] = m.atc_result_slicer ? m.atc_result_thr[i] : m.atc_thr[i];
 }

@@ -17,6 +17,8 @@ int tme_model_irq(long long cycle);
 void tme_model_stats(long long from_symbol, double *mse, long long *symbol_errors,
                      long long *count);
 double tme_model_wiener(double *coef, double *tap);
+void tme_model_ideal_thresholds(long long from_symbol, int *thresholds);
+void tme_model_atc_times(long long *closed, long long *taken, int *open);
 void tme_model_state(int *coef, int *tap, int *levels, int *thresholds);
 
 /* WIENER PATH */

@@ -440,6 +440,65 @@ static void test_registers(void)
     check(read_reg(TME_EDC_GAIN_OFFSET, &value) == 0 && value == 64, "regs: presetn restores GAIN");
 }
 
+/* Each group below is one symbol over a run of ADC codes, sent `weight` times
+   per pass. With unity gain and the unity cursor tap, x = 4 * code. The t_0
+   classes leave no symbol on the wrong side from x = -319 to -160, so the
+   search keeps the current -256. The t_2 classes are clean from 81 to 200,
+   and 200 is nearest the current 256. Around t_1 the lower class is twice as
+   dense, so the count falls as the value rises through the overlap and is
+   lowest (nine codes of symbol 2 per pass) from one above symbol 1's top
+   input, 4 * 4 + 1 = 17, to 20. */
+static void test_ideal_thresholds(void)
+{
+    static const struct {
+        int symbol, first, last, weight;
+    } groups[] = {{0, -100, -80, 1}, {1, -40, -20, 1}, {1, -20, 4, 2}, {2, -4, 20, 1}, {3, 50, 60, 1}};
+    int samples[256] = {0}, symbols[128] = {0};
+    int pass_symbol[256], pass_code[256];
+    int count = 0, thresholds[3];
+    uint32_t mode = TME_EDC_MODE_PAM4_MASK;
+
+    start();
+    check(write_reg(TME_EDC_MODE_OFFSET, mode, 0xF) == 0, "ideal: MODE without adaptation");
+    check(write_reg(TME_EDC_DC_OFFSET, 12u << TME_EDC_DC_SHIFT_SHIFT, 0xF) == 0, "ideal: DC estimate off");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "ideal: commit");
+
+    for (size_t g = 0; g < sizeof groups / sizeof groups[0]; g++)
+        for (int code = groups[g].first; code <= groups[g].last; code++)
+            for (int w = 0; w < groups[g].weight; w++) {
+                pass_symbol[count] = groups[g].symbol;
+                pass_code[count] = code;
+                count++;
+            }
+    check(count % P == 0, "ideal: a pass fills whole words");
+
+    for (int pass = 0; pass < 10; pass++) {
+        for (int k = count - 1; k > 0; k--) {
+            int other = (int)(next_random() % (uint32_t)(k + 1));
+            int symbol = pass_symbol[k], code = pass_code[k];
+            pass_symbol[k] = pass_symbol[other];
+            pass_code[k] = pass_code[other];
+            pass_symbol[other] = symbol;
+            pass_code[other] = code;
+        }
+        for (int n = 0; n < count / P; n++) {
+            for (int k = 0; k < P; k++) {
+                symbols[k] = pass_symbol[n * P + k];
+                samples[k] = pass_code[n * P + k];
+            }
+            send_word(samples, symbols);
+        }
+    }
+    idle(30);
+
+    tme_model_ideal_thresholds(0, thresholds);
+    check(thresholds[0] == -256, "ideal: t_0 kept inside an error-free span");
+    check(thresholds[1] == 17, "ideal: t_1 at the low end of the minimum count");
+    check(thresholds[2] == 200, "ideal: t_2 at the error-free value nearest the current one");
+    if (thresholds[0] != -256 || thresholds[1] != 17 || thresholds[2] != 200)
+        printf("ideal thresholds %d %d %d, expected -256 17 200\n", thresholds[0], thresholds[1], thresholds[2]);
+}
+
 int main(void)
 {
     test_pam4_decode();
@@ -448,6 +507,7 @@ int main(void)
     test_full_scale();
     test_lms_against_wiener();
     test_registers();
+    test_ideal_thresholds();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }

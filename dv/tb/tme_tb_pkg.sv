@@ -21,6 +21,10 @@ package tme_tb_pkg;
   import "DPI-C" function real tme_model_wiener(output real coef[31], output real tap);
   import "DPI-C" function void tme_model_state(output int coef[31], output int tap,
                                                output int levels[4], output int thresholds[3]);
+  import "DPI-C" function void tme_model_ideal_thresholds(input longint from_symbol,
+                                                          output int thresholds[3]);
+  import "DPI-C" function void tme_model_atc_times(output longint closed, output longint taken,
+                                                   output int open);
 
   // BUILD PARAMETERS
   class tme_tb_params;
@@ -97,7 +101,7 @@ package tme_tb_pkg;
   class tme_word_source;
     tme_tb_params prm;
     tme_rng rng;
-    string kind = "pam4";  // record, zero, fullscale, random, pam4, nrz, flat
+    string kind = "pam4";  // record, zero, fullscale, random, pam4, nrz, flat, spread
     string path;
     int fd;
     bit record_pam4;
@@ -223,6 +227,16 @@ package tme_tb_pkg;
             symbol = (kind == "pam4") ? rng.range(0, 3) : 3 * rng.range(0, 1);
             symbols[k] = symbol;
             for (int s = 0; s < prm.sps; s++) samples[k * prm.sps + s] = level_code(symbol);
+          end
+          // Uniform spread of 5/8 of the half spacing, so every eye stays open.
+          "spread": begin
+            int half;
+            half = level_code(3) / 3;
+            symbol = rng.range(0, 3);
+            symbols[k] = symbol;
+            for (int s = 0; s < prm.sps; s++) begin
+              samples[k * prm.sps + s] = level_code(symbol) + rng.range(-(5 * half) / 8, (5 * half) / 8);
+            end
           end
           default: ;
         endcase
@@ -836,6 +850,17 @@ package tme_tb_pkg;
 
     function real wiener(output real coef[31], output real tap);
       return tme_model_wiener(coef, tap);
+    endfunction
+
+    function void ideal_thresholds(longint from_symbol, output int thresholds[3]);
+      tme_model_ideal_thresholds(from_symbol, thresholds);
+    endfunction
+
+    // Latest window close and commit take as cycles, -1 when there was none.
+    function void atc_times(output longint closed, output longint taken, output bit open);
+      int window_open;
+      tme_model_atc_times(closed, taken, window_open);
+      open = window_open != 0;
     endfunction
 
     // Closing line of every test.

@@ -50,6 +50,12 @@ package tme_tb_tests_pkg;
         "step_change": step_change();
         "atc_flat": atc_flat();
         "atc_asym": atc_asym();
+        "atc_empty": atc_empty();
+        "atc_track": atc_track();
+        "atc_approach": atc_approach();
+        "atc_nrz": atc_nrz();
+        "atc_commit": atc_commit();
+        "atc_freeze": atc_freeze();
         "regs_reset": regs_reset();
         "regs_access": regs_access();
         "regs_pending": regs_pending();
@@ -649,6 +655,139 @@ package tme_tb_tests_pkg;
                mse_before, mse_after);
     endtask
 
+    // THRESHOLD CONTROL
+    int thr_history[$][3];
+    longint window_words[$];
+
+    function void split_thresholds(int unsigned pair, int unsigned single, output int thr[3]);
+      thr[0] = low_field(pair);
+      thr[1] = high_field(pair);
+      thr[2] = low_field(single);
+    endfunction
+
+    // The scoreboard checks both reads against the model.
+    task read_thresholds(output int thr[3]);
+      int unsigned pair;
+      int unsigned single;
+      env.write_ok(REG_SNAP, 1);
+      env.read(REG_THR01_RB, pair);
+      env.read(REG_THR2_RB, single);
+      split_thresholds(pair, single, thr);
+    endtask
+
+    task take_window(output bit done);
+      int unsigned data;
+      env.read(REG_IRQ_STATUS, data);
+      done = (data & IRQ_WINDOW) != 0;
+      if (done) env.write_ok(REG_IRQ_STATUS, IRQ_WINDOW);
+    endtask
+
+    function int bins_apart(int value, int ideal, int bin);
+      int distance;
+      distance = value - ideal;
+      if (distance < 0) distance = -distance;
+      return (distance + (1 << bin) - 1) >> bin;
+    endfunction
+
+    function int threshold_reset(int i);
+      int thr[3];
+      split_thresholds(reset_field(REG_THR01), reset_field(REG_THR2), thr);
+      return thr[i];
+    endfunction
+
+    // Plays the source with threshold control on and reads the thresholds after
+    // each window, up to the given number of windows or exactly total_words
+    // words when that is positive. A move beyond ATC.STEP fails, and so does an
+    // inactive NRZ threshold that moves.
+    task atc_windows(bit pam4, bit adapt, int win, int bin, int smooth, int step, int windows,
+                     int offset = 0, longint total_words = 0, longint lead_words = 0);
+      int thr[3];
+      int start[3];
+      int previous[3];
+      int moved[3];
+      int wide = 0;
+      longint last_cycle;
+      longint limit;
+      bit done;
+      env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, adapt, adapt, adapt, 1));
+      env.write_ok(REG_ATC, atc_value(win, bin, smooth, step));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW);
+      if (offset != 0) begin
+        env.write_ok(REG_THR01, (((threshold_reset(1) + offset) & 'hFFFF) << 16) |
+                                ((threshold_reset(0) - offset) & 'hFFFF));
+        env.write_ok(REG_THR2, (threshold_reset(2) - offset) & 'hFFFF);
+      end
+      for (int i = 0; i < 3; i++) begin
+        start[i] = threshold_reset(i) + ((i == 1) ? offset : -offset);
+        previous[i] = start[i];
+        moved[i] = 0;
+      end
+      thr_history.delete();
+      window_words.delete();
+      limit = 4 * ((longint'(1) << win) / prm.p + 200);
+      traffic_done = 1'b0;
+      fork
+        begin
+          env.words.drive_words((total_words > 0) ? total_words : -1);
+          traffic_done = 1'b1;
+        end
+        begin
+          // Lead words adapt under the reset settings, so their commit reloads.
+          wait_words(lead_words);
+          env.write_ok(REG_COMMIT, COMMIT_GO | ((offset != 0 || !pam4 || lead_words > 0) ? COMMIT_RELOAD_LVL : 0) |
+                                   ((lead_words > 0) ? COMMIT_RELOAD_FFE : 0));
+          env.wait_not_pending();
+          last_cycle = sb.cycle;
+          while (thr_history.size() < windows && !traffic_done) begin
+            env.cycles(rng.range(0, 6));
+            take_window(done);
+            if (!done) begin
+              if (sb.cycle - last_cycle > limit) begin
+                sb.fail($sformatf("no threshold window closed in %0d cycles", limit));
+                break;
+              end
+              continue;
+            end
+            last_cycle = sb.cycle;
+            window_words.push_back(sb.words);
+            read_thresholds(thr);
+            thr_history.push_back(thr);
+            for (int i = 0; i < 3; i++) begin
+              int move;
+              move = thr[i] - previous[i];
+              if (move != 0) moved[i]++;
+              if (move > step || move < -step) begin
+                wide++;
+                sb.fail($sformatf("window %0d: t_%0d moved by %0d, ATC.STEP %0d", thr_history.size(), i,
+                                  move, step));
+              end
+              previous[i] = thr[i];
+            end
+            if (!pam4 && (thr[0] != start[0] || thr[2] != start[2])) begin
+              sb.fail($sformatf("window %0d: NRZ moved an inactive threshold (%0d, %0d)",
+                                thr_history.size(), thr[0], thr[2]));
+            end
+          end
+          if (total_words <= 0) env.words.stop();
+        end
+      join
+      env.drain();
+      if (thr_history.size() < windows) begin
+        sb.fail($sformatf("%0d of %0d threshold windows closed", thr_history.size(), windows));
+      end
+      $display("%s: %0d windows, moves t_0 %0d t_1 %0d t_2 %0d, %0d beyond ATC.STEP", name,
+               thr_history.size(), moved[0], moved[1], moved[2], wide);
+    endtask
+
+    function void print_distances(int bin, int ideal[3]);
+      foreach (thr_history[w]) begin
+        $display("%s: window %0d t_0 %0d t_1 %0d t_2 %0d, ideal %0d %0d %0d, bins %0d %0d %0d", name, w + 1,
+                 thr_history[w][0], thr_history[w][1], thr_history[w][2], ideal[0], ideal[1], ideal[2],
+                 bins_apart(thr_history[w][0], ideal[0], bin), bins_apart(thr_history[w][1], ideal[1], bin),
+                 bins_apart(thr_history[w][2], ideal[2], bin));
+      end
+    endfunction
+
     // Flat t_1 histogram and empty t_0 and t_2 histograms leave every threshold.
     task atc_flat();
       int unsigned values[$];
@@ -685,36 +824,230 @@ package tme_tb_tests_pkg;
       end
     endtask
 
-    // Threshold tracking on the asymmetric record, eight windows of 2^14 symbols.
-    task atc_asym();
-      int unsigned values[$];
-      int unsigned data;
-      int windows = 0;
-      use_source("pam4");
-      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
-      env.write_ok(REG_ATC, atc_value(14, 2, 1, 8));
-      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW);
-      fork
-        play_words(words_or(8 * ((1 << 14) / prm.p + 40) + 100));
-        begin
-          env.write_ok(REG_COMMIT, COMMIT_GO);
-          env.wait_not_pending();
-          while (!traffic_done) begin
-            env.read(REG_IRQ_STATUS, data);
-            if ((data & IRQ_WINDOW) != 0) begin
-              windows++;
-              env.write_ok(REG_IRQ_STATUS, IRQ_WINDOW);
-              checkpoint(values);
-              $display("%s: window %0d thresholds %0d %0d %0d", name, windows, low_field(values[3]),
-                       high_field(values[3]), low_field(values[4]));
-            end
-            env.cycles(20);
+    // Every sample sits on a rail, outside all three histograms, so every window
+    // is empty. The commit waits until the FFE history holds no zeros.
+    task atc_empty();
+      env.words.source.use_pattern("fullscale");
+      env.write_ok(REG_DC, dc_value(0, 12));
+      atc_windows(1'b1, 1'b0, 12, 2, 1, 8, words_or(6), 0, 0, 60);
+      foreach (thr_history[w]) begin
+        for (int i = 0; i < 3; i++) begin
+          if (thr_history[w][i] != threshold_reset(i)) begin
+            sb.fail($sformatf("window %0d: an empty window moved t_%0d to %0d", w + 1, i, thr_history[w][i]));
           end
         end
+      end
+    endtask
+
+    // Bit-exact thresholds and decisions over +windows windows of 2^+win symbols.
+    task atc_track();
+      int win = 12;
+      int windows = 12;
+      int ideal[3];
+      void'($value$plusargs("win=%d", win));
+      void'($value$plusargs("windows=%d", windows));
+      use_source("pam4");
+      atc_windows(1'b1, 1'b1, win, 2, 1, 8, windows);
+      env.ideal_thresholds(0, ideal);
+      print_distances(2, ideal);
+    endtask
+
+    // Thresholds start 96 y units off, inside the spread of a neighbouring level,
+    // with adaptation held, so x is y and the ideal does not depend on them. Each
+    // window may move ATC.STEP at most, the first must move every threshold by
+    // exactly that toward the ideal, and the last must be within two bins of it.
+    task atc_approach();
+      int ideal[3];
+      int start[3];
+      int first;
+      env.words.source.use_pattern("spread");
+      env.write_ok(REG_DC, dc_value(0, 12));
+      atc_windows(1'b1, 1'b0, 12, 2, 2, 8, words_or(20), 96, 0, 60);
+      env.ideal_thresholds(0, ideal);
+      print_distances(2, ideal);
+      if (thr_history.size() == 0) return;
+      for (int i = 0; i < 3; i++) begin
+        start[i] = threshold_reset(i) + ((i == 1) ? 96 : -96);
+        first = thr_history[0][i] - start[i];
+        if (first != ((ideal[i] > start[i]) ? 8 : -8)) begin
+          sb.fail($sformatf("first window moved t_%0d by %0d from %0d, ideal %0d, ATC.STEP 8", i, first,
+                            start[i], ideal[i]));
+        end
+        if (bins_apart(thr_history[thr_history.size() - 1][i], ideal[i], 2) > 2) begin
+          sb.fail($sformatf("t_%0d did not converge: %0d after %0d windows, ideal %0d", i,
+                            thr_history[thr_history.size() - 1][i], thr_history.size(), ideal[i]));
+        end
+      end
+    endtask
+
+    // Only t_1 is active in NRZ. It starts 200 y units up, inside the upper
+    // level's spread, and must move back, while t_0 and t_2 never move. BIN 4
+    // spans the 64 bins over the NRZ level spacing, where BIN 2 would leave
+    // every histogram empty.
+    task atc_nrz();
+      int ideal[3];
+      use_source("nrz");
+      atc_windows(1'b0, 1'b1, 12, 4, 1, 16, words_or(12), 200);
+      env.ideal_thresholds(0, ideal);
+      print_distances(4, ideal);
+      if (thr_history.size() > 0 && thr_history[thr_history.size() - 1][1] >= threshold_reset(1) + 200) begin
+        sb.fail("t_1 did not move in NRZ");
+      end
+    endtask
+
+    // Acceptance: on the asymmetric record every threshold must be within two
+    // bins of the exhaustive error-count search over the record after eight
+    // windows. BIN 2 spans the 64 bins over exactly one level spacing (256 y
+    // units), so no histogram reaches a neighbouring valley. A window of 2^13
+    // symbols leaves about 2^11 per level, too few for single bins near a
+    // valley, so SMOOTH 2 averages over five bins. STEP 8 is the tolerance of
+    // two bins, so a noisy window cannot push a threshold out of it alone.
+    task atc_asym();
+      int win = 13;
+      int bin = 2;
+      int ideal[3];
+      int distance;
+      int misses = 0;
+      longint symbols;
+      use_source("pam4");
+      symbols = env.words.source.record_symbols;
+      if (record == "" || (longint'(1) << win) * 8 > symbols) begin
+        sb.fail($sformatf("record of %0d symbols holds fewer than eight windows of 2^%0d", symbols, win));
+        return;
+      end
+      sb.count_errors = 1'b1;
+      atc_windows(1'b1, 1'b1, win, bin, 2, 8, 8, 0, record_words());
+      if (thr_history.size() < 8) return;
+      if (window_words[7] > record_words()) begin
+        sb.fail($sformatf("the eighth window closed after word %0d, past the record", window_words[7]));
+      end
+      env.ideal_thresholds(0, ideal);
+      print_distances(bin, ideal);
+      print_decisions();
+      for (int i = 0; i < 3; i++) begin
+        distance = bins_apart(thr_history[7][i], ideal[i], bin);
+        $display("%s: after 8 windows t_%0d %0d, ideal %0d, %0d bins (limit 2)", name, i,
+                 thr_history[7][i], ideal[i], distance);
+        if (distance > 2) begin
+          misses++;
+          $display("%s: miss t_%0d by %0d bins (%0d y units)", name, i, distance, thr_history[7][i] - ideal[i]);
+        end
+      end
+      if (misses > 0) sb.fail($sformatf("%0d of 3 thresholds more than two bins from the ideal", misses));
+    endtask
+
+    // Commits at a drawn distance after a window close cover the three cases:
+    // dropped (t_f - t_j <= 22), published in the skip period (23 to 29) and
+    // after it. Some commits change the modulation in the middle of a window.
+    task atc_commit();
+      longint closed;
+      longint seen = -1;
+      longint taken;
+      longint distance;
+      bit open;
+      bit pam4 = 1'b1;
+      int dropped = 0;
+      int skip_period = 0;
+      int later = 0;
+      int mid_window = 0;
+      int rounds = 0;
+      int thr[3];
+      int unsigned bits;
+      int unsigned rdata;
+      bit err;
+      use_source("pam4");
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
+      env.write_ok(REG_ATC, atc_value(12, 2, 1, 8));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW | IRQ_COMMIT);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.wait_not_pending();
+          env.atc_times(seen, taken, open);
+          while (rounds < words_or(40)) begin
+            rounds++;
+            if (rng.chance(30)) pam4 = !pam4;
+            env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, 1, 1, 1, 1));
+            if (rng.chance(30)) env.write_ok(REG_ATC, atc_value(12, rng.range(1, 2), rng.range(0, 2), rng.range(4, 16)));
+            bits = COMMIT_GO | (rng.chance(40) ? COMMIT_RELOAD_LVL : 0);
+
+            if (rng.chance(25)) begin
+              env.cycles(rng.range(20, 60));
+              env.atc_times(closed, taken, open);
+              env.bus.transfer(1'b1, REG_COMMIT, bits, 'hF, rdata, err, 0);
+              env.wait_not_pending();
+              if (open) mid_window++;
+            end else begin
+              do begin
+                env.cycles(1);
+                env.atc_times(closed, taken, open);
+              end while (closed == seen);
+              seen = closed;
+              env.cycles(rng.range(0, 30));
+              env.bus.transfer(1'b1, REG_COMMIT, bits, 'hF, rdata, err, 0);
+              env.wait_not_pending();
+              env.atc_times(closed, taken, open);
+              distance = taken - seen;
+              if (distance <= 22) dropped++;
+              else if (distance < 30) skip_period++;
+              else later++;
+            end
+            if (err) sb.fail("commit refused");
+            if (rng.chance(50)) read_thresholds(thr);
+          end
+          env.words.stop();
+        end
       join
-      $display("%s: distance to the ideal threshold search not measured, the model offers no such search",
-               name);
-      if (windows < 8) sb.fail($sformatf("only %0d threshold windows closed", windows));
+      env.drain();
+      $display("%s: commits after a close: %0d dropped, %0d in the skip period, %0d later; %0d inside a window",
+               name, dropped, skip_period, later, mid_window);
+      if (dropped == 0 || skip_period == 0 || later == 0 || mid_window == 0) begin
+        sb.fail("a commit case was not reached");
+      end
+    endtask
+
+    // FREEZE and a burst of zero words (los) during windows. Neither kind of word
+    // is counted.
+    task atc_freeze();
+      longint closed;
+      longint taken;
+      bit open;
+      int frozen_open = 0;
+      int los_bursts = 0;
+      int thr[3];
+      use_source("pam4");
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
+      env.write_ok(REG_ATC, atc_value(12, 2, 1, 8));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.wait_not_pending();
+          for (int round = 0; round < words_or(30); round++) begin
+            env.cycles(rng.range(5, 60));
+            if (round % 10 == 5) begin
+              env.words.source.use_pattern("zero");
+              env.cycles(rng.range(40, 60));
+              if (sb.los_now) los_bursts++;
+              use_source("pam4");
+            end else begin
+              env.atc_times(closed, taken, open);
+              env.write_ok(REG_CTRL, 1);
+              if (open) frozen_open++;
+              env.cycles(rng.range(1, 30));
+              env.write_ok(REG_CTRL, 0);
+            end
+            if (rng.chance(40)) read_thresholds(thr);
+          end
+          env.words.stop();
+        end
+      join
+      env.drain();
+      $display("%s: FREEZE set %0d times inside a window, %0d los bursts", name, frozen_open, los_bursts);
+      if (frozen_open == 0) sb.fail("FREEZE was never set inside a window");
+      if (los_bursts == 0) sb.fail("los was never set");
     endtask
 
     // REGISTERS
