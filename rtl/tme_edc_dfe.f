@@ -1,4 +1,5 @@
 tme_pkg.sv
+tme_csr_pkg.sv
 tme_cfg_if.sv
 tme_word_if.sv
 tme_decision_if.sv
@@ -8,9 +9,14 @@ tme_level_if.sv
 tme_thr_if.sv
 tme_ram_1r1w.sv
 tme_ingress.sv
+tme_ffe_tree.sv
 tme_ffe.sv
 tme_dfe_prefix.sv
 tme_dfe.sv
+tme_slicer_sum_tree.sv
+tme_slicer_histogram.sv
+tme_slicer_valley.sv
+tme_slicer_atc.sv
 tme_slicer.sv
 tme_adapt_error.sv
 tme_adapt_regressor.sv
@@ -18,5 +24,10 @@ tme_adapt_gradient.sv
 tme_adapt_ffe_acc.sv
 tme_adapt_level.sv
 tme_adapt.sv
+tme_csr_apb.sv
+tme_csr_regs.sv
+tme_csr_commit.sv
+tme_csr_snapshot.sv
+tme_csr_irq.sv
 tme_mon_csr.sv
 tme_edc.sv
