@@ -16,9 +16,17 @@ comma := ,
 params_g = $(foreach p,$(subst $(comma), ,$(1)),-G$(p))
 params_gatesyn = $(foreach p,$(subst $(comma), ,$(1)),-G $(p))
 
-.PHONY: all lint elab formal synth clean
+.PHONY: all ci tools-check lint elab formal synth mutants test-units clean
 
 all: lint test elab
+
+# CONTINUOUS INTEGRATION
+ci: tools-check lint test elab mutants
+
+tools-check:
+	@for tool in verilator slang python3 cc $(TOOL_COMMANDS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 
 # LINT
 lint:
@@ -41,10 +49,29 @@ elab:
 	done
 	@echo "elab: passed"
 
+# UNIT TESTS
+# The model self-test and the DFE prefix testbench run before the top-level tests.
+test: test-units
+
+test-units:
+	@mkdir -p $(BUILD_DIR)/units
+	cc -O2 -std=c11 -Wall -Werror dv/model/tme_model.c dv/model/tme_wiener.c \
+	  dv/model/tme_model_selftest.c -lm -o $(BUILD_DIR)/units/model_selftest
+	$(BUILD_DIR)/units/model_selftest
+	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \
+	  > $(BUILD_DIR)/units/dfe_prefix.log 2>&1 || { tail -20 $(BUILD_DIR)/units/dfe_prefix.log; exit 1; }
+	@tail -1 $(BUILD_DIR)/units/dfe_prefix.log
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants.tsv, each run on a copy of rtl/.
+mutants:
+	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run
+
 # FORMAL
+# The parallel DFE against a serial DFE at P = 4, unbounded by k-induction.
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	sby -f -d $(BUILD_DIR)/formal/dfe_serial dv/formal/tme_dfe_serial.sby
+	cd dv/formal && sby -f tme_dfe_serial.sby -d $(abspath $(BUILD_DIR))/formal/dfe_serial prove
 
 # SYNTHESIS
 SYNTH_CONFIGS := p100 p8

@@ -1,0 +1,273 @@
+#!/usr/bin/env python3
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "test", "old", "new", "waiver"]
+TABLE_HEAD = ("# Deliberate test bugs. Each row is one fault applied to a copy of rtl/ "
+              "by dv/scripts/mutants.py and run against its test.\n")
+
+# FAULT OPERATORS
+# Tried in this order; the first that applies to a line gives its fault.
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("ge_to_gt", r" >= ", " > "),
+    ("gt_to_ge", r" > ", " >= "),
+    ("lt_to_gt", r" < ", " > "),
+    ("plus_to_minus", r" \+ ", " - "),
+    ("minus_to_plus", r" - ", " + "),
+    ("true_to_false", r"1'b1", "1'b0"),
+    ("false_to_true", r"1'b0", "1'b1"),
+    ("arith_to_logic_shift", r">>>", ">>"),
+    ("drop_not", r"!(?!=)", ""),
+    ("drop_invert", r"~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|valid|flag|epoch|pending|block|state|count|window|enable|_en\b|"
+    r"rst_n|presetn|freeze|take|phase|ready|psel|penable|pwrite|pslverr|swap|reload|"
+    r"done|busy|skip|select|carry|flight|gap|sticky|irq|los\b")
+
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|typedef\b|"
+    r"import\b|genvar\b|assert\b|assume\b|cover\b|\$|end\b|begin\b|else\s*$|"
+    r"logic\b|tme_\w+_if\b|function\b|endfunction|return\b)")
+
+GENERATE_CHECK = re.compile(r"begin\s*:\s*g_bad|\$error|\$fatal")
+
+UNIT_TESTS = {
+    "tme_ingress": "zero_input",
+    "tme_ffe": "reconfig",
+    "tme_dfe": "reconfig",
+    "tme_slicer": "atc_commit",
+    "tme_adapt": "reconfig",
+    "tme_mon_csr": "commit_cases",
+}
+
+# Files whose faults a register test reaches sooner
+FILE_TESTS = {
+    "tme_csr_regs.sv": "regs_access",
+    "tme_csr_apb.sv": "regs_access",
+    "tme_csr_irq.sv": "regs_access",
+    "tme_csr_snapshot.sv": "reconfig",
+}
+
+
+def unit_of(name):
+    for unit in sorted(UNIT_TESTS, key=len, reverse=True):
+        if name == unit + ".sv" or name.startswith(unit + "_"):
+            return unit
+    if name.startswith("tme_csr_"):
+        return "tme_mon_csr"
+    if name.startswith("tme_ram_"):
+        return "tme_adapt"
+    return None
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for text in TABLE.read_text().splitlines():
+            if not text or text.startswith("#"):
+                continue
+            values = text.split("\t")
+            if values[0] == "id":
+                continue
+            values += [""] * (len(FIELDS) - len(values))
+            rows.append(dict(zip(FIELDS, values)))
+    return rows
+
+
+def write_table(rows):
+    with TABLE.open("w") as table:
+        table.write(TABLE_HEAD)
+        table.write("\t".join(FIELDS) + "\n")
+        for row in rows:
+            table.write("\t".join(str(row[field]) for field in FIELDS) + "\n")
+
+
+def mutate(text):
+    for name, pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return name, re.sub(pattern, replacement, text, count=1)
+    return None, None
+
+
+def candidates(units):
+    lines = {"control": [], "data": []}
+    for path in sorted((ROOT / "rtl").glob("tme_*.sv")):
+        unit = unit_of(path.name)
+        if unit is None or unit not in units:
+            continue
+        macro_only = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0]
+            # Macro tiling is not simulated, and parameter checks only stop elaboration.
+            if code.strip().startswith("`ifdef TME_USE_MACROS"):
+                macro_only = True
+            elif code.strip().startswith(("`endif", "`else")):
+                macro_only = False
+            if macro_only or GENERATE_CHECK.search(code):
+                continue
+            if not code.strip() or SKIP_LINE.match(code):
+                continue
+            name, _ = mutate(code)
+            if name is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            lines[kind].append(f"rtl/{path.name}:{number}")
+    return lines
+
+
+def random_source(seed, folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"random_{seed}.bin"
+    stream = b""
+    block = seed.encode()
+    while len(stream) < 1 << 16:
+        block = hashlib.sha256(block).digest()
+        stream += block
+    path.write_bytes(stream)
+    return path
+
+
+def shuf(items, count, source):
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    pool = candidates(set(args.units))
+    source = random_source(args.seed, ROOT / args.build_dir / "mutants")
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    for kind in ("control", "data"):
+        free = [item for item in pool[kind] if item not in taken]
+        for item in shuf(free, args.count // 2, source):
+            file_name, number = item.rsplit(":", 1)
+            text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+            _, new = mutate(text.split("//")[0])
+            unit = unit_of(Path(file_name).name)
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file_name, "line": number,
+                         "kind": kind,
+                         "test": FILE_TESTS.get(Path(file_name).name, UNIT_TESTS[unit]),
+                         "old": text.strip(),
+                         "new": new.strip(), "waiver": ""})
+            next_id += 1
+    write_table(rows)
+    print(f"mutants: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def apply_row(row, folder):
+    copy = folder / "rtl"
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT / "rtl", copy)
+    target = copy / Path(row["file"]).name
+    lines = target.read_text().splitlines(keepends=True)
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return "line gone"
+    index = min(matches, key=lambda place: abs(place + 1 - int(row["line"])))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return None
+
+
+def run_row(row, args):
+    folder = ROOT / args.build_dir / "mutants" / row["id"]
+    folder.mkdir(parents=True, exist_ok=True)
+    problem = apply_row(row, folder)
+    if problem:
+        return row, problem
+    filelist = folder / "rtl" / "tme_edc_dfe.f"
+    built = subprocess.run(["slang", "--top", "tme_edc", "-F", str(filelist)],
+                           capture_output=True, text=True)
+    if built.returncode != 0:
+        return row, "does not build"
+    testbench_list = folder / "tb.f"
+    lines = (ROOT / "dv" / "tb" / "tb.f").read_text().splitlines()
+    testbench_list.write_text("\n".join(
+        f"-F {filelist}" if line.strip().startswith("-F rtl/") else line for line in lines) + "\n")
+    command = [sys.executable, str(ROOT / "dv" / "scripts" / "run_tests.py"), "--filelist",
+               str(testbench_list), "--build", str(folder / "sim"), "--only", row["test"],
+               "--report", str(folder / "result.txt"), "-j", "1"]
+    subprocess.run(command, capture_output=True, text=True)
+    report = folder / "result.txt"
+    status = report.read_text().split()[0] if report.exists() else "NORESULT"
+    if status == "FAIL":
+        return row, "killed"
+    if status == "TIMEOUT":
+        return row, "wall-clock timeout, not a kill"
+    if status == "PASS":
+        return row, "survived"
+    return row, f"no verdict ({status})"
+
+
+def run(args):
+    rows = [row for row in read_table()
+            if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
+    if not rows:
+        print("mutants: no rows selected")
+        return 1
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_row(row, args), rows))
+    killed = survived = unresolved = 0
+    for row, verdict in results:
+        waived = bool(row["waiver"])
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}"
+              + (f"\twaived: {row['waiver']}" if waived and verdict != "killed" else ""))
+        if verdict == "killed":
+            killed += 1
+        elif verdict == "survived" and waived:
+            pass
+        elif verdict == "survived":
+            survived += 1
+        else:
+            unresolved += 1
+    waivers = sum(1 for row, _ in results if row["waiver"])
+    print(f"mutants: {killed} killed, {survived} survived, {unresolved} without a verdict, "
+          f"{waivers} waived")
+    if waivers > 2:
+        print("mutants: more than two waivers")
+        return 1
+    return 0 if survived == 0 and unresolved == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-dir", default=os.environ.get("BUILD_DIR", "build"))
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--units", nargs="+", required=True)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--ids", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
