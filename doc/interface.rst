@@ -516,7 +516,8 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
    * - 0x034
      - ``POS1`` S
      - RW
-     - pos_4 to pos_7 likewise. Reset ``pos_i = floor(i*P/MAX_POS)``
+     - pos_4 to pos_7 likewise. Reset ``pos_i = floor(i*P/MAX_POS)``. The
+       fields of positions at and above MAX_POS are reserved
    * - 0x038
      - ``ETH`` S
      - RW

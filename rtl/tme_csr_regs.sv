@@ -176,13 +176,17 @@ module tme_csr_regs
       end
       POS0_OFFSET: begin
         for (int slot = 0; slot < POS_PER_REGISTER; slot++) begin
-          register_value[slot*POS_STRIDE+:tme_pkg::POS_W] = shadow_q.pos[slot];
+          if (slot < MAX_POS) begin
+            register_value[slot*POS_STRIDE+:tme_pkg::POS_W] = shadow_q.pos[slot];
+          end
         end
         shadow_register = 1'b1;
       end
       POS1_OFFSET: begin
         for (int slot = 0; slot < POS_PER_REGISTER; slot++) begin
-          register_value[slot*POS_STRIDE+:tme_pkg::POS_W] = shadow_q.pos[POS_PER_REGISTER+slot];
+          if (POS_PER_REGISTER + slot < MAX_POS) begin
+            register_value[slot*POS_STRIDE+:tme_pkg::POS_W] = shadow_q.pos[POS_PER_REGISTER+slot];
+          end
         end
         shadow_register = 1'b1;
       end
@@ -335,8 +339,10 @@ module tme_csr_regs
         legal = (merged[NPOS_LSB+:NPOS_W] != '0) && (int'(merged[NPOS_LSB+:NPOS_W]) <= MAX_POS);
       end
       POS0_OFFSET, POS1_OFFSET: begin
+        // Fields of positions that are not built are reserved and never checked.
         for (int slot = 0; slot < POS_PER_REGISTER; slot++) begin
-          if (int'(merged[slot*POS_STRIDE+:tme_pkg::POS_W]) >= P) begin
+          if ((((address == POS1_OFFSET) ? POS_PER_REGISTER : 0) + slot < MAX_POS)
+              && (int'(merged[slot*POS_STRIDE+:tme_pkg::POS_W]) >= P)) begin
             legal = 1'b0;
           end
         end
@@ -407,12 +413,16 @@ module tme_csr_regs
         NPOS_OFFSET: shadow_q.npos <= merged[NPOS_LSB+:NPOS_W];
         POS0_OFFSET: begin
           for (int slot = 0; slot < POS_PER_REGISTER; slot++) begin
-            shadow_q.pos[slot] <= merged[slot*POS_STRIDE+:tme_pkg::POS_W];
+            if (slot < MAX_POS) begin
+              shadow_q.pos[slot] <= merged[slot*POS_STRIDE+:tme_pkg::POS_W];
+            end
           end
         end
         POS1_OFFSET: begin
           for (int slot = 0; slot < POS_PER_REGISTER; slot++) begin
-            shadow_q.pos[POS_PER_REGISTER+slot] <= merged[slot*POS_STRIDE+:tme_pkg::POS_W];
+            if (POS_PER_REGISTER + slot < MAX_POS) begin
+              shadow_q.pos[POS_PER_REGISTER+slot] <= merged[slot*POS_STRIDE+:tme_pkg::POS_W];
+            end
           end
         end
         ETH_OFFSET: shadow_q.eth <= merged[FIELD_LOW_LSB+:FIELD_W];
