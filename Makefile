@@ -50,7 +50,7 @@ elab:
 	@echo "elab: passed"
 
 # UNIT TESTS
-# The model self-test and the DFE prefix testbench run before the top-level tests.
+# The model self-test and the unit testbenches run before the top-level tests.
 test: test-units
 
 test-units:
@@ -61,11 +61,14 @@ test-units:
 	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \
 	  > $(BUILD_DIR)/units/dfe_prefix.log 2>&1 || { tail -20 $(BUILD_DIR)/units/dfe_prefix.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/dfe_prefix.log
+	$(call SIM_UNIT,tb_tme_slicer_valley,rtl/tme_pkg.sv rtl/tme_slicer_valley.sv dv/tb/tb_tme_slicer_valley.sv) \
+	  > $(BUILD_DIR)/units/slicer_valley.log 2>&1 || { tail -20 $(BUILD_DIR)/units/slicer_valley.log; exit 1; }
+	@tail -1 $(BUILD_DIR)/units/slicer_valley.log
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants.tsv, each run on a copy of rtl/.
 mutants:
-	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run
+	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run $(MUTANT_ARGS)
 
 # FORMAL
 # The parallel DFE against a serial DFE at P = 4, unbounded by k-induction.

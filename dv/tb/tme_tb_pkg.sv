@@ -568,10 +568,9 @@ package tme_tb_pkg;
     bit stop_request;
     bit paused;
 
-    // one sample moved far off
+    // one sample moved to the opposite rail
     longint corrupt_word = -1;
     int corrupt_symbol;
-    int corrupt_code;
 
     longint words_driven;
 
@@ -614,7 +613,9 @@ package tme_tb_pkg;
         if (valid) begin
           source.next(samples, symbols);
           if (words_driven == corrupt_word) begin
-            for (int s = 0; s < prm.sps; s++) samples[corrupt_symbol * prm.sps + s] = corrupt_code;
+            for (int s = 0; s < prm.sps; s++) begin
+              samples[corrupt_symbol * prm.sps + s] = (symbols[corrupt_symbol] >= 2) ? prm.code_min() : prm.code_max();
+            end
           end
           put_word(samples, symbols);
           words_driven++;

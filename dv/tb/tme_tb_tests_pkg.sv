@@ -53,6 +53,8 @@ package tme_tb_tests_pkg;
         "atc_empty": atc_empty();
         "atc_track": atc_track();
         "atc_approach": atc_approach();
+        "atc_edge": atc_edge();
+        "snap_reset": snap_reset();
         "atc_nrz": atc_nrz();
         "atc_commit": atc_commit();
         "atc_freeze": atc_freeze();
@@ -170,6 +172,27 @@ package tme_tb_tests_pkg;
         $display("%s: latency %0d to %0d cycles (specified 20, limit 32)", name, sb.latency_min,
                  sb.latency_max);
         if (sb.latency_max > 32) sb.fail($sformatf("latency %0d exceeds 32 cycles", sb.latency_max));
+      end
+    endtask
+
+    // A snapshot taken before rst_n must not show through the readback after it.
+    task snap_reset();
+      int list[$];
+      int unsigned data;
+      use_source("pam4");
+      play_words(words_or(200));
+      env.drain();
+      env.write_ok(REG_SNAP, 1);
+      env.read(REG_TAP_RB, data);
+      env.read(REG_LEVEL01_RB, data);
+      if (data == 0) sb.fail("the snapshot before the reset holds zero levels, the check would be empty");
+      env.datapath_reset(4);
+      env.read(REG_SNAP, data);
+      if (data != 0) sb.fail("SNAP still reads 1 after rst_n");
+      env.readback_list(list);
+      foreach (list[i]) begin
+        env.read(list[i], data);
+        if (data != 0) sb.fail($sformatf("0x%03h shows the old snapshot after rst_n", list[i]));
       end
     endtask
 
@@ -856,6 +879,14 @@ package tme_tb_tests_pkg;
     // with adaptation held, so x is y and the ideal does not depend on them. Each
     // window may move ATC.STEP at most, the first must move every threshold by
     // exactly that toward the ideal, and the last must be within two bins of it.
+    // SMOOTH 0 with the thresholds started outside their valleys puts the
+    // minimum on an edge bin, and STEP 255 lets that bin's whole move through.
+    task atc_edge();
+      env.words.source.use_pattern("spread");
+      env.write_ok(REG_DC, dc_value(0, 12));
+      atc_windows(1'b1, 1'b0, 12, 2, 0, 255, words_or(6), 160, 0, 60);
+    endtask
+
     task atc_approach();
       int ideal[3];
       int start[3];
@@ -1097,7 +1128,9 @@ package tme_tb_tests_pkg;
         REG_NPOS: return rng.range(1, prm.max_pos);
         REG_POS0, REG_POS1: begin
           value = 0;
-          for (int i = 0; i < 4; i++) value |= rng.range(0, prm.p - 1) << (8 * i);
+          for (int i = 0; i < 4; i++) begin
+            if (((addr == REG_POS1) ? i + 4 : i) < prm.max_pos) value |= rng.range(0, prm.p - 1) << (8 * i);
+          end
           return value;
         end
         REG_ETH: return rng.range(0, half - 1);
@@ -1158,6 +1191,12 @@ package tme_tb_tests_pkg;
         end
       end
 
+      // only a SNAP write takes a snapshot
+      env.read(REG_SNAP, data);
+      if (data != 0) sb.fail("a write to another register took a snapshot");
+      env.read(REG_TAP_RB, data);
+      if (data != 0) sb.fail("readback is not zero before the first snapshot");
+
       // byte strobes merge into the old value before the check
       foreach (list[i]) begin
         env.read(list[i], old_value);
@@ -1187,7 +1226,7 @@ package tme_tb_tests_pkg;
       illegal(REG_FFE, ffe_value(5, 5));
       illegal(REG_NPOS, 0);
       if (prm.max_pos < 8) illegal(REG_NPOS, prm.max_pos + 1);
-      if (prm.p < 128) illegal(REG_POS0, prm.p << 16);
+      if (prm.p < 128) illegal(REG_POS0, prm.p);
       illegal(REG_ETH, half);
       illegal(REG_LEVEL01, pair_value(0, half));
       illegal(REG_THR2, pair_value(-half - 1, 0));
@@ -1217,6 +1256,14 @@ package tme_tb_tests_pkg;
         if (!err || data != 0) begin
           sb.fail($sformatf("read of unmapped 0x%03h: pslverr %0d, data 0x%08h", list[i], err, data));
         end
+      end
+
+      // position fields from MAX_POS up are reserved
+      if (prm.max_pos < 8) begin
+        env.write(REG_POS1, {4{8'(prm.p - 1)}});
+        env.read(REG_POS1, data);
+        env.write(REG_POS1, 'h7F7F7F7F);
+        env.read(REG_POS1, data);
       end
 
       // interrupt status clears by writing ones
@@ -1273,8 +1320,9 @@ package tme_tb_tests_pkg;
 
           // a shadow write judged in the cycle the commit is taken
           env.read(REG_STEP, old_value);
-          env.words.force_cycle = sb.cycle + 2;
-          env.write_err(REG_STEP, step_value(14, 10, 10, 0), 'hF, err);
+          // No idle cycles before the setup phase, so the access phase meets the forced word.
+          env.words.force_cycle = sb.cycle + 1;
+          env.bus.transfer(1'b1, REG_STEP, step_value(14, 10, 10, 0), 'hF, data, err, 0);
           env.read(REG_STEP, data);
           if (!err) sb.fail("shadow write in the cycle the commit was taken was accepted");
           if (data != old_value) sb.fail("refused STEP write changed STEP");
