@@ -1,0 +1,154 @@
+Design review
+=============
+
+The plan was reviewed twice before the RTL was written, by reviewers who had
+only the requirements and the plan. Each finding is a concrete failing case.
+The table gives the fix and the test or run that covers it. Tests are the
+top-level tests of ``dv/tests/tests.toml`` unless another target is named.
+Where a part is not built yet, the rule is in the specification and the row
+says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - The FFE update used the output minus the target as its error, so a tap
+       above its optimum grew until the FFE saturated. A model written from
+       the same text would have agreed with the RTL.
+     - high
+     - The error is target minus slicer input, as in the lead paper, and the
+       specification gives every adaptive quantity its own rule and sign.
+     - ``alg_lms``, ``alg_lmf``, ``alg_sign_sign``, ``alg_error_threshold``
+       (MSE falls toward the Wiener MMSE), ``converge_d0``, ``converge_d05``
+       (``make test-long``), and the LMS check of the model self-test
+   * - DR-2
+     - One output word carried two coefficient sets. In NRZ a swap or commit
+       could land on the second word of a block, and in the MLSE build the two
+       halves of a word could take different table banks.
+     - high
+     - A block is one output word, and every switch happens at a block start.
+       The MLSE part of the fix is in the specification and not built yet.
+     - ``reconfig``, ``reconfig_seed2``, ``play_clean_nrz``; the FFE and slicer
+       checkers assert that swaps happen only at block starts
+   * - DR-3
+     - After ``rst_n`` the cross-word histories held stale data, so a valid
+       output could carry X or the first MLSE block could never launch.
+     - high
+     - Every history that reaches across words is cleared by ``rst_n``, and
+       the model starts from the same zeros.
+     - ``reset_datapath``, ``reset_both``, ``reset_both_random_init``,
+       ``smoke_random_init``
+   * - DR-4
+     - A gap in ``adc_valid`` paired decisions with the wrong regressor word
+       when stores were delay lines matched in cycles.
+     - high
+     - The regressor store is a FIFO indexed by word, and every update delay
+       is stated as a rule that the model reproduces from time stamps.
+     - random valid gaps in every top-level test; the adaptation checker's
+       FIFO order assertions
+   * - DR-5
+     - At a differential delay of one symbol and a split of 0.5 the eye is
+       closed, and a reference formed from decided bits is worse than the
+       decisions.
+     - medium
+     - The checker only seeds a free-running generator that relocks. Training
+       is not built yet.
+     - not built yet; ``converge_d1`` is a known issue
+   * - DR-6
+     - A cursor change dropped or repeated symbols, and re-initialization
+       reached the FFE some 25 words after the epoch flag.
+     - medium
+     - Constant decision delay through an alignment shift of the input
+       samples, epoch-tagged publishes, initial values taken at each unit's
+       own flag, and the DFE carry reset at a modulation change.
+     - ``reconfig``, ``reconfig_seed2``, ``matrix_sps2``
+   * - DR-7
+     - An MLSE stage with its branch metric and radix-4 compare took 2 to
+       3 ns against 1.88 ns.
+     - high
+     - Branch metrics a stage ahead, narrow path metrics and an all-pairs
+       compare. Not built yet.
+     - not built yet
+   * - DR-8
+     - At P = 8 and 31 taps the FFE, tme_adapt and tme_mlse each exceed
+       40,000 cells, so no single layout could pass.
+     - medium
+     - MLSE window and gradient positions are parameters, and a unit that is
+       too large is laid out alone or at reduced size.
+     - ``make synth`` cell counts in the README; layout not run yet
+   * - DR-9
+     - Histogram windows counted 1 to 8 subsampled positions, so the shortest
+       window was far longer than 2^12 symbols.
+     - medium
+     - Every symbol of every word enters the histogram.
+     - ``atc_flat``, ``atc_asym`` (``make test-long``)
+   * - DR-10
+     - The MLSE skew buffer and survivor storage are about 110 kbit of flops
+       that the plan did not count.
+     - low
+     - Stated in the storage plan. Not built yet.
+     - not built yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R2-1
+     - With a differential delay of one symbol, only 44% of decisions from a
+       unity tap are right, so a checker seeded from decided bits never locks
+       within 2^18 symbols and training never starts.
+     - high
+     - Before lock, adaptation is held and a small table of starting taps,
+       levels and thresholds is stepped through. The rule is in the
+       specification. Training is not built yet.
+     - not built yet; ``converge_d1`` is a known issue
+   * - R2-2
+     - Holding ``T[0][0]`` and ``T[3][3]`` fixes only the sum of the two
+       response terms, so joint adaptation drifts toward a 1+D target that
+       loses 1.8 dB of detection margin.
+     - medium
+     - Hold the swing ``T[0][3] - T[0][0]`` instead. The rule is in the
+       specification. The MLSE build is not built yet.
+     - not built yet
+   * - R2-3
+     - Two MLSE table banks are both in use when a commit follows a table
+       publish, so the commit cannot land on its flagged block.
+     - medium
+     - Three banks, and a publish takes a bank only while another stays free.
+       The rule is in the specification. The MLSE build is not built yet.
+     - not built yet
+   * - R2-4
+     - At two samples per symbol an alignment of ``NTAPS-1-c`` symbols changed
+       the total delay with the cursor, and a shift after the FIR mixed two
+       banks in one word.
+     - high
+     - Already handled: the specification shifts the input samples by
+       ``DS - c`` samples ahead of the FIR, and the regressor uses the same
+       samples.
+     - ``matrix_sps2`` (cursor changes at two samples per symbol against the
+       model), ``reconfig``
+   * - R2-5
+     - A commit pending behind a flag could load a half-written configuration,
+       or the reset values after ``presetn``.
+     - high
+     - Already handled: shadow writes are refused while a commit is pending,
+       and ``presetn`` cancels a pending commit.
+     - ``regs_pending`` (shadow writes and GO while pending, presetn cancelling
+       a pending commit)

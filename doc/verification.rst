@@ -1,0 +1,101 @@
+Verification
+============
+
+We verify the block against one transaction-level reference model, a
+bit-exact C model written from ``doc/interface.rst`` (``dv/model``). The
+SystemVerilog testbench drives channel records and register traffic into
+``tme_edc`` and into the model over DPI in the same cycles, and compares every
+``rx_bits`` block, its cycle, ``los``, ``irq``, every APB response and every
+snapshot readback. Expected values never come from the design.
+
+Structure
+---------
+
+- ``dv/scripts/tme_channel.py`` makes channel records on fixed seeds with the
+  channel model of the thesis, Section 3.2.2 (ASE added to the field in both
+  polarizations, square-law detection, chromatic dispersion, first-order PMD
+  with split and differential delay), followed by an AFE filter and an ADC
+  sampled at a fixed phase. The cases are in ``dv/tests/cases/records.toml``,
+  and records are made in the build folder when a test needs them.
+- ``dv/tb`` holds the testbench: word driver with random valid gaps, APB4
+  driver, scoreboard with a cycle watchdog, and the test routines.
+- ``dv/checkers`` holds the bound checker modules with the concurrent
+  assertions of every unit and of the top-level ports.
+- ``dv/tests/tests.toml`` lists the tests with parameters, seeds and records.
+  A test with a ``known_issue`` entry is expected to fail and does not fail
+  the suite.
+- ``dv/model/tme_wiener.c`` computes the double-precision Wiener MMSE of an
+  FFE with one ideal-feedback DFE tap at the same taps and delay, used as the
+  convergence reference.
+
+Unit testbenches exist only where the top level reaches a corner poorly: the
+DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
+128) and the valley search (``tb_tme_slicer_valley``, edge bins and ties).
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - tests
+     - what is checked
+   * - smoke and playback
+     - ``smoke``, ``smoke_random_init``, ``play_clean_pam4``, ``play_clean_nrz``
+     - every block, latency, decisions against the transmitted symbols
+   * - adaptation
+     - ``alg_lms``, ``alg_lmf``, ``alg_sign_sign``, ``alg_error_threshold``,
+       ``step_change``, ``converge_d0``, ``converge_d05``, ``converge_d1``
+     - MSE falls toward the Wiener MMSE for every algorithm, and the
+       convergence acceptance on the PMD records (long suite)
+   * - reconfiguration
+     - ``reconfig``, ``reconfig_seed2``, ``commit_cases``, ``matrix_*``
+     - commits changing modulation, algorithm, step, tap count and cursor at
+       random times, a commit while a flag is in flight, a commit without
+       traffic, reload bits, checkpoints of every coefficient
+   * - resets
+     - ``reset_datapath``, ``reset_register``, ``reset_both``,
+       ``reset_both_random_init``, ``snap_reset``
+     - each reset alone and both in mid-traffic, a word and an APB access in
+       the first cycle after each, random start state
+   * - corner cases
+     - ``zero_input``, ``full_scale``, ``forced_error``
+     - LOS and freeze, saturation without X, the error burst after a forced
+       wrong decision
+   * - threshold control
+     - ``atc_flat``, ``atc_empty``, ``atc_win12``, ``atc_win20``, ``atc_edge``,
+       ``atc_approach``, ``atc_nrz``, ``atc_commit``, ``atc_freeze``,
+       ``atc_asym``
+     - bit-exact thresholds at the shortest and longest windows, flat and
+       empty histograms, step-limited approach, NRZ, commits around a window
+       close, freeze, and the acceptance against the ideal error-count search
+   * - registers
+     - ``regs_reset``, ``regs_access``, ``regs_pending``
+     - reset values, read and write, byte strobes, illegal values, unmapped
+       addresses, shadow writes and GO while a commit is pending
+
+Every test runs with random valid gaps. The parameter matrix covers P = 8, 16,
+100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,
+COEF_W 8 and 10, and MAX_POS 1 and 3.
+
+Formal
+------
+
+``make formal`` proves with SymbiYosys, at P = 4, that the decisions, slicer
+inputs and carry of ``tme_dfe`` equal a serial DFE over consecutive words. The
+proof is unbounded (k-induction, depth 10). It takes each word's tap, levels,
+thresholds and modulation from the unit's own selection, so the publish and
+swap timing is covered by simulation only, and the tap-times-level products
+are cut to free values in their range. The same property runs as concurrent
+SVA in the DFE checker during every simulation.
+
+Deliberate test bugs
+--------------------
+
+``dv/mutants.tsv`` holds thirty deliberate test bugs, one line each, drawn
+with ``shuf`` across the units (half in control logic) by
+``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
+applies each to a copy of ``rtl/`` and runs its test. One row is proved
+equivalent by an eqy run (``dv/formal/tme_slicer_equiv.eqy``), and two rows
+are waived with their reasons in the table.
