@@ -1,11 +1,17 @@
 # Commands of the simulator, synthesis, the router and the equivalence checker.
 # The rest of the build refers to these variables only.
 
+# TOOLS ON THE MACHINE
+TOOL_COMMANDS := poppy gatesyn
+
 # SIMULATOR
 # Templates filled in by dv/scripts/run_tests.py.
 export TME_SIM := poppy sim --top {top} --seed {seed} -f {filelist} {sources} {params} {plusargs} {extra}
 export TME_SIM_PARAM := -G{name}={value}
 export TME_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
+# A unit testbench: $(1) top, $(2) sources and options
+SIM_UNIT = poppy sim --top $(1) --seed 1 $(2)
+export TME_SIM_UNIT := poppy sim --top {top} --seed 1 {sources}
 
 # ELABORATION CHECK
 # Chip rules refuse latches, combinational loops, undriven and multiply driven nets.
@@ -23,9 +29,12 @@ ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,\
 ASAP7_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,\
   fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
 SYNTH_THREADS ?= $(shell nproc)
+# Units kept as modules so that the cell report counts each one
+SYNTH_UNITS := tme_ingress tme_ffe tme_dfe tme_slicer tme_adapt tme_mon_csr
 # $(1) file list, $(2) parameters, $(3) output folder
 SYNTH = gatesyn --top tme_edc $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
   -D TME_USE_MACROS \
   --threads $(SYNTH_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/tme_edc.sdc --same-polarity \
+  $(foreach unit,$(SYNTH_UNITS),--keep $(unit)) \
   --stat $(3)/cells.txt -o $(3)/tme_edc.v $(2) -F $(1) > $(3)/synth.log 2>&1
