@@ -55,6 +55,17 @@ UNIT_TESTS = {
     "tme_mon_csr": "commit_cases",
 }
 
+# Unit testbenches a row may name as its test, with their sources in rtl/
+UNIT_BENCHES = {
+    "tb_tme_slicer_valley": ["tme_pkg.sv", "tme_slicer_valley.sv"],
+    "tb_tme_dfe_prefix": ["tme_pkg.sv", "tme_dfe_prefix.sv"],
+}
+
+# Equivalence proofs a row may name as its test
+PROOFS = {
+    "eqy_slicer": ROOT / "dv" / "formal" / "tme_slicer_equiv.eqy",
+}
+
 # Files whose faults a register test reaches sooner
 FILE_TESTS = {
     "tme_csr_regs.sv": "regs_access",
@@ -200,6 +211,37 @@ def run_row(row, args):
                            capture_output=True, text=True)
     if built.returncode != 0:
         return row, "does not build"
+    if row["test"] in PROOFS:
+        text = PROOFS[row["test"]].read_text()
+        config = folder / f"{row['test']}.eqy"
+        config.write_text(text.replace("{gold}", str(ROOT / "rtl")).replace(
+            "{gate}", str(folder / "rtl")).replace(
+            "{wrapper}", str(ROOT / "dv" / "formal" / "tme_slicer_flat.sv")))
+        try:
+            result = subprocess.run(["eqy", "-f", "-d", str(folder / "eqy"), str(config)],
+                                    capture_output=True, text=True, timeout=1500)
+        except subprocess.TimeoutExpired:
+            return row, "proof timed out, no verdict"
+        if result.returncode == 0 and "DONE (PASS" in result.stdout:
+            return row, "proved equivalent"
+        return row, "survived"
+    if row["test"] in UNIT_BENCHES:
+        template = os.environ.get("TME_SIM_UNIT")
+        if not template:
+            return row, "no verdict (TME_SIM_UNIT is not set)"
+        sources = [str(folder / "rtl" / name) for name in UNIT_BENCHES[row["test"]]]
+        sources.append(str(ROOT / "dv" / "tb" / f"{row['test']}.sv"))
+        command = template.format(top=row["test"], sources=" ".join(sources))
+        try:
+            result = subprocess.run(command, shell=True, capture_output=True, text=True,
+                                    timeout=600)
+        except subprocess.TimeoutExpired:
+            return row, "wall-clock timeout, not a kill"
+        closing = f"{row['test']}: " 
+        passed = result.returncode == 0 and any(
+            line.startswith(closing) and line.endswith(" 0 failed")
+            for line in result.stdout.splitlines())
+        return row, "survived" if passed else "killed"
     testbench_list = folder / "tb.f"
     lines = (ROOT / "dv" / "tb" / "tb.f").read_text().splitlines()
     testbench_list.write_text("\n".join(
@@ -233,7 +275,7 @@ def run(args):
         waived = bool(row["waiver"])
         print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}"
               + (f"\twaived: {row['waiver']}" if waived and verdict != "killed" else ""))
-        if verdict == "killed":
+        if verdict in ("killed", "proved equivalent"):
             killed += 1
         elif verdict == "survived" and waived:
             pass
@@ -242,7 +284,8 @@ def run(args):
         else:
             unresolved += 1
     waivers = sum(1 for row, _ in results if row["waiver"])
-    print(f"mutants: {killed} killed, {survived} survived, {unresolved} without a verdict, "
+    print(f"mutants: {killed} killed or proved equivalent, {survived} survived, "
+          f"{unresolved} without a verdict, "
           f"{waivers} waived")
     if waivers > 2:
         print("mutants: more than two waivers")

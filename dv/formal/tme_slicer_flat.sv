@@ -1,0 +1,86 @@
+// Slicer with flat ports, for equivalence proofs of its deliberate test bugs.
+module tme_slicer_flat #(
+    parameter int P     = 8,
+    parameter int ADC_W = 8
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  tme_pkg::cfg_t                        cfg_active,
+    input  logic                                 cfg_freeze,
+    input  logic                                 cfg_take,
+    input  logic                                 cfg_block_start,
+    input  logic                                 cfg_block_end,
+    input  logic          [tme_pkg::EPOCH_W-1:0] cfg_epoch,
+    input  logic                                 in_valid,
+    input  tme_pkg::tag_t                        in_tag,
+    input  logic          [             2*P-1:0] in_decision,
+    input  logic          [                 1:0] in_previous,
+    input  logic          [     P*(ADC_W+5)-1:0] in_slicer_in,
+    input  logic                                 level_valid,
+    input  logic          [tme_pkg::EPOCH_W-1:0] level_epoch,
+    input  logic          [   tme_pkg::B_W-1:0]  level_tap,
+    input  logic          [     4*(ADC_W+4)-1:0] level_level,
+    output logic                                 err_valid,
+    output tme_pkg::tag_t                        err_tag,
+    output logic          [             2*P-1:0] err_decision,
+    output logic          [                 1:0] err_previous,
+    output logic          [     P*(ADC_W+4)-1:0] err_error,
+    output logic                                 thr_valid,
+    output logic          [tme_pkg::EPOCH_W-1:0] thr_epoch,
+    output logic          [     3*(ADC_W+4)-1:0] thr_thr,
+    output logic          [             2*P-1:0] rx_bits,
+    output logic                                 rx_valid
+);
+
+  tme_cfg_if cfg ();
+  tme_decision_if #(
+      .P  (P),
+      .X_W(ADC_W + 5)
+  ) decision_word ();
+  tme_level_if #(.Y_W(ADC_W + 4)) level_publish ();
+  tme_error_if #(
+      .P  (P),
+      .Y_W(ADC_W + 4)
+  ) error_word ();
+  tme_thr_if #(.Y_W(ADC_W + 4)) thr_publish ();
+
+  assign cfg.active = cfg_active;
+  assign cfg.freeze = cfg_freeze;
+  assign cfg.take = cfg_take;
+  assign cfg.block_start = cfg_block_start;
+  assign cfg.block_end = cfg_block_end;
+  assign cfg.epoch = cfg_epoch;
+  assign decision_word.valid = in_valid;
+  assign decision_word.tag = in_tag;
+  assign decision_word.decision = in_decision;
+  assign decision_word.previous = in_previous;
+  assign decision_word.slicer_in = in_slicer_in;
+  assign level_publish.valid = level_valid;
+  assign level_publish.epoch = level_epoch;
+  assign level_publish.tap = level_tap;
+  assign level_publish.level = level_level;
+  assign err_valid = error_word.valid;
+  assign err_tag = error_word.tag;
+  assign err_decision = error_word.decision;
+  assign err_previous = error_word.previous;
+  assign err_error = error_word.error;
+  assign thr_valid = thr_publish.valid;
+  assign thr_epoch = thr_publish.epoch;
+  assign thr_thr = thr_publish.thr;
+
+  tme_slicer #(
+      .P    (P),
+      .ADC_W(ADC_W)
+  ) u_slicer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .in      (decision_word),
+      .level   (level_publish),
+      .err     (error_word),
+      .thr     (thr_publish),
+      .rx_bits (rx_bits),
+      .rx_valid(rx_valid)
+  );
+
+endmodule
