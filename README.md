@@ -1,0 +1,137 @@
+# Thames-EDC
+
+Thames-EDC is an adaptive receive equalizer for one 106 Gb/s PAM4 or NRZ
+intensity-modulated, direct-detection optical lane. Every cycle of its single
+531.25 MHz clock it takes one word of P symbols of ADC samples (P = 100 at
+53.125 GBd), equalizes it with a feed-forward equalizer adapted by the
+least-mean 2Nth-order family, decides the symbols with a one-tap speculative
+DFE resolved by a parallel prefix, sets its slicer thresholds from a
+histogram, and hands 2P Gray-demapped bits per block to the FEC. It is written
+in SystemVerilog for ASAP7.
+
+```
+ adc_data ──► tme_ingress ──► tme_ffe ──► tme_dfe ──► tme_slicer ──► rx_bits
+ adc_valid    DC, gain, LOS   FIR, align   prefix,     error, Gray,     rx_valid
+                 │   │        two banks    carry       NRZ pack, ATC
+                 │   │            ▲          ▲   ▲          │
+                 │   │            │ publishes with epochs    │ decisions, errors
+                 │   └──────────► tme_adapt ◄───────────────┘
+                 │  regressor     LMS, LMF, sign-sign, error-threshold,
+                 ▼  FIFO          DFE tap, levels, leakage, freeze
+   los ◄────── tme_mon_csr
+ APB4 ◄──────► shadow and active registers, commit, snapshot, irq
+```
+
+Only the DFE build ships in this release. The MLSE build, PRBS training and
+the monitors (SNR, histogram readback, error counters) are specified in part
+and not built.
+
+## Features
+
+- Parameters P (8 to 128, even), NTAPS (5 to 31), ADC_W (6 to 8), COEF_W
+  (8 to 12), SPS (1 or 2) and MAX_POS (1 to 8). The product build is P = 100,
+  31 taps, 8-bit samples, 12-bit coefficients, one sample per symbol.
+- Ingress DC removal by a tracking loop on the word sum, digital gain with
+  saturation, and loss of signal with hysteresis that freezes adaptation.
+- Parallel FIR with overlap across several words, one multiply stage,
+  pipelined adder trees, a programmable main cursor at a constant decision
+  delay, and two coefficient banks swapped at block starts.
+- One-tap PAM4 and NRZ DFE unrolled four ways, with 4-to-4 decision maps
+  composed by a Sklansky prefix and a single carry register.
+- Adaptation at 1 to 8 programmable positions per word with LMS, LMF
+  (saturated cube), sign-sign or error-threshold LMS, steps of 2^-4 to 2^-20,
+  leakage, freeze, saturating accumulators, and adaptation of the DFE tap and
+  the inner levels.
+- Automatic threshold control from 64-bin histograms of every symbol, windows
+  of 2^12 to 2^20 symbols, a pipelined valley search with smoothing and a step
+  limit.
+- APB4 registers with shadow copies committed at block starts under epoch
+  tags, snapshot readback of all adaptive state, interrupts, and two
+  independent resets.
+
+The ports, registers, arithmetic and every update delay are specified in
+`doc/interface.rst`. The register header for software is
+`include/tme_edc_regs.h`. The design review table is `doc/design_review.rst`
+and the verification notes are `doc/verification.rst`.
+
+## Running
+
+`make ci` is the test command. It runs `lint` (Verilator `-Wall` and slang on
+three builds), `test` (the C model self-test, two unit testbenches and the
+top-level suite of `dv/tests/tests.toml` against the bit-exact model),
+`elab` (no latch, loop, undriven or multiply driven net) and `mutants` (the
+deliberate test bugs of `dv/mutants.tsv`). Other targets:
+
+| target | what it runs |
+|---|---|
+| `make test ONLY="smoke reconfig"` | chosen top-level tests |
+| `make test-long` | the 2^18-symbol convergence runs |
+| `make test-verilator` | four tests built with Verilator |
+| `make formal` | the P = 4 proof of the parallel DFE against a serial DFE |
+| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner |
+
+The commands of the simulator, synthesis and the other vendor-style tools are
+kept in `tools/`, whose README lists their versions and the step each runs.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| latency, ADC to bits, PAM4, P = 100 | at most 32 cycles | 20 cycles | `make test` (`smoke`) |
+| symbols per word with adaptation on | 100 | 100, no stall | `make test` |
+| decisions and coefficients against the model | all match | all match in every passing test | `make test` |
+| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, DGD 0 | within 1 dB | 0.28 dB below | `make test-long` (`converge_d0`) |
+| same, DGD 0.5 symbol | within 1 dB | 0.19 dB below | `make test-long` (`converge_d05`) |
+| same, DGD 1 symbol | within 1 dB | 7.9 dB above (known issue) | `make test-long` (`converge_d1`) |
+| thresholds against the ideal error-count search after 8 windows | within 2 bins | t_0 4 bins, t_1 1, t_2 2 (known issue) | `make test` (`atc_asym`) |
+| synthesis, P = 100, 31 taps | 1882 ps | met, 17 ps to spare by the layout estimate, 1,128,112 cells | `make synth` |
+| synthesis, P = 8, 31 taps | 1882 ps | met, 36 ps to spare by the layout estimate, 270,228 cells | `make synth` |
+
+The MSE is measured against the transmitted symbols over the last quarter of
+each record. Measured below the Wiener figure means the adapted inner levels
+and DFE tap do better than the fixed nominal levels the Wiener path assumes.
+
+Cells per unit at P = 8 and P = 100 (`make synth`, units kept as modules):
+
+| unit | P = 8 | P = 100 |
+|---|---|---|
+| tme_ingress | 3,214 | 29,625 |
+| tme_ffe | 65,952 | 748,924 |
+| tme_dfe | 8,072 | 52,625 |
+| tme_slicer | 61,177 | 155,215 |
+| tme_adapt | 124,159 | 134,022 |
+| tme_mon_csr | 7,653 | 7,695 |
+
+Synthesis trades spare time for area, so a met clock ends close to zero slack.
+At P = 8 the FFE, slicer and adaptation each exceed 40,000 cells, so a layout
+would have to take them one by one or at reduced sizes; no layout was run.
+
+## Known issues
+
+- `converge_d1`: decision-directed adaptation from a unity tap does not
+  converge at a differential delay of one symbol, where half of the first
+  decisions are wrong. It needs PRBS training with the start-point search that
+  `doc/interface.rst` specifies, which is not built.
+- `atc_asym`: with strongly asymmetric noise the valley of the smoothed
+  histogram sits nearer the level midpoint than the minimum-error threshold,
+  so t_0 ends 4 bins from the ideal against a limit of 2.
+- Not built: the MLSE build, PRBS training and the PRBS error count, and the
+  monitors (SNR, histogram readback, pseudo-error and bit counters).
+- Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
+  netlist simulation, and line and branch coverage.
+- The DFE proof takes each word's settings from the unit's own selection and
+  cuts the tap-times-level products, so those are covered by simulation only.
+- The 21-bit histogram counters cannot saturate within the longest window, so
+  their saturation logic is never exercised.
+- Two deliberate test bugs are waived with their reasons in `dv/mutants.tsv`.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the RTL and the file list `tme_edc_dfe.f` |
+| `dv/` | model, testbench, checkers, tests, channel records, proofs, scripts |
+| `doc/` | specification, design review, verification notes |
+| `syn/` | timing constraints |
+| `include/` | register header |
+| `tools/` | tool commands and their versions |
