@@ -190,10 +190,10 @@ def apply_row(row, folder):
     shutil.copytree(ROOT / "rtl", copy)
     target = copy / Path(row["file"]).name
     lines = target.read_text().splitlines(keepends=True)
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return "line gone"
-    index = min(matches, key=lambda place: abs(place + 1 - int(row["line"])))
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        moved = [place + 1 for place, text in enumerate(lines) if text.strip() == row["old"]]
+        return f"line moved or gone (the text stands at {moved})" if moved else "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
