@@ -364,6 +364,55 @@ A later flagged word leaves the search to finish, and its result is published
 but used only by blocks of its own epoch. When the flagged word reloads the
 thresholds, it is binned against the reloaded values.
 
+Training
+~~~~~~~~
+
+Training runs in the slicer, where the error is formed. It uses the decided
+bit stream, which is the ``rx_bits`` order of every valid word: 2P bits of a
+PAM4 word and P bits of an NRZ word, earliest first. ``PRBS_POLY`` gives the
+recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
+
+- Checker. Every decided bit is predicted from the decided bits before it
+  (zero before the first bit after a restart), and the run of matching
+  predictions that ends with the last bit of a word is counted. A word n that
+  ends a run of at least ``LOCK_RUN`` locks the generator when it is not
+  locked already and ``t_n >= t_r + 512`` for the last restart at ``t_r``.
+  The generator takes the last 31 decided bits of word n as its state.
+- Generator. Locked, it continues the recurrence from its own bits, one word
+  of bits per valid word. Word n+1 passes unused, and from word n+2 on every
+  word uses the generated bits as its reference.
+- Count. A word that uses the reference adds its mismatched bits to
+  ``PRBS_ERRORS`` and its bit count to ``PRBS_BITS``, and to a window of
+  ``RELOCK.WIN`` such words. When a window whose last word is w holds more than
+  ``RELOCK.LIMIT`` mismatches, the lock is lost. Words from w+2 do not use the
+  reference, and the checker's run starts again with word w+1.
+- Training. With ``TRAIN_EN`` set, a word that uses the reference before
+  training ends has its error taken against the reference symbols (Gray
+  demapping in reverse in PAM4, a one bit is symbol 3 in NRZ). The error word
+  to adaptation then carries the reference symbols as its decisions, and the
+  reference symbol before its first symbol as the previous decision. Training
+  ends after ``TRAIN_WORDS`` such words (never when it is zero), or for words
+  that reach the slicer at ``t_n + 17 >= t_c + 2`` after a ``CTRL.DD_NOW``
+  write completing at ``t_c``. Then the error is decision-directed again and
+  the count goes on.
+- Hold. While ``TRAIN_EN`` and ``HOLD`` are set and training has not ended, a
+  word that does not use the reference reaches adaptation with its freeze tag
+  set.
+- Restart. ``rst_n`` and a flagged word whose commit changed ``TRAIN``,
+  ``PRBS_POLY``, ``RELOCK`` or the modulation restart training: unlocked,
+  history and run cleared, training not ended. ``t_r`` is the first cycle
+  after ``rst_n`` or ``t_f`` of the flagged word, which is then the first
+  word of the new stream. ``rst_n`` clears the counters.
+- Timing. A lock or loss of lock decided by word n shows in ``STATUS`` and
+  sets its interrupt bit from cycle ``t_n + 19``. A word's bits are in the
+  counters read by a transfer whose first access cycle is ``t_n + 19`` or
+  later. ``STATUS.training`` is set while ``TRAIN_EN`` is set and training has
+  not ended, and clears from ``t_c + 3`` after a ``DD_NOW`` write. A restart
+  clears ``STATUS`` bit 6 from ``t_f + 19`` without setting interrupt bit 5.
+- Windows. Relock windows are consecutive groups of ``RELOCK.WIN`` words that
+  use the reference, counted from the lock. When ``DD_NOW`` and a restart reach
+  the slicer in the same cycle, training ends.
+
 Configuration, commit and epochs
 --------------------------------
 
@@ -470,7 +519,7 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
    * - 0x008
      - ``CTRL``
      - RW
-     - [0] FREEZE, reset 0
+     - [0] FREEZE, reset 0. [1] DD_NOW, write 1 to end training, reads 0
    * - 0x00C
      - ``COMMIT``
      - RW
@@ -480,11 +529,12 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``STATUS``
      - RO
      - [0] commit pending, [1] flag in flight, [2] los, [3] ``rst_n`` low,
-       [5:4] active epoch
+       [5:4] active epoch, [6] PRBS locked, [7] training
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
-     - [0] commit taken, [1] los set, [2] los cleared, [3] window done
+     - [0] commit taken, [1] los set, [2] los cleared, [3] window done,
+       [4] PRBS lock, [5] PRBS lock lost
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
@@ -568,6 +618,21 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - RW
      - [4:0] WIN, 12 to 20, reset 16. [10:8] BIN, 0 to 4, reset 2.
        [13:12] SMOOTH, reset 1. [23:16] STEP, 1 to 255, reset 8
+   * - 0x06C
+     - ``TRAIN`` S
+     - RW
+     - [0] TRAIN_EN, reset 0. [1] HOLD, reset 1. [15:8] LOCK_RUN, 8 to 255,
+       reset 64. [31:16] TRAIN_WORDS, reset 4096
+   * - 0x070
+     - ``PRBS_POLY`` S
+     - RW
+     - [30:0] taps, bit k-1 set for a term of delay k, not zero, reset
+       0x48000000 (PRBS31)
+   * - 0x074
+     - ``RELOCK`` S
+     - RW
+     - [15:0] WIN in words, 1 to 65535, reset 16. [31:16] LIMIT in bits,
+       reset 400
    * - 0x100 + 4j
      - ``COEF_INIT_j`` S
      - RW
@@ -601,6 +666,14 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``COEF_RB_j``
      - RO
      - coefficient j, j below NTAPS
+   * - 0x300
+     - ``PRBS_ERRORS``
+     - RO
+     - [31:0] mismatched bits against the PRBS reference, saturating
+   * - 0x304
+     - ``PRBS_BITS``
+     - RO
+     - [31:0] bits compared against the PRBS reference, saturating
 
 Every signed field is sign-extended on read. A value outside a field's range
 is illegal. The registers at 0x200 and above are datapath windows. A snapshot
@@ -623,12 +696,13 @@ bits, one cycle after them.
 Rules for parts not built yet
 -----------------------------
 
-The PRBS training and the MLSE build are not in this release. The rules below
+The start-point search of training and the MLSE build are not in this
+release. The rules below
 are fixed now so that they are built and tested as stated.
 
-- Training. Before the self-synchronizing checker locks, adaptation is held,
-  and the tap, levels and thresholds step through a small table of starting
-  points (for example tap 0 with nominal levels, then tap 0.5 with halved
+- Training start points. Before the self-synchronizing checker locks,
+  adaptation is held, and the tap, levels and thresholds step through a small
+  table of starting points (for example tap 0 with nominal levels, then tap 0.5 with halved
   levels) until the checker locks. Training then starts from the unity
   cursor tap. A record with a differential delay of one symbol and a split of
   0.5 must lock and train within the convergence budget of 2^18 symbols.

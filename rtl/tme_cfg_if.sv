@@ -2,6 +2,7 @@
 interface tme_cfg_if;
   tme_pkg::cfg_t                        active;
   logic                                 freeze;
+  logic                                 dd_now;  // CTRL.DD_NOW written the cycle before
   logic                                 take;  // the word at adc_data takes a commit
   logic                                 block_start;  // the word at adc_data starts a block
   logic                                 block_end;
@@ -10,6 +11,7 @@ interface tme_cfg_if;
   modport source(
       output active,
       output freeze,
+      output dd_now,
       output take,
       output block_start,
       output block_end,
@@ -18,6 +20,7 @@ interface tme_cfg_if;
   modport sink(
       input active,
       input freeze,
+      input dd_now,
       input take,
       input block_start,
       input block_end,

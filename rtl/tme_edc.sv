@@ -59,6 +59,7 @@ module tme_edc #(
 
   // UNIT CONNECTIONS
   tme_cfg_if cfg ();
+  tme_train_if train_status ();
   tme_word_if #(
       .LANES (NS),
       .LANE_W(ADC_W)
@@ -111,7 +112,8 @@ module tme_edc #(
       .cfg      (cfg),
       .coef     (coef_publish),
       .level    (level_publish),
-      .thr      (thr_publish)
+      .thr      (thr_publish),
+      .train    (train_status)
   );
 
   // INGRESS
@@ -175,6 +177,7 @@ module tme_edc #(
       .level   (level_publish),
       .err     (error_word),
       .thr     (thr_publish),
+      .train   (train_status),
       .rx_bits (rx_bits),
       .rx_valid(rx_valid)
   );

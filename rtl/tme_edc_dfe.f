@@ -7,6 +7,7 @@ tme_error_if.sv
 tme_coef_if.sv
 tme_level_if.sv
 tme_thr_if.sv
+tme_train_if.sv
 tme_ram_1r1w.sv
 tme_ingress.sv
 tme_ffe_tree.sv
@@ -17,6 +18,8 @@ tme_slicer_sum_tree.sv
 tme_slicer_histogram.sv
 tme_slicer_valley.sv
 tme_slicer_atc.sv
+tme_slicer_prbs_first.sv
+tme_slicer_train.sv
 tme_slicer.sv
 tme_adapt_error.sv
 tme_adapt_regressor.sv

@@ -27,6 +27,7 @@ package tme_pkg;
   localparam int PUBLISH_LAG = 24;  // publish of word n used by block starts n+24 cycles on
   localparam int THR_LAG = 30;
   localparam int COMMIT_GAP = 27;
+  localparam int TRAIN_ENGINE_CYCLES = 512;  // lock allowed this long after a restart
 
   // ENUMERATIONS
   typedef enum logic [1:0] {
@@ -84,6 +85,14 @@ package tme_pkg;
     logic [1:0] atc_smooth;
     logic [7:0] atc_step;
     logic [MAX_NTAPS-1:0][FIELD_W-1:0] coef_init;
+    logic train_restart;  // this epoch restarts training
+    logic train_en;
+    logic train_hold;
+    logic [7:0] lock_run;
+    logic [15:0] train_words;
+    logic [30:0] prbs_poly;
+    logic [15:0] relock_win;
+    logic [15:0] relock_limit;
   } cfg_t;
 
   // DERIVED SIZES
@@ -138,6 +147,12 @@ package tme_pkg;
     cfg.atc_smooth = 2'd1;
     cfg.atc_step = 8'd8;
     cfg.coef_init[default_cursor(ntaps)] = FIELD_W'(1 << (coef_w - 2));
+    cfg.train_hold = 1'b1;
+    cfg.lock_run = 8'd64;
+    cfg.train_words = 16'd4096;
+    cfg.prbs_poly = 31'h4800_0000;
+    cfg.relock_win = 16'd16;
+    cfg.relock_limit = 16'd400;
     return cfg;
   endfunction
 
