@@ -1,4 +1,4 @@
-// Slicer error, Gray demapping, NRZ block packing and threshold control.
+// Slicer error, Gray demapping, NRZ block packing, threshold control and PRBS training.
 module tme_slicer #(
     parameter int P     = 8,
     parameter int ADC_W = 8
@@ -10,6 +10,7 @@ module tme_slicer #(
            tme_level_if.sink              level,
            tme_error_if.source            err,
            tme_thr_if.source              thr,
+           tme_train_if.source            train,
     output logic                [2*P-1:0] rx_bits,
     output logic                          rx_valid
 );
@@ -137,10 +138,56 @@ module tme_slicer #(
     end
   end
 
+  // TRAINING
+  logic [    2*P-1:0]   gray_bits;
+  logic [      P-1:0]   nrz_bits;
+  logic                 train_restart;
+  logic [    2*P-1:0]   decided_bits;
+  logic                 train_word;
+  logic                 hold_word;
+  logic [P-1:0][1:0]    reference_symbols;
+  logic [      1:0]     reference_previous;
+  logic [    2*P-1:0]   decision_used;
+  logic [      1:0]     previous_used;
+  tag_t                 tag_used;
+
+  assign train_restart = restart && cfg.active.train_restart;
+  assign decided_bits = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
+
+  tme_slicer_train #(
+      .P(P)
+  ) u_train (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .word_valid        (in.valid),
+      .restart           (train_restart),
+      .pam4              (pam4),
+      .decided           (decided_bits),
+      .dd_now            (cfg.dd_now),
+      .new_train_en      (cfg.active.train_en),
+      .new_hold          (cfg.active.train_hold),
+      .new_lock_run      (cfg.active.lock_run),
+      .new_train_words   (cfg.active.train_words),
+      .new_poly          (cfg.active.prbs_poly),
+      .new_relock_win    (cfg.active.relock_win),
+      .new_relock_limit  (cfg.active.relock_limit),
+      .train_word        (train_word),
+      .hold_word         (hold_word),
+      .reference_symbols (reference_symbols),
+      .reference_previous(reference_previous),
+      .train             (train)
+  );
+
+  // A trained word is judged against the reference symbols, and a held word is frozen.
+  always_comb begin
+    decision_used = train_word ? reference_symbols : in.decision;
+    previous_used = train_word ? reference_previous : in.previous;
+    tag_used = in.tag;
+    tag_used.freeze = in.tag.freeze || hold_word;
+  end
+
   // ERRORS AND BITS PER SYMBOL
   logic [P*Y_W-1:0] error_now;
-  logic [  2*P-1:0] gray_bits;
-  logic [    P-1:0] nrz_bits;
 
   for (genvar k = 0; k < P; k++) begin : g_symbol
     logic        [    1:0] decision;
@@ -150,7 +197,7 @@ module tme_slicer #(
 
     assign decision = in.decision[2*k+:2];
     assign sample = in.slicer_in[k*X_W+:X_W];
-    assign target = level_now[decision];
+    assign target = level_now[decision_used[2*k+:2]];
     assign difference = (X_W + 1)'(target) - (X_W + 1)'(sample);
 
     always_comb begin
@@ -184,9 +231,9 @@ module tme_slicer #(
   end
 
   always_ff @(posedge clk) begin
-    err_tag_q      <= in.tag;
-    err_decision_q <= in.decision;
-    err_previous_q <= in.previous;
+    err_tag_q      <= tag_used;
+    err_decision_q <= decision_used;
+    err_previous_q <= previous_used;
     err_error_q    <= error_now;
   end
 

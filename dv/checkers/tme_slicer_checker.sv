@@ -32,7 +32,25 @@ module tme_slicer_checker #(
     input logic search_start,
     input logic [1:0] search_select,
     input logic search_done,
-    input logic [1:0] done_select
+    input logic [1:0] done_select,
+    input logic [1:0] in_previous,
+    input logic [1:0] err_previous,
+    input logic train_restart,
+    input logic use_reference,
+    input logic train_word,
+    input logic hold_word,
+    input logic [2*P-1:0] reference_symbols,
+    input logic [1:0] reference_previous,
+    input logic engine_busy,
+    input logic second_valid,
+    input logic second_use,
+    input logic second_old,
+    input logic [8:0] word_bits,
+    input logic locked,
+    input logic lock_event,
+    input logic loss_event,
+    input logic [31:0] prbs_errors,
+    input logic [31:0] prbs_bits
 );
 
   localparam int PUBLISH_AGE = tme_pkg::AT_THR_PUBLISH - tme_pkg::AT_SLICER_IN;
@@ -72,11 +90,105 @@ module tme_slicer_checker #(
   a_error_tag :
   assert property (disable iff (!rst_n) $past(
       rst_n
-  ) && err_valid |-> err_tag == $past(
+  ) && err_valid |-> err_tag == ($past(
       in_tag
-  ) && err_decision == $past(
+  ) | tme_pkg::tag_t'($past(
+      hold_word
+  ))));
+
+  a_error_decision :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && err_valid && !$past(
+      train_word
+  ) |-> err_decision == $past(
       in_decision
+  ) && err_previous == $past(
+      in_previous
   ));
+
+  // TRAINING
+  a_trained_decision :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && err_valid && $past(
+      train_word
+  ) |-> err_decision == $past(
+      reference_symbols
+  ) && err_previous == $past(
+      reference_previous
+  ));
+
+  a_train_uses_reference :
+  assert property (disable iff (!rst_n) train_word |-> use_reference && in_valid);
+
+  a_hold_without_reference :
+  assert property (disable iff (!rst_n) hold_word |-> in_valid && !use_reference);
+
+  a_restart_word_unreferenced :
+  assert property (disable iff (!rst_n) train_restart |-> !use_reference);
+
+  a_events_apart :
+  assert property (disable iff (!rst_n) !(lock_event && loss_event));
+
+  a_lock_after_engine :
+  assert property (disable iff (!rst_n) lock_event |-> !engine_busy && second_old && !locked);
+
+  a_loss_when_locked :
+  assert property (disable iff (!rst_n) loss_event |-> locked && second_use);
+
+  a_lock_state :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      lock_event
+  ) |-> locked);
+
+  a_loss_state :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      loss_event
+  ) |-> !locked);
+
+  a_lock_changes_by_event :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      lock_event
+  ) && locked |-> $past(
+      locked
+  ));
+
+  a_bits_counted :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      second_valid && second_use
+  ) |-> prbs_bits == $past(
+      prbs_bits
+  ) && prbs_errors == $past(
+      prbs_errors
+  ));
+
+  a_bits_step :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      second_valid && second_use
+  ) && $past(
+      prbs_bits
+  ) <= 32'hFFFF_FEFF |-> prbs_bits == $past(
+      prbs_bits
+  ) + 32'($past(
+      word_bits
+  )));
+
+  a_errors_within_bits :
+  assert property (disable iff (!rst_n) prbs_errors <= prbs_bits);
+
+  a_counters_cleared :
+  assert property (!rst_n |=> prbs_bits == '0 && prbs_errors == '0 && !locked);
 
   // LEVELS
   a_levels_at_block_start :
@@ -203,5 +315,23 @@ bind tme_slicer tme_slicer_checker #(
     .search_start  (u_atc.search_start),
     .search_select (u_atc.search_select),
     .search_done   (u_atc.search_done),
-    .done_select   (u_atc.done_select)
+    .done_select   (u_atc.done_select),
+    .in_previous       (in.previous),
+    .err_previous      (err.previous),
+    .train_restart     (train_restart),
+    .use_reference     (u_train.use_reference),
+    .train_word        (train_word),
+    .hold_word         (hold_word),
+    .reference_symbols (reference_symbols),
+    .reference_previous(reference_previous),
+    .engine_busy       (u_train.engine_busy),
+    .second_valid      (u_train.second_valid_q),
+    .second_use        (u_train.second_use_q),
+    .second_old        (u_train.second_old_q),
+    .word_bits         (u_train.word_bits),
+    .locked            (train.locked),
+    .lock_event        (train.lock_event),
+    .loss_event        (train.loss_event),
+    .prbs_errors       (train.prbs_errors),
+    .prbs_bits         (train.prbs_bits)
 );

@@ -7,6 +7,7 @@ module tme_slicer_flat #(
     input  logic                                 rst_n,
     input  tme_pkg::cfg_t                        cfg_active,
     input  logic                                 cfg_freeze,
+    input  logic                                 cfg_dd_now,
     input  logic                                 cfg_take,
     input  logic                                 cfg_block_start,
     input  logic                                 cfg_block_end,
@@ -18,7 +19,7 @@ module tme_slicer_flat #(
     input  logic          [     P*(ADC_W+5)-1:0] in_slicer_in,
     input  logic                                 level_valid,
     input  logic          [tme_pkg::EPOCH_W-1:0] level_epoch,
-    input  logic          [   tme_pkg::B_W-1:0]  level_tap,
+    input  logic          [    tme_pkg::B_W-1:0] level_tap,
     input  logic          [     4*(ADC_W+4)-1:0] level_level,
     output logic                                 err_valid,
     output tme_pkg::tag_t                        err_tag,
@@ -29,7 +30,13 @@ module tme_slicer_flat #(
     output logic          [tme_pkg::EPOCH_W-1:0] thr_epoch,
     output logic          [     3*(ADC_W+4)-1:0] thr_thr,
     output logic          [             2*P-1:0] rx_bits,
-    output logic                                 rx_valid
+    output logic                                 rx_valid,
+    output logic                                 train_locked,
+    output logic                                 train_training,
+    output logic                                 train_lock_event,
+    output logic                                 train_loss_event,
+    output logic          [                31:0] train_prbs_errors,
+    output logic          [                31:0] train_prbs_bits
 );
 
   tme_cfg_if cfg ();
@@ -43,9 +50,11 @@ module tme_slicer_flat #(
       .Y_W(ADC_W + 4)
   ) error_word ();
   tme_thr_if #(.Y_W(ADC_W + 4)) thr_publish ();
+  tme_train_if train_status ();
 
   assign cfg.active = cfg_active;
   assign cfg.freeze = cfg_freeze;
+  assign cfg.dd_now = cfg_dd_now;
   assign cfg.take = cfg_take;
   assign cfg.block_start = cfg_block_start;
   assign cfg.block_end = cfg_block_end;
@@ -67,6 +76,12 @@ module tme_slicer_flat #(
   assign thr_valid = thr_publish.valid;
   assign thr_epoch = thr_publish.epoch;
   assign thr_thr = thr_publish.thr;
+  assign train_locked = train_status.locked;
+  assign train_training = train_status.training;
+  assign train_lock_event = train_status.lock_event;
+  assign train_loss_event = train_status.loss_event;
+  assign train_prbs_errors = train_status.prbs_errors;
+  assign train_prbs_bits = train_status.prbs_bits;
 
   tme_slicer #(
       .P    (P),
@@ -79,6 +94,7 @@ module tme_slicer_flat #(
       .level   (level_publish),
       .err     (error_word),
       .thr     (thr_publish),
+      .train   (train_status),
       .rx_bits (rx_bits),
       .rx_valid(rx_valid)
   );
