@@ -44,6 +44,7 @@ module tme_csr_commit #(
   tme_pkg::cfg_t                        next_active;
   logic                                 cursor_change;
   logic                                 modulation_change;
+  logic                                 training_change;
 
   // TAKE
   // A take also needs presetn high, because register reset cancels the
@@ -104,12 +105,18 @@ module tme_csr_commit #(
   // ACTIVE CONFIGURATION
   assign cursor_change = (shadow.cursor != active_q.cursor);
   assign modulation_change = (shadow.pam4 != active_q.pam4);
+  assign training_change = (shadow.train_en != active_q.train_en)
+      || (shadow.train_hold != active_q.train_hold) || (shadow.lock_run != active_q.lock_run)
+      || (shadow.train_words != active_q.train_words) || (shadow.prbs_poly != active_q.prbs_poly)
+      || (shadow.relock_win != active_q.relock_win)
+      || (shadow.relock_limit != active_q.relock_limit);
 
   always_comb begin
     next_active = shadow;
     next_active.reload_ffe = reload_ffe_q | cursor_change;
     next_active.reload_lvl = reload_lvl_q | modulation_change;
     next_active.mod_change = modulation_change;
+    next_active.train_restart = training_change | modulation_change;
   end
 
   always_ff @(posedge clk) begin

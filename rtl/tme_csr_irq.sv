@@ -8,6 +8,8 @@ module tme_csr_irq
     input logic commit_taken,
     input logic los,
     input logic window_done,
+    input logic lock_event,
+    input logic loss_event,
 
     input logic [IRQ_W-1:0] clear,         // write-one-to-clear mask
     input logic             enable_write,
@@ -38,6 +40,8 @@ module tme_csr_irq
     events[IRQ_LOS_SET_BIT] = los & ~los_q;
     events[IRQ_LOS_CLEAR_BIT] = ~los & los_q;
     events[IRQ_WINDOW_BIT] = window_done;
+    events[IRQ_LOCK_BIT] = lock_event;
+    events[IRQ_LOCK_LOST_BIT] = loss_event;
   end
 
   // STATUS AND ENABLE

@@ -36,6 +36,9 @@ package tme_csr_pkg;
   localparam logic [ADDR_W-1:0] LOS_ASSERT_OFFSET = 12'h060;
   localparam logic [ADDR_W-1:0] LOS_DEASSERT_OFFSET = 12'h064;
   localparam logic [ADDR_W-1:0] ATC_OFFSET = 12'h068;
+  localparam logic [ADDR_W-1:0] TRAIN_OFFSET = 12'h06C;
+  localparam logic [ADDR_W-1:0] PRBS_POLY_OFFSET = 12'h070;
+  localparam logic [ADDR_W-1:0] RELOCK_OFFSET = 12'h074;
   localparam logic [ADDR_W-1:0] COEF_INIT_BASE = 12'h100;
   localparam logic [ADDR_W-1:0] SNAP_OFFSET = 12'h200;
   localparam logic [ADDR_W-1:0] TAP_RB_OFFSET = 12'h204;
@@ -44,6 +47,8 @@ package tme_csr_pkg;
   localparam logic [ADDR_W-1:0] THR01_RB_OFFSET = 12'h210;
   localparam logic [ADDR_W-1:0] THR2_RB_OFFSET = 12'h214;
   localparam logic [ADDR_W-1:0] COEF_RB_BASE = 12'h280;
+  localparam logic [ADDR_W-1:0] PRBS_ERRORS_OFFSET = 12'h300;
+  localparam logic [ADDR_W-1:0] PRBS_BITS_OFFSET = 12'h304;
   localparam logic [ADDR_W-1:0] WINDOW_BASE = 12'h200;  // datapath windows from here up
 
   // CONSTANT REGISTERS
@@ -66,6 +71,7 @@ package tme_csr_pkg;
 
   // CTRL AND COMMIT FIELDS
   localparam int CTRL_FREEZE_BIT = 0;
+  localparam int CTRL_DD_NOW_BIT = 1;
   localparam int COMMIT_GO_BIT = 0;
   localparam int COMMIT_RELOAD_FFE_BIT = 1;
   localparam int COMMIT_RELOAD_LVL_BIT = 2;
@@ -78,13 +84,17 @@ package tme_csr_pkg;
   localparam int STATUS_LOS_BIT = 2;
   localparam int STATUS_RESET_BIT = 3;
   localparam int STATUS_EPOCH_LSB = 4;
+  localparam int STATUS_LOCKED_BIT = 6;
+  localparam int STATUS_TRAINING_BIT = 7;
 
   // INTERRUPT BITS
-  localparam int IRQ_W = 4;
+  localparam int IRQ_W = 6;
   localparam int IRQ_COMMIT_BIT = 0;
   localparam int IRQ_LOS_SET_BIT = 1;
   localparam int IRQ_LOS_CLEAR_BIT = 2;
   localparam int IRQ_WINDOW_BIT = 3;
+  localparam int IRQ_LOCK_BIT = 4;
+  localparam int IRQ_LOCK_LOST_BIT = 5;
 
   // MODE FIELDS
   localparam int MODE_PAM4_BIT = 0;
@@ -149,6 +159,21 @@ package tme_csr_pkg;
   localparam int ATC_WIN_MAX = 20;
   localparam int ATC_BIN_MAX = 4;
   localparam int ATC_STEP_MIN = 1;
+
+  // TRAINING FIELDS
+  localparam int TRAIN_EN_BIT = 0;
+  localparam int TRAIN_HOLD_BIT = 1;
+  localparam int TRAIN_LOCK_RUN_LSB = 8;
+  localparam int TRAIN_LOCK_RUN_W = 8;
+  localparam int TRAIN_WORDS_LSB = 16;
+  localparam int TRAIN_WORDS_W = 16;
+  localparam int LOCK_RUN_MIN = 8;
+  localparam int PRBS_POLY_LSB = 0;
+  localparam int PRBS_POLY_W = 31;
+  localparam int RELOCK_WIN_LSB = 0;
+  localparam int RELOCK_WIN_W = 16;
+  localparam int RELOCK_LIMIT_LSB = 16;
+  localparam int RELOCK_LIMIT_W = 16;
 
   // SNAPSHOT
   localparam int SNAP_BIT = 0;

@@ -31,6 +31,12 @@ module tme_csr_regs
     output logic                                 commit_reload_lvl,
     output tme_pkg::cfg_t                        shadow,
     output logic                                 freeze,
+    output logic                                 dd_now,  // CTRL.DD_NOW written the cycle before
+
+    input logic              train_locked,
+    input logic              train_training,
+    input logic [DATA_W-1:0] prbs_errors,
+    input logic [DATA_W-1:0] prbs_bits,
 
     input  logic [IRQ_W-1:0] irq_status,
     input  logic [IRQ_W-1:0] irq_enable,
@@ -92,6 +98,7 @@ module tme_csr_regs
 
   tme_pkg::cfg_t                   shadow_q;
   logic                            freeze_q;
+  logic                            dd_now_q;
   logic                            array_aligned;
   logic          [    INDEX_W-1:0] index;
   logic                            coef_init_hit;
@@ -145,6 +152,8 @@ module tme_csr_regs
         register_value[STATUS_LOS_BIT] = los;
         register_value[STATUS_RESET_BIT] = ~rst_n;
         register_value[STATUS_EPOCH_LSB+:tme_pkg::EPOCH_W] = epoch;
+        register_value[STATUS_LOCKED_BIT] = train_locked;
+        register_value[STATUS_TRAINING_BIT] = train_training;
         read_only = 1'b1;
       end
       IRQ_STATUS_OFFSET: register_value[IRQ_W-1:0] = irq_status;
@@ -246,6 +255,22 @@ module tme_csr_regs
         register_value[ATC_STEP_LSB+:ATC_STEP_W] = shadow_q.atc_step;
         shadow_register = 1'b1;
       end
+      TRAIN_OFFSET: begin
+        register_value[TRAIN_EN_BIT] = shadow_q.train_en;
+        register_value[TRAIN_HOLD_BIT] = shadow_q.train_hold;
+        register_value[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W] = shadow_q.lock_run;
+        register_value[TRAIN_WORDS_LSB+:TRAIN_WORDS_W] = shadow_q.train_words;
+        shadow_register = 1'b1;
+      end
+      PRBS_POLY_OFFSET: begin
+        register_value[PRBS_POLY_LSB+:PRBS_POLY_W] = shadow_q.prbs_poly;
+        shadow_register = 1'b1;
+      end
+      RELOCK_OFFSET: begin
+        register_value[RELOCK_WIN_LSB+:RELOCK_WIN_W] = shadow_q.relock_win;
+        register_value[RELOCK_LIMIT_LSB+:RELOCK_LIMIT_W] = shadow_q.relock_limit;
+        shadow_register = 1'b1;
+      end
       SNAP_OFFSET: register_value[SNAP_BIT] = snap_taken;
       TAP_RB_OFFSET: begin
         register_value[FIELD_LOW_LSB+:FIELD_W] = extend_field(DATA_W'(snap_tap), tme_pkg::B_W);
@@ -276,6 +301,14 @@ module tme_csr_regs
         register_value[FIELD_LOW_LSB+:FIELD_W] = extend_field(DATA_W'(snap_thr[2*Y_W+:Y_W]), Y_W);
         read_only = 1'b1;
         readback = 1'b1;
+      end
+      PRBS_ERRORS_OFFSET: begin
+        register_value = prbs_errors;
+        read_only = 1'b1;
+      end
+      PRBS_BITS_OFFSET: begin
+        register_value = prbs_bits;
+        read_only = 1'b1;
       end
       default: begin
         if (coef_init_hit) begin
@@ -366,6 +399,9 @@ module tme_csr_regs
             && (int'(merged[ATC_BIN_LSB+:ATC_BIN_W]) <= ATC_BIN_MAX)
             && (int'(merged[ATC_STEP_LSB+:ATC_STEP_W]) >= ATC_STEP_MIN);
       end
+      TRAIN_OFFSET: legal = (int'(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]) >= LOCK_RUN_MIN);
+      PRBS_POLY_OFFSET: legal = (merged[PRBS_POLY_LSB+:PRBS_POLY_W] != '0);
+      RELOCK_OFFSET: legal = (merged[RELOCK_WIN_LSB+:RELOCK_WIN_W] != '0);
       default: begin
         if (coef_init_hit) begin
           legal = fits_signed(merged >> FIELD_LOW_LSB, COEF_W, FIELD_W);
@@ -457,6 +493,17 @@ module tme_csr_regs
           shadow_q.atc_smooth <= merged[ATC_SMOOTH_LSB+:ATC_SMOOTH_W];
           shadow_q.atc_step <= merged[ATC_STEP_LSB+:ATC_STEP_W];
         end
+        TRAIN_OFFSET: begin
+          shadow_q.train_en <= merged[TRAIN_EN_BIT];
+          shadow_q.train_hold <= merged[TRAIN_HOLD_BIT];
+          shadow_q.lock_run <= merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W];
+          shadow_q.train_words <= merged[TRAIN_WORDS_LSB+:TRAIN_WORDS_W];
+        end
+        PRBS_POLY_OFFSET: shadow_q.prbs_poly <= merged[PRBS_POLY_LSB+:PRBS_POLY_W];
+        RELOCK_OFFSET: begin
+          shadow_q.relock_win <= merged[RELOCK_WIN_LSB+:RELOCK_WIN_W];
+          shadow_q.relock_limit <= merged[RELOCK_LIMIT_LSB+:RELOCK_LIMIT_W];
+        end
         default: begin
           if (coef_init_hit) begin
             for (int tap = 0; tap < NTAPS; tap++) begin
@@ -467,6 +514,15 @@ module tme_csr_regs
           end
         end
       endcase
+    end
+  end
+
+  // END OF TRAINING REQUEST
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      dd_now_q <= 1'b0;
+    end else begin
+      dd_now_q <= write_accept && (address == CTRL_OFFSET) && merged[CTRL_DD_NOW_BIT];
     end
   end
 
@@ -485,5 +541,6 @@ module tme_csr_regs
 
   assign shadow = shadow_q;
   assign freeze = freeze_q;
+  assign dd_now = dd_now_q;
 
 endmodule

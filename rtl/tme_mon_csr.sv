@@ -35,7 +35,8 @@ module tme_mon_csr
     tme_cfg_if.source cfg,
     tme_coef_if.sink  coef,
     tme_level_if.sink level,
-    tme_thr_if.sink   thr
+    tme_thr_if.sink   thr,
+    tme_train_if.sink train
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -58,6 +59,7 @@ module tme_mon_csr
   logic                                 commit_reload_lvl;
   tme_pkg::cfg_t                        shadow;
   logic                                 freeze;
+  logic                                 dd_now;
   logic                                 take;
 
   logic          [           IRQ_W-1:0] irq_status;
@@ -118,6 +120,11 @@ module tme_mon_csr
       .commit_reload_lvl(commit_reload_lvl),
       .shadow           (shadow),
       .freeze           (freeze),
+      .dd_now           (dd_now),
+      .train_locked     (train.locked),
+      .train_training   (train.training),
+      .prbs_errors      (train.prbs_errors),
+      .prbs_bits        (train.prbs_bits),
       .irq_status       (irq_status),
       .irq_enable       (irq_enable),
       .irq_clear        (irq_clear),
@@ -159,6 +166,7 @@ module tme_mon_csr
 
   assign cfg.take   = take;
   assign cfg.freeze = freeze;
+  assign cfg.dd_now = dd_now;
 
   // SNAPSHOT
   tme_csr_snapshot #(
@@ -187,6 +195,8 @@ module tme_mon_csr
       .commit_taken(take),
       .los         (los),
       .window_done (thr.valid),
+      .lock_event  (train.lock_event),
+      .loss_event  (train.loss_event),
       .clear       (irq_clear),
       .enable_write(irq_enable_write),
       .enable_data (irq_enable_data),

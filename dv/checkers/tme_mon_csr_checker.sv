@@ -5,9 +5,14 @@ module tme_mon_csr_checker (
     input logic presetn,
     input logic adc_valid,
 
+    input logic [11:0] paddr,
     input logic        psel,
     input logic        penable,
     input logic        pwrite,
+    input logic [31:0] pwdata,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [ 3:0] pstrb,   // only lane 0 holds bits that are checked
+    // verilator lint_on UNUSEDSIGNAL
     input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr,
@@ -23,12 +28,23 @@ module tme_mon_csr_checker (
     input logic          [tme_pkg::EPOCH_W-1:0] word_epoch,
     input tme_pkg::cfg_t                        active,
 
-    input logic [3:0] irq_status,
-    input logic [3:0] irq_enable,
-    input logic       irq
+    input logic dd_now,
+    input logic lock_event,
+    input logic loss_event,
+
+    input logic [tme_csr_pkg::IRQ_W-1:0] irq_status,
+    input logic [tme_csr_pkg::IRQ_W-1:0] irq_enable,
+    input logic                          irq
 );
 
   localparam int GAP = tme_pkg::COMMIT_GAP;
+
+  logic training_change;
+  assign training_change = (shadow.train_en != active.train_en)
+      || (shadow.train_hold != active.train_hold) || (shadow.lock_run != active.lock_run)
+      || (shadow.train_words != active.train_words) || (shadow.prbs_poly != active.prbs_poly)
+      || (shadow.relock_win != active.relock_win) || (shadow.relock_limit != active.relock_limit)
+      || (shadow.pam4 != active.pam4);
 
   logic word;
   assign word = adc_valid & rst_n;
@@ -104,6 +120,18 @@ module tme_mon_csr_checker (
   assert property (@(posedge clk) rst_n && !take |=> $stable(active))
   else $error("active configuration changed without a take");
 
+  a_train_restart :
+  assert property (@(posedge clk) take |=> active.train_restart == $past(training_change))
+  else $error("train_restart does not follow the change of the training settings");
+
+  // END OF TRAINING REQUEST
+  a_dd_now_from_ctrl :
+  assert property (@(posedge clk) presetn |=> dd_now == $past(
+      pready && pwrite && !pslverr && (paddr == tme_csr_pkg::CTRL_OFFSET)
+      && pstrb[0] && pwdata[tme_csr_pkg::CTRL_DD_NOW_BIT]
+  ))
+  else $error("dd_now is not the cycle after a CTRL write with DD_NOW set");
+
   // WORD SEQUENCING
   a_flag_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) word_epoch == (take ? epoch + 1'b1 : epoch))
@@ -125,6 +153,16 @@ module tme_mon_csr_checker (
   assert property (@(posedge clk) word && !take && active.pam4 |-> block_start && block_end)
   else $error("PAM4 word is not a whole block");
 
+  // TRAINING INTERRUPTS
+  a_lock_sets_irq :
+  assert property (@(posedge clk) presetn && lock_event |=> irq_status[tme_csr_pkg::IRQ_LOCK_BIT])
+  else $error("lock event did not set its interrupt bit");
+
+  a_loss_sets_irq :
+  assert property (@(posedge clk)
+      presetn && loss_event |=> irq_status[tme_csr_pkg::IRQ_LOCK_LOST_BIT])
+  else $error("loss of lock did not set its interrupt bit");
+
   // INTERRUPT LINE
   a_irq_registered :
   assert property (@(posedge clk) presetn |=> irq == $past(|(irq_status & irq_enable)))
@@ -137,9 +175,12 @@ bind tme_mon_csr tme_mon_csr_checker u_checker (
     .rst_n      (rst_n),
     .presetn    (presetn),
     .adc_valid  (adc_valid),
+    .paddr      (paddr),
     .psel       (psel),
     .penable    (penable),
     .pwrite     (pwrite),
+    .pwdata     (pwdata),
+    .pstrb      (pstrb),
     .prdata     (prdata),
     .pready     (pready),
     .pslverr    (pslverr),
@@ -153,6 +194,9 @@ bind tme_mon_csr tme_mon_csr_checker u_checker (
     .block_end  (cfg.block_end),
     .word_epoch (cfg.epoch),
     .active     (cfg.active),
+    .dd_now     (cfg.dd_now),
+    .lock_event (train.lock_event),
+    .loss_event (train.loss_event),
     .irq_status (irq_status),
     .irq_enable (irq_enable),
     .irq        (irq)
