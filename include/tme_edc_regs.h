@@ -26,6 +26,8 @@
 #define TME_EDC_CTRL_OFFSET              0x008u
 #define TME_EDC_CTRL_FREEZE_MASK         0x00000001u
 #define TME_EDC_CTRL_FREEZE_SHIFT        0
+#define TME_EDC_CTRL_DD_NOW_MASK         0x00000002u  /* write 1, reads 0 */
+#define TME_EDC_CTRL_DD_NOW_SHIFT        1
 
 #define TME_EDC_COMMIT_OFFSET            0x00Cu
 #define TME_EDC_COMMIT_GO_MASK           0x00000001u
@@ -50,6 +52,10 @@
 #define TME_EDC_STATUS_RESET_SHIFT       3
 #define TME_EDC_STATUS_EPOCH_MASK        0x00000030u
 #define TME_EDC_STATUS_EPOCH_SHIFT       4
+#define TME_EDC_STATUS_LOCKED_MASK       0x00000040u  /* PRBS checker locked */
+#define TME_EDC_STATUS_LOCKED_SHIFT      6
+#define TME_EDC_STATUS_TRAINING_MASK     0x00000080u
+#define TME_EDC_STATUS_TRAINING_SHIFT    7
 
 /* INTERRUPTS */
 #define TME_EDC_IRQ_STATUS_OFFSET        0x014u
@@ -62,7 +68,11 @@
 #define TME_EDC_IRQ_LOS_CLEAR_SHIFT      2
 #define TME_EDC_IRQ_WINDOW_MASK          0x00000008u
 #define TME_EDC_IRQ_WINDOW_SHIFT         3
-#define TME_EDC_IRQ_ALL_MASK             0x0000000Fu
+#define TME_EDC_IRQ_LOCK_MASK            0x00000010u
+#define TME_EDC_IRQ_LOCK_SHIFT           4
+#define TME_EDC_IRQ_LOCK_LOST_MASK       0x00000020u
+#define TME_EDC_IRQ_LOCK_LOST_SHIFT      5
+#define TME_EDC_IRQ_ALL_MASK             0x0000003Fu
 
 /* SHADOW CONFIGURATION */
 #define TME_EDC_MODE_OFFSET              0x020u
@@ -171,6 +181,34 @@
 #define TME_EDC_ATC_BIN_MAX              4u
 #define TME_EDC_ATC_STEP_MIN             1u
 
+/* TRAINING */
+#define TME_EDC_TRAIN_OFFSET             0x06Cu
+#define TME_EDC_TRAIN_EN_MASK            0x00000001u
+#define TME_EDC_TRAIN_EN_SHIFT           0
+#define TME_EDC_TRAIN_HOLD_MASK          0x00000002u
+#define TME_EDC_TRAIN_HOLD_SHIFT         1
+#define TME_EDC_TRAIN_LOCK_RUN_MASK      0x0000FF00u
+#define TME_EDC_TRAIN_LOCK_RUN_SHIFT     8
+#define TME_EDC_TRAIN_WORDS_MASK         0xFFFF0000u  /* 0, training never ends by count */
+#define TME_EDC_TRAIN_WORDS_SHIFT        16
+#define TME_EDC_LOCK_RUN_MIN             8u
+#define TME_EDC_LOCK_RUN_MAX             255u
+
+/* Bit k-1 set is a term of delay k. Bit 31 is reserved. */
+#define TME_EDC_PRBS_POLY_OFFSET         0x070u
+#define TME_EDC_PRBS_POLY_TAPS_MASK      0x7FFFFFFFu
+#define TME_EDC_PRBS_POLY_TAPS_SHIFT     0
+#define TME_EDC_PRBS_POLY_PRBS31         0x48000000u  /* x^31 + x^28 + 1 */
+
+#define TME_EDC_RELOCK_OFFSET            0x074u
+#define TME_EDC_RELOCK_WIN_MASK          0x0000FFFFu  /* words, 1 to 65535 */
+#define TME_EDC_RELOCK_WIN_SHIFT         0
+#define TME_EDC_RELOCK_LIMIT_MASK        0xFFFF0000u  /* bits */
+#define TME_EDC_RELOCK_LIMIT_SHIFT       16
+#define TME_EDC_RELOCK_WIN_MIN           1u
+
+#define TME_EDC_LOCK_GAP                 512  /* cycles from a restart before a lock */
+
 #define TME_EDC_COEF_INIT_OFFSET(j)      (0x100u + 4u * (unsigned)(j))
 #define TME_EDC_COEF_INIT_VALUE_MASK     0x0000FFFFu
 #define TME_EDC_COEF_INIT_VALUE_SHIFT    0
@@ -195,5 +233,9 @@
 #define TME_EDC_COEF_RB_OFFSET(j)        (0x280u + 4u * (unsigned)(j))
 #define TME_EDC_COEF_RB_VALUE_MASK       0x0000FFFFu
 #define TME_EDC_COEF_RB_VALUE_SHIFT      0
+
+/* Saturating 32-bit counts, cleared by rst_n */
+#define TME_EDC_PRBS_ERRORS_OFFSET       0x300u
+#define TME_EDC_PRBS_BITS_OFFSET         0x304u
 
 #endif

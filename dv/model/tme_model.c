@@ -30,6 +30,12 @@
 #define THR_LAG 30
 #define COMMIT_GAP 27
 #define IN_FLIGHT_END 26
+#define AT_TRAIN_STATUS 19
+#define AT_DD_NOW 2         /* slicer cycle of a DD_NOW write after its completion */
+#define DD_NOW_LAG (AT_SLICER - AT_DD_NOW + 1)
+#define REGRESSOR_BACK 64   /* samples before a word that its gradient may read */
+#define DEFERRED_MAX 64
+#define RUN_CAP 0xFFFFu
 
 #define FIELD(value, NAME) (((uint32_t)(value) & NAME##_MASK) >> NAME##_SHIFT)
 #define PLACE(value, NAME) (((uint32_t)(value) << NAME##_SHIFT) & NAME##_MASK)
@@ -65,6 +71,21 @@ static int64_t saturate(int64_t value, int width)
 static int sign_of(int64_t value)
 {
     return (value > 0) - (value < 0);
+}
+
+static uint32_t add_saturated(uint32_t value, uint32_t add)
+{
+    return value > UINT32_MAX - add ? UINT32_MAX : value + add;
+}
+
+static int parity(uint32_t value)
+{
+    int bit = 0;
+    while (value) {
+        bit ^= 1;
+        value &= value - 1;
+    }
+    return bit;
 }
 
 static int mask_width(uint32_t mask, int shift)
@@ -172,6 +193,9 @@ struct config {
     int64_t los_assert, los_deassert;
     int atc_win, atc_bin, atc_smooth, atc_step;
     int coef_init[MAX_TAPS];
+    int train_en, hold, lock_run, train_words;
+    uint32_t poly;
+    int relock_win, relock_limit;
 };
 
 struct adaptive {
@@ -202,6 +226,34 @@ struct block {
     uint32_t bits[8];
 };
 
+/* Changes of STATUS[7:6], the PRBS counters and their interrupts; -1 keeps a bit */
+struct train_change {
+    long long cycle;
+    int locked;
+    int training;
+    uint32_t irq;
+    uint32_t errors;
+    uint32_t bits;
+};
+
+/* A word whose error word to adaptation waits for DD_NOW writes that reach the
+   slicer with it. Adaptation order is word order, so an epoch start waits too. */
+struct pending_word {
+    long long cycle;
+    long long n;
+    long long generation;
+    struct config cfg;
+    int flagged, reload_ffe, reload_lvl, restart;
+    int freeze;
+    int uses_ref;
+    int previous, ref_previous;
+    int decision[MAX_P];
+    int ref_symbol[MAX_P];
+    int64_t error[MAX_P];
+    int64_t ref_error[MAX_P];
+    int regressor[REGRESSOR_BACK + MAX_NS];
+};
+
 struct visible {
     uint32_t reg[REG_WORDS];  /* CTRL, interrupts, shadow registers */
     int pending;
@@ -212,6 +264,10 @@ struct visible {
     int snap_done;
     struct adaptive snap;
     int snap_thr[3];
+    int locked;
+    int training;
+    uint32_t prbs_errors;
+    uint32_t prbs_bits;
 };
 
 struct staged_write {
@@ -281,12 +337,35 @@ static struct {
     long long atc_result_generation;
     int atc_result_thr[3];
 
+    /* PRBS checker and generator, at word arrival */
+    uint32_t check_history;  /* bit k-1 is the decided bit k places back */
+    uint32_t check_run;
+    int check_locked;
+    int gen_active;
+    uint32_t gen_state;
+    int gen_last_symbol;
+    long long ref_first, ref_last;
+    int window_words;
+    int64_t window_errors;
+    long long restart_cycle;
+    long long locks, losses;
+    long long total_errors, total_bits;
+
+    /* training end, in word order at the slicer */
+    long long trained_words;
+    int count_ended;
+    long long restart_slicer;
+    long long dd_now_cycle;
+    struct pending_word deferred[DEFERRED_MAX];
+    int deferred_head, deferred_count;
+
     /* queues */
     struct vector consumer_queue;  /* struct publish, by word cycle */
     struct vector publish_queue;   /* struct publish, by publish cycle */
     struct vector thr_queue;       /* struct thr_change */
     struct vector los_queue;       /* struct los_change */
     struct vector block_queue;     /* struct block */
+    struct vector train_queue;     /* struct train_change */
 
     /* measurements */
     struct vector errors;      /* int16_t per decided symbol */
@@ -344,6 +423,10 @@ static void build_reset_image(void)
         PLACE(1, TME_EDC_ATC_SMOOTH) | PLACE(8, TME_EDC_ATC_STEP);
     img[reg_index(TME_EDC_COEF_INIT_OFFSET(cursor))] = place_signed(1 << m.cf, TME_EDC_COEF_INIT_VALUE_MASK,
         TME_EDC_COEF_INIT_VALUE_SHIFT);
+    img[reg_index(TME_EDC_TRAIN_OFFSET)] = PLACE(1, TME_EDC_TRAIN_HOLD) | PLACE(64, TME_EDC_TRAIN_LOCK_RUN) |
+        PLACE(4096, TME_EDC_TRAIN_WORDS);
+    img[reg_index(TME_EDC_PRBS_POLY_OFFSET)] = TME_EDC_PRBS_POLY_PRBS31;
+    img[reg_index(TME_EDC_RELOCK_OFFSET)] = PLACE(16, TME_EDC_RELOCK_WIN) | PLACE(400, TME_EDC_RELOCK_LIMIT);
 }
 
 static void decode_config(const uint32_t *img, struct config *cfg)
@@ -354,6 +437,8 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     uint32_t dc = img[reg_index(TME_EDC_DC_OFFSET)];
     uint32_t los = img[reg_index(TME_EDC_LOS_CFG_OFFSET)];
     uint32_t atc = img[reg_index(TME_EDC_ATC_OFFSET)];
+    uint32_t train = img[reg_index(TME_EDC_TRAIN_OFFSET)];
+    uint32_t relock = img[reg_index(TME_EDC_RELOCK_OFFSET)];
 
     memset(cfg, 0, sizeof *cfg);
     cfg->pam4 = FIELD(mode, TME_EDC_MODE_PAM4);
@@ -394,10 +479,17 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     for (int j = 0; j < m.ntaps; j++)
         cfg->coef_init[j] = (int)field_signed(img[reg_index(TME_EDC_COEF_INIT_OFFSET(j))],
             TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT);
+    cfg->train_en = FIELD(train, TME_EDC_TRAIN_EN);
+    cfg->hold = FIELD(train, TME_EDC_TRAIN_HOLD);
+    cfg->lock_run = FIELD(train, TME_EDC_TRAIN_LOCK_RUN);
+    cfg->train_words = FIELD(train, TME_EDC_TRAIN_WORDS);
+    cfg->poly = FIELD(img[reg_index(TME_EDC_PRBS_POLY_OFFSET)], TME_EDC_PRBS_POLY_TAPS);
+    cfg->relock_win = FIELD(relock, TME_EDC_RELOCK_WIN);
+    cfg->relock_limit = FIELD(relock, TME_EDC_RELOCK_LIMIT);
 }
 
 /* ADDRESS MAP */
-enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK };
+enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER };
 
 static enum kind classify(unsigned addr)
 {
@@ -434,7 +526,13 @@ static enum kind classify(unsigned addr)
     case TME_EDC_LOS_ASSERT_OFFSET:
     case TME_EDC_LOS_DEASSERT_OFFSET:
     case TME_EDC_ATC_OFFSET:
+    case TME_EDC_TRAIN_OFFSET:
+    case TME_EDC_PRBS_POLY_OFFSET:
+    case TME_EDC_RELOCK_OFFSET:
         return SHADOW;
+    case TME_EDC_PRBS_ERRORS_OFFSET:
+    case TME_EDC_PRBS_BITS_OFFSET:
+        return COUNTER;
     case TME_EDC_SNAP_OFFSET:
         return SNAP;
     case TME_EDC_TAP_RB_OFFSET:
@@ -495,6 +593,13 @@ static uint32_t defined_bits(unsigned addr)
         return TME_EDC_LOS_DEASSERT_COUNT_MASK;
     case TME_EDC_ATC_OFFSET:
         return TME_EDC_ATC_WIN_MASK | TME_EDC_ATC_BIN_MASK | TME_EDC_ATC_SMOOTH_MASK | TME_EDC_ATC_STEP_MASK;
+    case TME_EDC_TRAIN_OFFSET:
+        return TME_EDC_TRAIN_EN_MASK | TME_EDC_TRAIN_HOLD_MASK | TME_EDC_TRAIN_LOCK_RUN_MASK |
+            TME_EDC_TRAIN_WORDS_MASK;
+    case TME_EDC_PRBS_POLY_OFFSET:
+        return TME_EDC_PRBS_POLY_TAPS_MASK;
+    case TME_EDC_RELOCK_OFFSET:
+        return TME_EDC_RELOCK_WIN_MASK | TME_EDC_RELOCK_LIMIT_MASK;
     default:
         return TME_EDC_COEF_INIT_VALUE_MASK;
     }
@@ -557,6 +662,13 @@ static int shadow_legal(unsigned addr, uint32_t value)
             FIELD(value, TME_EDC_ATC_WIN) <= TME_EDC_ATC_WIN_MAX &&
             FIELD(value, TME_EDC_ATC_BIN) <= TME_EDC_ATC_BIN_MAX &&
             FIELD(value, TME_EDC_ATC_STEP) >= TME_EDC_ATC_STEP_MIN;
+    case TME_EDC_TRAIN_OFFSET:
+        return FIELD(value, TME_EDC_TRAIN_LOCK_RUN) >= TME_EDC_LOCK_RUN_MIN &&
+            FIELD(value, TME_EDC_TRAIN_LOCK_RUN) <= TME_EDC_LOCK_RUN_MAX;
+    case TME_EDC_PRBS_POLY_OFFSET:
+        return FIELD(value, TME_EDC_PRBS_POLY_TAPS) != 0;
+    case TME_EDC_RELOCK_OFFSET:
+        return FIELD(value, TME_EDC_RELOCK_WIN) >= TME_EDC_RELOCK_WIN_MIN;
     default:
         return signed_field_legal(value, TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT, m.coef_w);
     }
@@ -595,6 +707,22 @@ static void initial_state(const struct config *cfg, struct adaptive *state)
         state->level[l] = cfg->level[l];
 }
 
+/* PRBS CHECKER RESTART */
+static void checker_restart(long long t)
+{
+    m.check_history = 0;
+    m.check_run = 0;
+    m.check_locked = 0;
+    m.gen_active = 0;
+    m.gen_state = 0;
+    m.gen_last_symbol = 0;
+    m.ref_first = NONE;
+    m.ref_last = NONE;
+    m.window_words = 0;
+    m.window_errors = 0;
+    m.restart_cycle = t;
+}
+
 /* DATAPATH RESET */
 static void datapath_reset(void)
 {
@@ -630,6 +758,12 @@ static void datapath_reset(void)
     vector_clear(&m.true_errors);
     vector_clear(&m.inputs);
     tme_wiener_reset();
+    checker_restart(m.now + 1);
+    m.trained_words = 0;
+    m.count_ended = 0;
+    m.restart_slicer = m.now + 1;
+    m.deferred_head = 0;
+    m.deferred_count = 0;
 }
 
 /* Registers at their presetn values. */
@@ -647,10 +781,10 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 {
     struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
                                &m.block_queue, &m.errors, &m.decisions, &m.transmitted,
-                               &m.true_errors, &m.inputs};
+                               &m.true_errors, &m.inputs, &m.train_queue};
     size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
                       sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
-                      sizeof(int8_t), sizeof(int32_t), sizeof(int16_t)};
+                      sizeof(int8_t), sizeof(int32_t), sizeof(int16_t), sizeof(struct train_change)};
 
     for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
         vector_init(queues[i], sizes[i]);
@@ -685,6 +819,9 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.took = 0;
     m.events = 0;
     m.generation = 0;
+    m.dd_now_cycle = NONE;
+    m.locks = m.losses = 0;
+    m.total_errors = m.total_bits = 0;
     datapath_reset();
     initial_state(&m.reset_cfg, &m.latest);
     memset(&m.cur.snap, 0, sizeof m.cur.snap);
@@ -693,6 +830,8 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.view = m.cur;
     m.ready = 1;
 }
+
+static void resolve_words(long long now);
 
 /* CYCLE SEQUENCING */
 static void thr_queue_push(long long cycle, const int *thr, int window)
@@ -782,6 +921,10 @@ static void finish_cycle(void)
         memset(&m.cur.snap, 0, sizeof m.cur.snap);
         memset(m.cur.snap_thr, 0, sizeof m.cur.snap_thr);
         memcpy(m.slicer_thr, m.reset_cfg.thr, sizeof m.slicer_thr);
+        m.cur.locked = 0;
+        m.cur.training = 0;
+        m.cur.prbs_errors = 0;
+        m.cur.prbs_bits = 0;
     }
     m.irq_line = irq_next;
 
@@ -805,12 +948,14 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         drop_from(&m.block_queue, c);
         drop_from(&m.publish_queue, c);
         drop_from(&m.thr_queue, c);
+        drop_from(&m.train_queue, c);
         drop_from(&m.los_queue, c + 1);
         change = vector_push(&m.los_queue);
         change->cycle = c + 1;
         change->value = 0;
         datapath_reset();
     }
+    resolve_words(c);
 
     while (m.los_queue.count > 0) {
         struct los_change *change = vector_at(&m.los_queue, 0);
@@ -836,6 +981,19 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         if (change->window)
             m.events |= TME_EDC_IRQ_WINDOW_MASK;
         vector_pop_front(&m.thr_queue);
+    }
+    while (m.train_queue.count > 0) {
+        struct train_change *change = vector_at(&m.train_queue, 0);
+        if (change->cycle > c)
+            break;
+        if (change->locked >= 0)
+            m.cur.locked = change->locked;
+        if (change->training >= 0)
+            m.cur.training = change->training;
+        m.cur.prbs_errors = add_saturated(m.cur.prbs_errors, change->errors);
+        m.cur.prbs_bits = add_saturated(m.cur.prbs_bits, change->bits);
+        m.events |= change->irq;
+        vector_pop_front(&m.train_queue);
     }
 
     m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.take_cycle + IN_FLIGHT_END;
@@ -945,9 +1103,10 @@ static int sample_at(long long index)
     return m.u[index & (HISTORY - 1)];
 }
 
-static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_change)
+static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_change, int *train_restart)
 {
     struct config old = m.cfg;
+    const struct config *cfg = &m.cfg;
 
     decode_config(m.cur.reg, &m.cfg);
     m.generation++;
@@ -956,6 +1115,9 @@ static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_
     *reload_ffe = m.reload_ffe || m.cfg.cursor != old.cursor;
     *mod_change = m.cfg.pam4 != old.pam4;
     *reload_lvl = m.reload_lvl || *mod_change;
+    *train_restart = *mod_change || cfg->train_en != old.train_en || cfg->hold != old.hold ||
+        cfg->lock_run != old.lock_run || cfg->train_words != old.train_words || cfg->poly != old.poly ||
+        cfg->relock_win != old.relock_win || cfg->relock_limit != old.relock_limit;
 }
 
 /* Reload, tap mask and epoch start of every unit at a flagged word. */
@@ -964,24 +1126,17 @@ static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_cha
     struct adaptive initial;
 
     initial_state(&m.cfg, &initial);
-    if (reload_ffe) {
-        load_ffe(&m.cfg);
+    if (reload_ffe)
         memcpy(m.consumer.coef, initial.coef, sizeof initial.coef);
-    }
-    for (int j = m.cfg.nact; j < MAX_TAPS; j++) {
-        m.w[j] = 0;
+    for (int j = m.cfg.nact; j < MAX_TAPS; j++)
         m.consumer.coef[j] = 0;
-    }
     if (reload_lvl) {
-        load_levels(&m.cfg);
         m.consumer.tap = initial.tap;
         memcpy(m.consumer.level, initial.level, sizeof initial.level);
         memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
         memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
         thr_queue_push(t + AT_THR_RELOAD, m.cfg.thr, 0);
     }
-    m.wl[0] = shift_left(m.cfg.level[0], AF);
-    m.wl[3] = shift_left(m.cfg.level[3], AF);
     vector_clear(&m.consumer_queue);
     m.los_count = 0;
     m.los_words = 0;
@@ -991,7 +1146,22 @@ static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_cha
         m.carry = 0;
 }
 
-static void adapt(const struct config *cfg, long long n, const int64_t *error, const int *decision, int previous)
+/* The accumulators take the epoch start in word order, just before the flagged word's own update. */
+static void owner_epoch_start(const struct config *cfg, int reload_ffe, int reload_lvl)
+{
+    if (reload_ffe)
+        load_ffe(cfg);
+    for (int j = cfg->nact; j < MAX_TAPS; j++)
+        m.w[j] = 0;
+    if (reload_lvl)
+        load_levels(cfg);
+    m.wl[0] = shift_left(cfg->level[0], AF);
+    m.wl[3] = shift_left(cfg->level[3], AF);
+}
+
+/* regressor[REGRESSOR_BACK] is the first sample of the word. */
+static void adapt(const struct config *cfg, const int *regressor, const int64_t *error, const int *decision,
+                  int previous)
 {
     int gsh = m.coef_w + 18 - 2 * m.adc_w;
     int bsh = BF + AF - 2 * m.adc_w - 2;
@@ -1009,11 +1179,11 @@ static void adapt(const struct config *cfg, long long n, const int64_t *error, c
         int p = cfg->pos[i];
         int64_t e = error[p];
         int before = p == 0 ? previous : decision[p - 1];
-        long long base = n * m.ns + (long long)m.sps * p - align;
+        int base = REGRESSOR_BACK + m.sps * p - align;
         int64_t cube = saturate(floor_shift(e * e * e, 2 * m.adc_w + 2), m.y_w);
 
         for (int j = 0; j < cfg->nact; j++) {
-            int64_t r = sample_at(base - j);
+            int64_t r = regressor[base - j];
             switch (cfg->alg) {
             case TME_EDC_ALG_LMS:
                 gradient[j] += e * r;
@@ -1069,6 +1239,214 @@ static void adapt(const struct config *cfg, long long n, const int64_t *error, c
     }
 }
 
+/* PRBS TRAINING */
+static void train_push(const struct train_change *change)
+{
+    size_t at;
+
+    vector_push(&m.train_queue);
+    at = m.train_queue.count - 1;
+    while (at > 0 && ((struct train_change *)vector_at(&m.train_queue, at - 1))->cycle > change->cycle) {
+        *(struct train_change *)vector_at(&m.train_queue, at) =
+            *(struct train_change *)vector_at(&m.train_queue, at - 1);
+        at--;
+    }
+    *(struct train_change *)vector_at(&m.train_queue, at) = *change;
+}
+
+static struct train_change no_change(long long cycle)
+{
+    struct train_change change = {cycle, -1, -1, 0, 0, 0};
+    return change;
+}
+
+static int gray_symbol(int first, int second)
+{
+    return first ? (second ? 2 : 3) : (second ? 1 : 0);
+}
+
+/* Checker, generator and counts of one word at its arrival. Returns whether the
+   word uses the reference, with the reference symbols and the one before them. */
+static int prbs_word(long long t, long long n, const int *decision, int *ref_symbol, int *ref_previous)
+{
+    const struct config *cfg = &m.cfg;
+    const uint32_t state_mask = 0x7FFFFFFFu;
+    int count = cfg->pam4 ? 2 * m.p : m.p;
+    int was_locked = m.check_locked;
+    int uses, lost = 0;
+    uint8_t bits[2 * MAX_P], ref[2 * MAX_P];
+    struct train_change change = no_change(t + AT_TRAIN_STATUS);
+
+    /* decided bits in rx_bits order */
+    for (int p = 0; p < m.p; p++) {
+        if (cfg->pam4) {
+            bits[2 * p] = decision[p] >= 2;
+            bits[2 * p + 1] = decision[p] == 1 || decision[p] == 2;
+        } else {
+            bits[p] = decision[p] == 3;
+        }
+    }
+
+    /* reference */
+    uses = m.gen_active && n >= m.ref_first && n <= m.ref_last;
+    *ref_previous = m.gen_last_symbol;
+    if (m.gen_active) {
+        for (int i = 0; i < count; i++) {
+            ref[i] = (uint8_t)parity(m.gen_state & cfg->poly);
+            m.gen_state = ((m.gen_state << 1) | ref[i]) & state_mask;
+        }
+        for (int p = 0; p < m.p; p++)
+            ref_symbol[p] = cfg->pam4 ? gray_symbol(ref[2 * p], ref[2 * p + 1]) : 3 * ref[p];
+        m.gen_last_symbol = ref_symbol[m.p - 1];
+        if (n >= m.ref_last)
+            m.gen_active = 0;
+    }
+
+    /* checker */
+    for (int i = 0; i < count; i++) {
+        int predicted = parity(m.check_history & cfg->poly);
+        if (predicted == bits[i])
+            m.check_run = m.check_run < RUN_CAP ? m.check_run + 1 : RUN_CAP;
+        else
+            m.check_run = 0;
+        m.check_history = ((m.check_history << 1) | bits[i]) & state_mask;
+    }
+
+    /* counts and the relock window */
+    if (uses) {
+        uint32_t wrong = 0;
+        for (int i = 0; i < count; i++)
+            wrong += bits[i] != ref[i];
+        change.errors = wrong;
+        change.bits = (uint32_t)count;
+        m.total_errors += wrong;
+        m.total_bits += count;
+        if (was_locked) {
+            m.window_words++;
+            m.window_errors += wrong;
+            if (m.window_words >= cfg->relock_win) {
+                lost = m.window_errors > cfg->relock_limit;
+                m.window_words = 0;
+                m.window_errors = 0;
+            }
+        }
+    }
+    if (lost) {
+        m.check_locked = 0;
+        m.ref_last = n + 1;
+        m.check_run = 0;
+        m.losses++;
+        change.locked = 0;
+        change.irq = TME_EDC_IRQ_LOCK_LOST_MASK;
+    }
+
+    /* lock */
+    if (!was_locked && m.check_run >= (uint32_t)cfg->lock_run && t >= m.restart_cycle + TME_EDC_LOCK_GAP) {
+        m.check_locked = 1;
+        m.gen_active = 1;
+        m.gen_state = m.check_history;
+        m.gen_last_symbol = decision[m.p - 1];
+        m.ref_first = n + 2;
+        m.ref_last = INT64_MAX;
+        m.window_words = 0;
+        m.window_errors = 0;
+        m.locks++;
+        change.locked = 1;
+        change.irq = TME_EDC_IRQ_LOCK_MASK;
+    }
+
+    /* The interrupt bit reads set in the cycle that STATUS first shows the change. */
+    if (change.irq) {
+        struct train_change event = no_change(t + AT_TRAIN_STATUS - 1);
+        event.irq = change.irq;
+        change.irq = 0;
+        train_push(&event);
+    }
+    if (change.bits || change.locked >= 0)
+        train_push(&change);
+    return uses;
+}
+
+/* A DD_NOW write completing at cycle c ends training for words at the slicer
+   from c + 2. STATUS shows the end one cycle after the slicer holds it, as it
+   shows a lock one cycle after the word that locks has left the slicer. */
+static void dd_now_write(long long c)
+{
+    struct train_change change = no_change(c + AT_DD_NOW + 1);
+
+    m.dd_now_cycle = c;
+    change.training = 0;
+    train_push(&change);
+}
+
+/* Error words go to adaptation in word order. A word that may still be trained
+   waits until every DD_NOW write that reaches the slicer with it is known. */
+static void resolve_words(long long now)
+{
+    while (m.deferred_count > 0) {
+        struct pending_word *w = &m.deferred[m.deferred_head];
+        const struct config *cfg = &w->cfg;
+        const int64_t *error = w->error;
+        const int *decision = w->decision;
+        int previous = w->previous;
+        int freeze = w->freeze;
+        int ended, training;
+
+        if (w->restart) {
+            m.trained_words = 0;
+            m.count_ended = 0;
+            m.restart_slicer = w->cycle + AT_SLICER;
+            w->restart = 0;
+        }
+        ended = m.count_ended || (m.dd_now_cycle != NONE && m.dd_now_cycle + AT_DD_NOW >= m.restart_slicer);
+        training = cfg->train_en && !ended;
+        if (training && now < w->cycle + DD_NOW_LAG)
+            break;
+
+        if (w->flagged)
+            owner_epoch_start(cfg, w->reload_ffe, w->reload_lvl);
+        if (training && w->uses_ref) {
+            error = w->ref_error;
+            decision = w->ref_symbol;
+            previous = w->ref_previous;
+            m.trained_words++;
+            if (cfg->train_words != 0 && m.trained_words >= cfg->train_words) {
+                struct train_change change = no_change(w->cycle + AT_TRAIN_STATUS);
+                m.count_ended = 1;
+                change.training = 0;
+                train_push(&change);
+            }
+        } else if (training && cfg->hold) {
+            freeze = 1;
+        }
+        if (!freeze)
+            adapt(cfg, w->regressor, error, decision, previous);
+
+        /* publish */
+        {
+            struct publish *entry = vector_push(&m.consumer_queue);
+            entry->cycle = w->cycle;
+            entry->generation = w->generation;
+            state_from_owner(&entry->state);
+            struct publish *snap = vector_push(&m.publish_queue);
+            snap->cycle = w->cycle + AT_PUBLISH;
+            snap->generation = w->generation;
+            snap->state = entry->state;
+        }
+
+        m.deferred_head = (m.deferred_head + 1) % DEFERRED_MAX;
+        m.deferred_count--;
+    }
+}
+
+static struct pending_word *defer_word(void)
+{
+    if (m.deferred_count == DEFERRED_MAX)
+        abort();
+    m.deferred_count++;
+    return &m.deferred[(m.deferred_head + m.deferred_count - 1) % DEFERRED_MAX];
+}
+
 static void record_symbols(const int *symbols)
 {
     for (int k = 0; k < m.p; k++) {
@@ -1082,8 +1460,9 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     long long t = cycle;
     long long n = m.words;
     int block_start = !m.nrz_second;
-    int flagged = 0, reload_ffe = 0, reload_lvl = 0, mod_change = 0;
+    int flagged = 0, reload_ffe = 0, reload_lvl = 0, mod_change = 0, train_restart = 0;
     int freeze;
+    struct pending_word *pending;
     int align;
     int64_t sum = 0, dc_int, count = 0;
     int64_t y[MAX_P], x[MAX_P], error[MAX_P], level_tap[4];
@@ -1097,7 +1476,7 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
 
     /* commit */
     if (block_start && m.cur.pending && m.presetn && (m.last_take == NONE || t - m.last_take >= COMMIT_GAP)) {
-        take_commit(t, &reload_ffe, &reload_lvl, &mod_change);
+        take_commit(t, &reload_ffe, &reload_lvl, &mod_change, &train_restart);
         flagged = 1;
     }
 
@@ -1198,6 +1577,21 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     }
     m.carry = d;
 
+    /* training */
+    pending = defer_word();
+    if (train_restart) {
+        struct train_change change = no_change(t + AT_TRAIN_STATUS);
+        checker_restart(t);
+        change.locked = 0;
+        change.training = cfg->train_en;
+        train_push(&change);
+    }
+    pending->uses_ref = prbs_word(t, n, decision, pending->ref_symbol, &pending->ref_previous);
+    for (int p = 0; p < m.p; p++) {
+        pending->ref_error[p] = pending->uses_ref ? saturate(m.consumer.level[pending->ref_symbol[p]] - x[p], m.y_w)
+                                                  : 0;
+    }
+
     /* bits */
     for (int p = 0; p < m.p; p++) {
         if (cfg->pam4) {
@@ -1237,18 +1631,21 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     atc_count(t, x, freeze);
 
     /* adaptation and publish */
-    if (!freeze)
-        adapt(cfg, n, error, decision, previous);
-    {
-        struct publish *entry = vector_push(&m.consumer_queue);
-        entry->cycle = t;
-        entry->generation = m.generation;
-        state_from_owner(&entry->state);
-        struct publish *snap = vector_push(&m.publish_queue);
-        snap->cycle = t + AT_PUBLISH;
-        snap->generation = m.generation;
-        snap->state = entry->state;
-    }
+    pending->cycle = t;
+    pending->n = n;
+    pending->generation = m.generation;
+    pending->cfg = *cfg;
+    pending->flagged = flagged;
+    pending->reload_ffe = reload_ffe;
+    pending->reload_lvl = reload_lvl;
+    pending->restart = train_restart;
+    pending->freeze = freeze;
+    pending->previous = previous;
+    memcpy(pending->decision, decision, sizeof decision[0] * m.p);
+    memcpy(pending->error, error, sizeof error[0] * m.p);
+    for (int i = 0; i < REGRESSOR_BACK + m.ns; i++)
+        pending->regressor[i] = sample_at(n * m.ns - REGRESSOR_BACK + i);
+    resolve_words(t);
 
     m.words++;
 }
@@ -1282,11 +1679,14 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
     case UNMAPPED:
     case READ_ONLY:
     case READBACK:
+    case COUNTER:
         return 1;
     case CTRL:
     case IRQ_ENABLE:
         old = m.cur.reg[reg_index(addr)];
         merged = (old & ~mask) | (wdata & mask);
+        if (kind == CTRL && FIELD(merged, TME_EDC_CTRL_DD_NOW))
+            dd_now_write(m.now);
         stage_write(addr, merged & (kind == CTRL ? TME_EDC_CTRL_FREEZE_MASK : TME_EDC_IRQ_ALL_MASK));
         return 0;
     case IRQ_STATUS:
@@ -1347,7 +1747,7 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     *rdata = 0;
     if (kind == UNMAPPED)
         return 1;
-    if ((kind == SNAP || kind == READBACK) && v->rst_low)
+    if ((kind == SNAP || kind == READBACK || kind == COUNTER) && v->rst_low)
         return 1;
 
     switch (addr) {
@@ -1363,7 +1763,14 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     case TME_EDC_STATUS_OFFSET:
         *rdata = PLACE(v->pending, TME_EDC_STATUS_PENDING) | PLACE(v->in_flight, TME_EDC_STATUS_IN_FLIGHT) |
             PLACE(v->los, TME_EDC_STATUS_LOS) | PLACE(v->rst_low, TME_EDC_STATUS_RESET) |
-            PLACE(v->epoch, TME_EDC_STATUS_EPOCH);
+            PLACE(v->epoch, TME_EDC_STATUS_EPOCH) | PLACE(v->locked, TME_EDC_STATUS_LOCKED) |
+            PLACE(v->training, TME_EDC_STATUS_TRAINING);
+        return 0;
+    case TME_EDC_PRBS_ERRORS_OFFSET:
+        *rdata = v->prbs_errors;
+        return 0;
+    case TME_EDC_PRBS_BITS_OFFSET:
+        *rdata = v->prbs_bits;
         return 0;
     case TME_EDC_SNAP_OFFSET:
         *rdata = PLACE(v->snap_done, TME_EDC_SNAP_DONE);
@@ -1568,4 +1975,17 @@ void tme_model_state(int *coef, int *tap, int *levels, int *thresholds)
         levels[l] = state.level[l];
     for (int i = 0; i < 3; i++)
         thresholds[i] = m.atc_result_slicer ? m.atc_result_thr[i] : m.atc_thr[i];
+}
+
+void tme_model_train_state(int *locked, int *training, long long *locks, long long *losses, long long *trained_words,
+                           long long *errors, long long *bits)
+{
+    *locked = m.check_locked;
+    *training = m.cfg.train_en && !m.count_ended &&
+        !(m.dd_now_cycle != NONE && m.dd_now_cycle + AT_DD_NOW >= m.restart_slicer);
+    *locks = m.locks;
+    *losses = m.losses;
+    *trained_words = m.trained_words;
+    *errors = m.total_errors;
+    *bits = m.total_bits;
 }

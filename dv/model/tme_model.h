@@ -20,6 +20,10 @@ double tme_model_wiener(double *coef, double *tap);
 void tme_model_ideal_thresholds(long long from_symbol, int *thresholds);
 void tme_model_atc_times(long long *closed, long long *taken, int *open);
 void tme_model_state(int *coef, int *tap, int *levels, int *thresholds);
+/* Checker lock and training now, lock and loss events and trained words since
+   tme_model_init, and unsaturated totals of the PRBS counters. */
+void tme_model_train_state(int *locked, int *training, long long *locks, long long *losses, long long *trained_words,
+                           long long *errors, long long *bits);
 
 /* WIENER PATH */
 /* Used by the model only. The record restarts with every rst_n. */

@@ -17,6 +17,7 @@
 static int passed, failed;
 static long long now;
 static int rst_n = 1, presetn = 1;
+static long long released;  /* first cycle with rst_n high */
 
 static void check(int condition, const char *name)
 {
@@ -103,6 +104,7 @@ static void start(void)
     idle(3);
     rst_n = 1;
     presetn = 1;
+    released = now + 1;
     idle(2);
 }
 
@@ -499,6 +501,408 @@ static void test_ideal_thresholds(void)
         printf("ideal thresholds %d %d %d, expected -256 17 200\n", thresholds[0], thresholds[1], thresholds[2]);
 }
 
+
+/* PRBS TRAINING */
+/* History of a bit-serial LFSR: bit k-1 holds the bit k places back. */
+struct prbs {
+    uint32_t history;
+    uint32_t poly;
+};
+
+static int parity_of(uint32_t value)
+{
+    int bit = 0;
+    for (; value; value >>= 1)
+        bit ^= (int)(value & 1u);
+    return bit;
+}
+
+static int prbs_next(struct prbs *gen)
+{
+    int bit = parity_of(gen->history & gen->poly);
+    gen->history = ((gen->history << 1) | (uint32_t)bit) & 0x7FFFFFFFu;
+    return bit;
+}
+
+static int symbol_of_bits(int first, int second)
+{
+    for (int s = 0; s < 4; s++)
+        if (gray[s][0] == first && gray[s][1] == second)
+            return s;
+    return 0;
+}
+
+/* Symbols of the next word of the stream, and the transmitted bits of each symbol. */
+static void prbs_word(struct prbs *gen, int pam4, int *symbols, int *samples)
+{
+    for (int k = 0; k < P; k++) {
+        if (pam4) {
+            int first = prbs_next(gen);
+            symbols[k] = symbol_of_bits(first, prbs_next(gen));
+        } else {
+            symbols[k] = 3 * prbs_next(gen);
+        }
+        samples[k] = code_level[symbols[k]];
+    }
+}
+
+static int rail_symbol(int symbol)
+{
+    return symbol >= 2 ? 0 : 3;
+}
+
+/* Bit errors when a symbol is decided as another */
+static int bit_errors(int pam4, int sent_symbol, int decided)
+{
+    if (!pam4)
+        return sent_symbol != decided;
+    return (gray[sent_symbol][0] != gray[decided][0]) + (gray[sent_symbol][1] != gray[decided][1]);
+}
+
+static int apb_now(int write, unsigned addr, uint32_t data, uint32_t *value)
+{
+    unsigned int rdata = 0;
+    int error = tme_model_apb(now, write, (int)addr, data, 0xF, &rdata);
+    if (value)
+        *value = rdata;
+    return error;
+}
+
+static uint32_t read_now(unsigned addr)
+{
+    uint32_t value = 0;
+    apb_now(0, addr, 0, &value);
+    return value;
+}
+
+/* Adaptation off, so every decision is the symbol of its sample and x = 4 * code. */
+static void fixed_equalizer(int pam4, uint32_t train, uint32_t poly, uint32_t relock)
+{
+    uint32_t mode = pam4 ? TME_EDC_MODE_PAM4_MASK : 0;
+    check(write_reg(TME_EDC_MODE_OFFSET, mode, 0xF) == 0, "prbs: MODE");
+    check(write_reg(TME_EDC_DC_OFFSET, 12u << TME_EDC_DC_SHIFT_SHIFT, 0xF) == 0, "prbs: DC off");
+    check(write_reg(TME_EDC_TRAIN_OFFSET, train, 0xF) == 0, "prbs: TRAIN");
+    check(write_reg(TME_EDC_PRBS_POLY_OFFSET, poly, 0xF) == 0, "prbs: PRBS_POLY");
+    check(write_reg(TME_EDC_RELOCK_OFFSET, relock, 0xF) == 0, "prbs: RELOCK");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "prbs: commit");
+}
+
+static uint32_t train_value(int enable, int hold, int lock_run, int words)
+{
+    return (uint32_t)enable | ((uint32_t)hold << 1) | ((uint32_t)lock_run << 8) | ((uint32_t)words << 16);
+}
+
+static uint32_t relock_value(int window, int limit)
+{
+    return (uint32_t)window | ((uint32_t)limit << 16);
+}
+
+/* Clean PRBS31 words, one per cycle. The commit changes none of the training
+   registers, so the last restart is rst_n and word L, the first with
+   t >= t_r + 512, locks. */
+static void test_prbs_lock(void)
+{
+    struct prbs gen = {0x7FFFFFFFu, TME_EDC_PRBS_POLY_PRBS31};
+    int samples[256] = {0}, symbols[128] = {0};
+    long long lock_cycle = -1, first_ref_cycle;
+    int lock_word = -1, words = 0;
+    uint32_t status, irq, bits, errors;
+
+    start();
+    fixed_equalizer(1, train_value(0, 1, 64, 4096), TME_EDC_PRBS_POLY_PRBS31, relock_value(16, 400));
+    check(write_reg(TME_EDC_IRQ_ENABLE_OFFSET, TME_EDC_IRQ_LOCK_MASK, 0xF) == 0, "lock: IRQ_ENABLE");
+    for (;;) {
+        prbs_word(&gen, 1, symbols, samples);
+        send_word(samples, symbols);
+        if (now >= released + 512) {
+            lock_word = words;
+            lock_cycle = now;
+            words++;
+            break;
+        }
+        words++;
+    }
+
+    /* STATUS and the interrupt bit from t_L + 19, counted by first access cycle */
+    while (now < lock_cycle + 19)
+        tick();
+    status = read_now(TME_EDC_STATUS_OFFSET);
+    irq = read_now(TME_EDC_IRQ_STATUS_OFFSET);
+    check(!(status & TME_EDC_STATUS_LOCKED_MASK) && !(irq & TME_EDC_IRQ_LOCK_MASK), "lock: not shown at t_L + 18");
+    check(tme_model_irq(now) == 0, "lock: irq line low at t_L + 19");
+    tick();
+    status = read_now(TME_EDC_STATUS_OFFSET);
+    irq = read_now(TME_EDC_IRQ_STATUS_OFFSET);
+    check((status & TME_EDC_STATUS_LOCKED_MASK) != 0, "lock: STATUS[6] from t_L + 19");
+    check(!(status & TME_EDC_STATUS_TRAINING_MASK), "lock: STATUS[7] clear without TRAIN_EN");
+    check((irq & TME_EDC_IRQ_ALL_MASK) == (TME_EDC_IRQ_LOCK_MASK | TME_EDC_IRQ_COMMIT_MASK),
+          "lock: IRQ_STATUS[4] from t_L + 19");
+    check(tme_model_irq(now) == 1, "lock: irq line from t_L + 20");
+
+    /* words L+1 and on, L+2 the first counted */
+    first_ref_cycle = -1;
+    for (int n = 0; n < 40; n++) {
+        prbs_word(&gen, 1, symbols, samples);
+        send_word(samples, symbols);
+        if (words == lock_word + 2)
+            first_ref_cycle = now;
+        words++;
+    }
+    idle(30);
+    bits = read_now(TME_EDC_PRBS_BITS_OFFSET);
+    errors = read_now(TME_EDC_PRBS_ERRORS_OFFSET);
+    check(bits == (uint32_t)(words - lock_word - 2) * 2u * P, "lock: PRBS_BITS from word L + 2");
+    check(errors == 0, "lock: no PRBS errors on a clean stream");
+    check(first_ref_cycle > lock_cycle, "lock: stream went on past L + 2");
+    check(write_reg(TME_EDC_PRBS_BITS_OFFSET, 0, 0xF) == 1, "lock: PRBS_BITS read-only");
+    if (bits != (uint32_t)(words - lock_word - 2) * 2u * P)
+        printf("lock: PRBS_BITS %u, expected %u\n", bits, (words - lock_word - 2) * 2u * P);
+}
+
+/* Lock, then samples of consecutive symbols moved to the opposite rail. Returns
+   the bit errors that the forcing caused. */
+struct forced {
+    int word;   /* words after the lock word */
+    int first;  /* symbol in the word */
+    int count;
+};
+
+/* restart is the cycle of the last restart, or -1 when the first word restarts.
+   by_word, when given, takes the bit errors by the word that decides them,
+   counted from the lock word. */
+static long long play_forced(int pam4, struct prbs *gen, const struct forced *bursts, int burst_count, int after,
+                             long long restart, long long *lock_cycle, long long *by_word)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    long long wrong = 0;
+    int words = 0, locked_word = -1;
+
+    for (;;) {
+        prbs_word(gen, pam4, symbols, samples);
+        if (locked_word >= 0) {
+            for (int b = 0; b < burst_count; b++) {
+                if (words - locked_word != bursts[b].word)
+                    continue;
+                for (int k = bursts[b].first; k < bursts[b].first + bursts[b].count; k++) {
+                    int decided = rail_symbol(symbols[k]);
+                    int errors = bit_errors(pam4, symbols[k], decided);
+                    int at = bursts[b].word + (k + DSYM) / P;
+                    samples[k] = decided == 3 ? 127 : -128;
+                    wrong += errors;
+                    if (by_word && at < 64)
+                        by_word[at] += errors;
+                }
+            }
+        }
+        send_word(samples, symbols);
+        if (restart < 0)
+            restart = now;
+        if (locked_word < 0 && now >= restart + 512) {
+            locked_word = words;
+            *lock_cycle = now;
+        }
+        words++;
+        if (locked_word >= 0 && words - locked_word > after)
+            break;
+    }
+    idle(30);
+    return wrong;
+}
+
+static void train_totals(int *locked, long long *locks, long long *losses, long long *trained)
+{
+    int training;
+    long long errors, bits;
+    tme_model_train_state(locked, &training, locks, losses, trained, &errors, &bits);
+}
+
+static void test_prbs_burst(void)
+{
+    struct prbs gen = {0x7FFFFFFFu, TME_EDC_PRBS_POLY_PRBS31};
+    const struct forced bursts[] = {{10, 3, 6}, {11, 0, 5}};
+    long long lock_cycle, wrong, locks, losses, trained;
+    int locked;
+    uint32_t errors, irq;
+
+    start();
+    fixed_equalizer(1, train_value(0, 1, 64, 4096), TME_EDC_PRBS_POLY_PRBS31, relock_value(16, 400));
+    wrong = play_forced(1, &gen, bursts, 2, 40, released, &lock_cycle, NULL);
+    errors = read_now(TME_EDC_PRBS_ERRORS_OFFSET);
+    irq = read_now(TME_EDC_IRQ_STATUS_OFFSET);
+    train_totals(&locked, &locks, &losses, &trained);
+    check(wrong >= 11 && errors == (uint32_t)wrong, "burst: every forced bit error counted once");
+    check(locked && locks == 1 && losses == 0 && !(irq & TME_EDC_IRQ_LOCK_LOST_MASK),
+          "burst: 11 symbols below RELOCK.LIMIT keep the lock");
+    if (errors != (uint32_t)wrong)
+        printf("burst: PRBS_ERRORS %u, forced bit errors %lld\n", errors, wrong);
+}
+
+/* WIN 4, LIMIT 40: three whole words forced in one window lose the lock, and
+   clean words after them relock without the restart gap. */
+static void test_prbs_relock(void)
+{
+    struct prbs gen = {0x7FFFFFFFu, TME_EDC_PRBS_POLY_PRBS31};
+    const struct forced bursts[] = {{4, 0, P}, {5, 0, P}, {6, 0, P}};
+    long long lock_cycle, wrong, locks, losses, trained;
+    int locked;
+    uint32_t errors, irq, status;
+
+    start();
+    fixed_equalizer(1, train_value(0, 1, 64, 4096), TME_EDC_PRBS_POLY_PRBS31, relock_value(4, 40));
+    long long by_word[64] = {0}, counted = 0, window = 0;
+    int loss_word = -1;
+
+    wrong = play_forced(1, &gen, bursts, 3, 30, -1, &lock_cycle, by_word);
+    for (int n = 2; n < 64 && loss_word < 0; n += 4) {
+        window = by_word[n] + by_word[n + 1] + by_word[n + 2] + by_word[n + 3];
+        if (window > 40)
+            loss_word = n + 3;
+    }
+    for (int n = 2; n <= loss_word + 1; n++)
+        counted += by_word[n];
+    errors = read_now(TME_EDC_PRBS_ERRORS_OFFSET);
+    irq = read_now(TME_EDC_IRQ_STATUS_OFFSET);
+    status = read_now(TME_EDC_STATUS_OFFSET);
+    train_totals(&locked, &locks, &losses, &trained);
+    check(wrong > 40, "relock: forced errors exceed RELOCK.LIMIT");
+    check(losses == 1 && locks == 2, "relock: one loss and one relock");
+    check((irq & (TME_EDC_IRQ_LOCK_MASK | TME_EDC_IRQ_LOCK_LOST_MASK)) ==
+          (TME_EDC_IRQ_LOCK_MASK | TME_EDC_IRQ_LOCK_LOST_MASK), "relock: both interrupt bits");
+    check(locked && (status & TME_EDC_STATUS_LOCKED_MASK), "relock: locked again");
+    /* Windows of four words from L+2. After a loss at w, w+1 still compares. */
+    check(loss_word > 0 && errors == (uint32_t)counted && counted < wrong,
+          "relock: errors counted up to the word after the loss");
+    if (losses != 1 || locks != 2)
+        printf("relock: %lld locks, %lld losses, PRBS_ERRORS %u of %lld forced\n", locks, losses, errors, wrong);
+    if (errors != (uint32_t)counted)
+        printf("relock: PRBS_ERRORS %u, expected %lld with the loss at word L + %d\n", errors, counted, loss_word);
+}
+
+static void test_prbs_nrz(void)
+{
+    struct prbs gen = {0x7FFFFFFFu, TME_EDC_PRBS_POLY_PRBS31};
+    const struct forced bursts[] = {{8, 2, 7}};
+    long long lock_cycle, wrong, locks, losses, trained;
+    int locked;
+    uint32_t errors, bits;
+
+    start();
+    fixed_equalizer(0, train_value(0, 1, 64, 4096), TME_EDC_PRBS_POLY_PRBS31, relock_value(16, 400));
+    wrong = play_forced(0, &gen, bursts, 1, 50, -1, &lock_cycle, NULL);
+    errors = read_now(TME_EDC_PRBS_ERRORS_OFFSET);
+    bits = read_now(TME_EDC_PRBS_BITS_OFFSET);
+    train_totals(&locked, &locks, &losses, &trained);
+    check(locked && locks == 1, "nrz: lock on P bits per word");
+    check(errors == (uint32_t)wrong && wrong == 7, "nrz: one error per forced symbol");
+    check(bits == 49u * P, "nrz: P bits per word from L + 2");
+}
+
+/* x^7 + x + 1, where every bit depends on the one before it */
+static void test_prbs_delay_one(void)
+{
+    const uint32_t poly = 0x41u;
+    struct prbs gen = {0x7Fu, poly};
+    const struct forced bursts[] = {{6, 1, 3}};
+    long long lock_cycle, wrong, locks, losses, trained;
+    int locked;
+    uint32_t errors, bits;
+
+    start();
+    fixed_equalizer(1, train_value(0, 1, 8, 4096), poly, relock_value(16, 400));
+    wrong = play_forced(1, &gen, bursts, 1, 20, -1, &lock_cycle, NULL);
+    errors = read_now(TME_EDC_PRBS_ERRORS_OFFSET);
+    bits = read_now(TME_EDC_PRBS_BITS_OFFSET);
+    train_totals(&locked, &locks, &losses, &trained);
+    check(locked && locks == 1 && losses == 0, "delay 1: lock");
+    check(errors == (uint32_t)wrong, "delay 1: forced errors counted");
+    check(bits == 19u * 2u * P, "delay 1: counted bits");
+}
+
+/* TRAIN_EN and HOLD with adaptation on: nothing adapts before the lock, the
+   reference words train, and a DD_NOW write at t_c ends training for words
+   from t_c - 15. */
+static void test_training(void)
+{
+    struct prbs gen = {0x7FFFFFFFu, TME_EDC_PRBS_POLY_PRBS31};
+    int samples[256] = {0}, symbols[128] = {0};
+    int before[NTAPS + 8], after[NTAPS + 8];
+    long long cycles[WORDS_MAX];
+    long long first_cycle = -1, dd_cycle = -1, locks, losses, trained;
+    int lock_word = -1, locked, counted = 0, words = 0;
+    uint32_t mode = TME_EDC_MODE_PAM4_MASK | TME_EDC_MODE_ADAPT_FFE_MASK | TME_EDC_MODE_ADAPT_TAP_MASK |
+        TME_EDC_MODE_ADAPT_LVL_MASK;
+    uint32_t status;
+
+    start();
+    check(write_reg(TME_EDC_MODE_OFFSET, mode, 0xF) == 0, "training: MODE");
+    check(write_reg(TME_EDC_TRAIN_OFFSET, train_value(1, 1, 64, 0), 0xF) == 0, "training: TRAIN");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "training: commit");
+    state_snapshot(before);
+    for (int n = 0; lock_word < 0 || n < lock_word + 120; n++) {
+        prbs_word(&gen, 1, symbols, samples);
+        for (int k = 0; k < P; k++)
+            samples[k] += (int)(next_random() % 9u) - 4;
+        send_word(samples, symbols);
+        cycles[n] = now;
+        if (first_cycle < 0)
+            first_cycle = now;
+        if (lock_word < 0 && now >= first_cycle + 512) {
+            lock_word = n;
+            idle(18);
+            state_snapshot(after);
+            check(memcmp(before, after, sizeof before) == 0, "training: HOLD freezes adaptation before L + 2");
+            status = read_now(TME_EDC_STATUS_OFFSET);
+            check((status & TME_EDC_STATUS_TRAINING_MASK) != 0, "training: STATUS[7] while training");
+        }
+        if (lock_word >= 0 && n == lock_word + 100) {
+            check(apb_now(1, TME_EDC_CTRL_OFFSET, TME_EDC_CTRL_DD_NOW_MASK, NULL) == 0, "training: DD_NOW");
+            dd_cycle = now;
+        }
+        words = n + 1;
+    }
+    idle(30);
+    for (int n = lock_word + 2; n < words; n++)
+        if (cycles[n] < dd_cycle - 15)
+            counted++;
+    train_totals(&locked, &locks, &losses, &trained);
+    state_snapshot(after);
+    check(memcmp(before, after, sizeof before) != 0, "training: reference words adapt");
+    check(trained == counted, "training: DD_NOW ends training from t_c - 15");
+    status = read_now(TME_EDC_STATUS_OFFSET);
+    check(!(status & TME_EDC_STATUS_TRAINING_MASK) && (status & TME_EDC_STATUS_LOCKED_MASK),
+          "training: STATUS[7] clear after DD_NOW, lock kept");
+    check(read_now(TME_EDC_CTRL_OFFSET) == 0, "training: DD_NOW reads 0");
+    if (trained != counted)
+        printf("training: %lld words trained, expected %d, %lld locks, %lld losses, lock word %d\n", trained, counted,
+               locks, losses, lock_word);
+}
+
+static void test_training_registers(void)
+{
+    uint32_t value;
+
+    start();
+    check(read_reg(TME_EDC_TRAIN_OFFSET, &value) == 0 && value == train_value(0, 1, 64, 4096), "train regs: TRAIN reset");
+    check(read_reg(TME_EDC_PRBS_POLY_OFFSET, &value) == 0 && value == 0x48000000u, "train regs: PRBS_POLY reset");
+    check(read_reg(TME_EDC_RELOCK_OFFSET, &value) == 0 && value == relock_value(16, 400), "train regs: RELOCK reset");
+    check(write_reg(TME_EDC_TRAIN_OFFSET, train_value(1, 0, 7, 5), 0xF) == 1, "train regs: LOCK_RUN 7 refused");
+    check(write_reg(TME_EDC_TRAIN_OFFSET, train_value(1, 0, 0, 5), 0xF) == 1, "train regs: LOCK_RUN 0 refused");
+    check(write_reg(TME_EDC_TRAIN_OFFSET, train_value(1, 0, 255, 0) | 0xFCu, 0xF) == 0, "train regs: LOCK_RUN 255");
+    check(read_reg(TME_EDC_TRAIN_OFFSET, &value) == 0 && value == train_value(1, 0, 255, 0),
+          "train regs: reserved TRAIN bits read 0");
+    check(write_reg(TME_EDC_PRBS_POLY_OFFSET, 0x80000000u, 0xF) == 1, "train regs: PRBS_POLY of bit 31 only refused");
+    check(write_reg(TME_EDC_PRBS_POLY_OFFSET, 0x80000041u, 0xF) == 0 && read_reg(TME_EDC_PRBS_POLY_OFFSET, &value) == 0 &&
+          value == 0x41u, "train regs: PRBS_POLY bit 31 reserved");
+    check(write_reg(TME_EDC_RELOCK_OFFSET, relock_value(0, 3), 0xF) == 1, "train regs: RELOCK.WIN 0 refused");
+    check(write_reg(TME_EDC_RELOCK_OFFSET, relock_value(65535, 0), 0xF) == 0, "train regs: RELOCK.WIN 65535");
+    check(write_reg(TME_EDC_CTRL_OFFSET, 3, 0xF) == 0 && read_reg(TME_EDC_CTRL_OFFSET, &value) == 0 && value == 1,
+          "train regs: CTRL reads FREEZE only");
+    check(read_reg(TME_EDC_PRBS_ERRORS_OFFSET, &value) == 0 && value == 0, "train regs: PRBS_ERRORS reset");
+    rst_n = 0;
+    check(read_reg(TME_EDC_PRBS_BITS_OFFSET, &value) == 1 && value == 0, "train regs: PRBS_BITS refused during rst_n");
+    rst_n = 1;
+}
+
 int main(void)
 {
     test_pam4_decode();
@@ -508,6 +912,13 @@ int main(void)
     test_lms_against_wiener();
     test_registers();
     test_ideal_thresholds();
+    test_training_registers();
+    test_prbs_lock();
+    test_prbs_burst();
+    test_prbs_relock();
+    test_prbs_nrz();
+    test_prbs_delay_one();
+    test_training();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }

@@ -25,6 +25,10 @@ package tme_tb_pkg;
                                                           output int thresholds[3]);
   import "DPI-C" function void tme_model_atc_times(output longint closed, output longint taken,
                                                    output int open);
+  import "DPI-C" function void tme_model_train_state(output int locked, output int training,
+                                                     output longint locks, output longint losses,
+                                                     output longint trained_words,
+                                                     output longint errors, output longint bits);
 
   // BUILD PARAMETERS
   class tme_tb_params;
@@ -315,6 +319,7 @@ package tme_tb_pkg;
     longint decided;
     longint decision_errors;
     longint error_symbols[$];
+    int block_bit_errors[$];  // Gray bit errors of each counted block since rst_n
     longint dut_blocks_since_reset;
 
     // los and irq seen at the ports
@@ -438,6 +443,7 @@ package tme_tb_pkg;
         if (have_block && block_cycle >= cycle) have_block = 1'b0;
         latency_words.delete();
         transmitted.delete();
+        block_bit_errors.delete();
         dut_blocks_since_reset = 0;
       end
 
@@ -519,6 +525,7 @@ package tme_tb_pkg;
       longint m;
       longint first_symbol;
       int count;
+      int wrong_bits = 0;
       count = pam4 ? prm.p : 2 * prm.p;
       first_symbol = dut_blocks_since_reset * count;
       for (int k = 0; k < count; k++) begin
@@ -538,9 +545,20 @@ package tme_tb_pkg;
           if (decision != transmitted[m]) begin
             decision_errors++;
             if (error_symbols.size() < 1000) error_symbols.push_back(m);
+            wrong_bits += pam4 ? $countones(gray_bits(decision) ^ gray_bits(transmitted[m])) : 1;
           end
         end
       end
+      block_bit_errors.push_back(wrong_bits);
+    endfunction
+
+    function bit [1:0] gray_bits(int symbol);
+      case (symbol)
+        0: return 2'b00;
+        1: return 2'b01;
+        2: return 2'b11;
+        default: return 2'b10;
+      endcase
     endfunction
 
     // Blocks that the model still holds must all have come out.
@@ -568,9 +586,11 @@ package tme_tb_pkg;
     bit stop_request;
     bit paused;
 
-    // one sample moved to the opposite rail
+    // corrupt_count samples from symbol corrupt_symbol of word corrupt_word moved to
+    // the opposite rail, on into the following words
     longint corrupt_word = -1;
     int corrupt_symbol;
+    int corrupt_count = 1;
 
     longint words_driven;
 
@@ -612,11 +632,7 @@ package tme_tb_pkg;
         if (sb.cycle == force_cycle) valid = 1'b1;
         if (valid) begin
           source.next(samples, symbols);
-          if (words_driven == corrupt_word) begin
-            for (int s = 0; s < prm.sps; s++) begin
-              samples[corrupt_symbol * prm.sps + s] = (symbols[corrupt_symbol] >= 2) ? prm.code_min() : prm.code_max();
-            end
-          end
+          if (corrupt_word >= 0) corrupt(samples, symbols);
           put_word(samples, symbols);
           words_driven++;
           done++;
@@ -632,6 +648,19 @@ package tme_tb_pkg;
 
     function void stop();
       stop_request = 1'b1;
+    endfunction
+
+    function void corrupt(ref int samples[256], input int symbols[128]);
+      longint first;
+      longint symbol;
+      first = corrupt_word * prm.p + corrupt_symbol;
+      for (int k = 0; k < prm.p; k++) begin
+        symbol = words_driven * prm.p + k;
+        if (symbol < first || symbol >= first + corrupt_count) continue;
+        for (int s = 0; s < prm.sps; s++) begin
+          samples[k * prm.sps + s] = (symbols[k] >= 2) ? prm.code_min() : prm.code_max();
+        end
+      end
     endfunction
   endclass
 
@@ -855,6 +884,16 @@ package tme_tb_pkg;
 
     function void ideal_thresholds(longint from_symbol, output int thresholds[3]);
       tme_model_ideal_thresholds(from_symbol, thresholds);
+    endfunction
+
+    function void train_state(output bit locked, output bit training, output longint locks,
+                              output longint losses, output longint trained_words,
+                              output longint errors, output longint bits);
+      int locked_now;
+      int training_now;
+      tme_model_train_state(locked_now, training_now, locks, losses, trained_words, errors, bits);
+      locked = locked_now != 0;
+      training = training_now != 0;
     endfunction
 
     // Latest window close and commit take as cycles, -1 when there was none.

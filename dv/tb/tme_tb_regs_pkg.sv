@@ -28,6 +28,9 @@ package tme_tb_regs_pkg;
   localparam int REG_LOS_ASSERT   = 'h060;
   localparam int REG_LOS_DEASSERT = 'h064;
   localparam int REG_ATC          = 'h068;
+  localparam int REG_TRAIN        = 'h06C;
+  localparam int REG_PRBS_POLY    = 'h070;
+  localparam int REG_RELOCK       = 'h074;
   localparam int REG_COEF_INIT    = 'h100;  // plus 4j
 
   // DATAPATH WINDOWS
@@ -38,6 +41,8 @@ package tme_tb_regs_pkg;
   localparam int REG_THR01_RB     = 'h210;
   localparam int REG_THR2_RB      = 'h214;
   localparam int REG_COEF_RB      = 'h280;  // plus 4j
+  localparam int REG_PRBS_ERRORS  = 'h300;
+  localparam int REG_PRBS_BITS    = 'h304;
 
   // FIELDS
   localparam int unsigned COMMIT_GO         = 32'h1;
@@ -48,11 +53,21 @@ package tme_tb_regs_pkg;
   localparam int unsigned STATUS_IN_FLIGHT  = 32'h02;
   localparam int unsigned STATUS_LOS        = 32'h04;
   localparam int unsigned STATUS_RST        = 32'h08;
+  localparam int unsigned STATUS_LOCKED     = 32'h40;
+  localparam int unsigned STATUS_TRAINING   = 32'h80;
+
+  localparam int unsigned CTRL_FREEZE       = 32'h1;
+  localparam int unsigned CTRL_DD_NOW       = 32'h2;
 
   localparam int unsigned IRQ_COMMIT        = 32'h1;
   localparam int unsigned IRQ_LOS_SET       = 32'h2;
   localparam int unsigned IRQ_LOS_CLEAR     = 32'h4;
   localparam int unsigned IRQ_WINDOW        = 32'h8;
+  localparam int unsigned IRQ_LOCK          = 32'h10;
+  localparam int unsigned IRQ_LOCK_LOST     = 32'h20;
+  localparam int unsigned IRQ_ALL           = 32'h3F;
+
+  localparam int unsigned PRBS31_POLY       = 32'h4800_0000;  // x^31 + x^28 + 1
 
   localparam int ALG_LMS = 0;
   localparam int ALG_LMF = 1;
@@ -78,6 +93,14 @@ package tme_tb_regs_pkg;
 
   function automatic int unsigned atc_value(int win, int bin, int smooth, int step);
     return win | (bin << 8) | (smooth << 12) | (step << 16);
+  endfunction
+
+  function automatic int unsigned train_value(bit enable, bit hold, int lock_run, int words);
+    return int'(enable) | (int'(hold) << 1) | (lock_run << 8) | (words << 16);
+  endfunction
+
+  function automatic int unsigned relock_value(int window, int limit);
+    return window | (limit << 16);
   endfunction
 
   function automatic int unsigned dc_value(bit enable, int shift);
@@ -152,6 +175,11 @@ package tme_tb_regs_pkg;
       REG_LOS_ASSERT:   return 16;
       REG_LOS_DEASSERT: return 64;
       REG_ATC:          return atc_value(16, 2, 1, 8);
+      REG_TRAIN:        return train_value(0, 1, 64, 4096);
+      REG_PRBS_POLY:    return PRBS31_POLY;
+      REG_RELOCK:       return relock_value(16, 400);
+      REG_PRBS_ERRORS:  return 0;
+      REG_PRBS_BITS:    return 0;
       default: begin
         known = 1'b0;
         return 0;
@@ -164,7 +192,8 @@ package tme_tb_regs_pkg;
     int fixed[] = '{REG_ID, REG_BUILD, REG_CTRL, REG_COMMIT, REG_STATUS, REG_IRQ_STATUS,
                     REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0, REG_POS1,
                     REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2, REG_TAP_INIT, REG_DC,
-                    REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT, REG_LOS_DEASSERT, REG_ATC};
+                    REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT, REG_LOS_DEASSERT, REG_ATC, REG_TRAIN,
+                    REG_PRBS_POLY, REG_RELOCK};
     list.delete();
     foreach (fixed[i]) list.push_back(fixed[i]);
     for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -175,10 +204,12 @@ package tme_tb_regs_pkg;
     list.push_back(REG_THR01_RB);
     list.push_back(REG_THR2_RB);
     for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_RB + 4 * j);
+    list.push_back(REG_PRBS_ERRORS);
+    list.push_back(REG_PRBS_BITS);
   endfunction
 
   function automatic bit is_shadow(int addr);
-    return (addr >= REG_MODE && addr <= REG_ATC) || (addr >= REG_COEF_INIT && addr < REG_SNAP);
+    return (addr >= REG_MODE && addr <= REG_RELOCK) || (addr >= REG_COEF_INIT && addr < REG_SNAP);
   endfunction
 
 endpackage

@@ -61,6 +61,14 @@ package tme_tb_tests_pkg;
         "regs_reset": regs_reset();
         "regs_access": regs_access();
         "regs_pending": regs_pending();
+        "train_lock": train_lock();
+        "train_burst": train_burst();
+        "train_relock": train_relock();
+        "train_dd_now": train_dd_now();
+        "train_nrz": train_nrz();
+        "train_restart": train_restart();
+        "train_regs": train_regs();
+        "converge_train": converge_train();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -1117,7 +1125,7 @@ package tme_tb_tests_pkg;
       end
       case (addr)
         REG_CTRL: return rng.range(0, 1);
-        REG_IRQ_ENABLE: return rng.range(0, 15);
+        REG_IRQ_ENABLE: return rng.range(0, IRQ_ALL);
         REG_MODE: return mode_value(rng.range(0, 1), rng.range(0, 3), rng.range(0, 1),
                                     rng.range(0, 1), rng.range(0, 1), rng.range(0, 1));
         REG_STEP: return step_value(rng.range(4, 20), rng.range(4, 20), rng.range(4, 20),
@@ -1148,6 +1156,9 @@ package tme_tb_tests_pkg;
         REG_LOS_ASSERT: return rng.range(0, 64);
         REG_LOS_DEASSERT: return rng.range(64, (1 << 24) - 1);
         REG_ATC: return atc_value(rng.range(12, 20), rng.range(0, 4), rng.range(0, 3), rng.range(1, 255));
+        REG_TRAIN: return train_value(rng.range(0, 1), rng.range(0, 1), rng.range(8, 255), rng.range(0, 65535));
+        REG_PRBS_POLY: return rng.range(1, 'h7FFF_FFFF);
+        REG_RELOCK: return relock_value(rng.range(1, 65535), rng.range(0, 65535));
         default: return 0;
       endcase
     endfunction
@@ -1156,7 +1167,7 @@ package tme_tb_tests_pkg;
       int fixed[] = '{REG_CTRL, REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0,
                       REG_POS1, REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2,
                       REG_TAP_INIT, REG_DC, REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT,
-                      REG_LOS_DEASSERT, REG_ATC};
+                      REG_LOS_DEASSERT, REG_ATC, REG_TRAIN, REG_PRBS_POLY, REG_RELOCK};
       list.delete();
       foreach (fixed[i]) list.push_back(fixed[i]);
       for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -1268,13 +1279,13 @@ package tme_tb_tests_pkg;
       end
 
       // interrupt status clears by writing ones
-      env.write_ok(REG_IRQ_STATUS, 'hF);
+      env.write_ok(REG_IRQ_STATUS, IRQ_ALL);
       env.read(REG_IRQ_STATUS, data);
       if (data != 0) sb.fail($sformatf("IRQ_STATUS 0x%08h after clearing", data));
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h06C, 'h0FC, 'h17C, 'h218, 'h27C, 'h300, 'h7F0, 'hFFC};
+      list = '{'h01C, 'h03C, 'h078, 'h0FC, 'h17C, 'h218, 'h27C, 'h308, 'h7F0, 'hFFC};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
         list.push_back(REG_COEF_RB + 4 * prm.ntaps);
@@ -1341,6 +1352,454 @@ package tme_tb_tests_pkg;
           env.words.stop();
         end
       join
+    endtask
+
+    // TRAINING
+    // The model answers every read below through the scoreboard, so STATUS,
+    // IRQ_STATUS and the PRBS counters are compared bit for bit wherever they
+    // are read. The checks here come from the design's own reads and the record.
+    longint train_locks;
+    longint train_losses;
+    longint train_words_done;
+    bit train_locked;
+    bit train_active;
+
+    task train_setup(bit pam4, int unsigned train, int unsigned relock = relock_value(16, 400),
+                     int unsigned poly = PRBS31_POLY);
+      env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, 1, 1, 1, 0));
+      env.write_ok(REG_TRAIN, train);
+      env.write_ok(REG_RELOCK, relock);
+      env.write_ok(REG_PRBS_POLY, poly);
+      env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_LOCK_LOST);
+    endtask
+
+    function void train_update();
+      longint errors;
+      longint bits;
+      env.train_state(train_locked, train_active, train_locks, train_losses, train_words_done, errors, bits);
+    endfunction
+
+    function void train_report();
+      longint errors;
+      longint bits;
+      env.train_state(train_locked, train_active, train_locks, train_losses, train_words_done, errors, bits);
+      $display("%s: model %0s, %0d locks, %0d losses, %0d words trained, %0d PRBS errors in %0d bits", name,
+               train_locked ? "locked" : "not locked", train_locks, train_losses, train_words_done, errors,
+               bits);
+    endfunction
+
+    // Reads the training registers and now and then takes a snapshot, until the traffic ends.
+    task train_traffic();
+      int unsigned data;
+      int unsigned values[$];
+      int list[] = '{REG_STATUS, REG_IRQ_STATUS, REG_PRBS_ERRORS, REG_PRBS_BITS, REG_STATUS, REG_CTRL};
+      while (!traffic_done) begin
+        if (rng.chance(4)) checkpoint(values);
+        else env.read(list[rng.range(0, list.size() - 1)], data);
+        env.cycles(rng.range(0, 30));
+      end
+    endtask
+
+    // Back-to-back STATUS reads with drawn idle cycles, so that the first access
+    // cycles land on both sides of a change that is a few cycles away.
+    task poll_status(int count);
+      int unsigned data;
+      bit err;
+      repeat (count) env.bus.transfer(1'b0, REG_STATUS, 0, 0, data, err, rng.range(0, 2));
+    endtask
+
+    // A commit, then STATUS reads whose first access cycles fall from t_f + 16 on.
+    task commit_and_poll();
+      longint closed;
+      longint taken;
+      longint previous_take;
+      bit open;
+      env.wait_not_pending();
+      env.atc_times(closed, previous_take, open);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      do begin
+        env.cycles(1);
+        env.atc_times(closed, taken, open);
+      end while (taken == previous_take);
+      env.cycles(int'(taken + 13 - sb.cycle) + rng.range(0, 2));
+      poll_status(3);
+    endtask
+
+    task wait_locked(longint limit_words);
+      longint start = sb.words;
+      train_update();
+      while (!train_locked && !traffic_done && sb.words < start + limit_words) begin
+        env.cycles(1);
+        train_update();
+      end
+    endtask
+
+    // Closing reads. The counts must agree with the bit errors of rx_bits
+    // against the record over the words that PRBS_BITS says were counted, which
+    // holds while the lock was never lost and the record did not wrap.
+    task train_close(bit pam4, output int unsigned status, output int unsigned irq,
+                     output int unsigned errors, output int unsigned bits);
+      int per_word;
+      longint counted;
+      longint expect_errors = 0;
+      env.drain();
+      env.read(REG_STATUS, status);
+      env.read(REG_IRQ_STATUS, irq);
+      env.read(REG_PRBS_ERRORS, errors);
+      env.read(REG_PRBS_BITS, bits);
+      train_report();
+      $display("%s: STATUS 0x%02h, IRQ_STATUS 0x%02h, PRBS_ERRORS %0d, PRBS_BITS %0d", name, status, irq, errors,
+               bits);
+      if (!pam4 || !sb.count_errors || train_losses != 0) return;
+      per_word = 2 * prm.p;
+      counted = bits / per_word;
+      if (bits % per_word != 0 || counted > sb.block_bit_errors.size()) begin
+        sb.fail($sformatf("PRBS_BITS %0d is not a whole number of the %0d words seen", bits,
+                          sb.block_bit_errors.size()));
+        return;
+      end
+      for (int i = sb.block_bit_errors.size() - counted; i < sb.block_bit_errors.size(); i++) begin
+        expect_errors += sb.block_bit_errors[i];
+      end
+      $display("%s: rx_bits against the record over the last %0d words: %0d bit errors", name, counted,
+               expect_errors);
+      if (errors != expect_errors) begin
+        sb.fail($sformatf("PRBS_ERRORS %0d, rx_bits hold %0d bit errors in the counted words", errors,
+                          expect_errors));
+      end
+    endtask
+
+    // TRAIN_EN and HOLD on a PAM4 record: no adaptation before the reference is
+    // used, then TRAIN_WORDS trained words, then decision-directed adaptation.
+    task train_lock();
+      int unsigned early[$];
+      int unsigned held[$];
+      int unsigned status;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      int train_words = 100;
+      void'($value$plusargs("train_words=%d", train_words));
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      train_setup(1'b1, train_value(1, 1, 64, train_words));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(640));
+        begin
+          env.wait_not_pending();
+          wait_words(100);
+          checkpoint(early);
+          wait_words(380);
+          train_update();
+          checkpoint(held);
+          if (train_locked) sb.fail("the model locked before 512 cycles after the restart");
+          foreach (early[i]) begin
+            if (i >= 5 && early[i] != held[i]) begin
+              sb.fail($sformatf("readback %0d moved from 0x%08h to 0x%08h under HOLD before the lock", i,
+                                early[i], held[i]));
+            end
+          end
+          train_traffic();
+        end
+      join
+      train_close(1'b1, status, irq, errors, bits);
+      if (train_locks == 0) sb.fail("no lock on a PRBS31 record");
+      if (train_words_done != train_words) begin
+        sb.fail($sformatf("%0d words trained, TRAIN_WORDS %0d", train_words_done, train_words));
+      end
+      if ((status & STATUS_LOCKED) == 0 || (status & STATUS_TRAINING) != 0) begin
+        sb.fail("STATUS does not show locked and decision-directed at the end");
+      end
+      if ((irq & IRQ_LOCK) == 0) sb.fail("IRQ_STATUS shows no lock");
+      if (bits == 0) sb.fail("PRBS_BITS is zero after the lock");
+    endtask
+
+    // Consecutive samples forced to the opposite rail while locked and training.
+    task train_burst();
+      int unsigned status;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      int unsigned values[$];
+      longint losses_before;
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      train_setup(1'b1, train_value(1, 1, 64, 0));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(620));
+        begin
+          wait_locked(600);
+          poll_status(8);
+          wait_words(sb.words + rng.range(4, 30));
+          train_update();
+          losses_before = train_losses;
+          env.words.corrupt_symbol = rng.range(0, prm.p - 1);
+          env.words.corrupt_count = rng.range(8, 3 * prm.p);
+          env.words.corrupt_word = env.words.words_driven + 2;
+          $display("%s: %0d samples forced from symbol %0d of word %0d", name, env.words.corrupt_count,
+                   env.words.corrupt_symbol, env.words.corrupt_word);
+          checkpoint(values);
+          wait_words(env.words.corrupt_word + 8);
+          checkpoint(values);
+          train_traffic();
+        end
+      join
+      train_close(1'b1, status, irq, errors, bits);
+      $display("%s: the lock was %0s by the burst", name, (train_losses > losses_before) ? "lost" : "kept");
+      if (train_locks == 0) sb.fail("no lock before the burst");
+      if (errors == 0) sb.fail("the forced burst made no PRBS error");
+    endtask
+
+    // A burst over several words against a short relock window loses the lock,
+    // and the clean words after it lock again.
+    task train_relock();
+      int unsigned status;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      train_setup(1'b1, train_value(1, 1, 32, 0), relock_value(4, 50));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(900));
+        begin
+          wait_locked(900);
+          poll_status(8);
+          wait_words(sb.words + rng.range(2, 20));
+          env.words.corrupt_symbol = rng.range(0, prm.p - 1);
+          // Eight words cover at least one whole window of four.
+          env.words.corrupt_count = rng.range(8 * prm.p, 10 * prm.p);
+          env.words.corrupt_word = env.words.words_driven + 2;
+          $display("%s: %0d samples forced from symbol %0d of word %0d", name, env.words.corrupt_count,
+                   env.words.corrupt_symbol, env.words.corrupt_word);
+          train_traffic();
+        end
+      join
+      train_close(1'b1, status, irq, errors, bits);
+      if (train_losses == 0) sb.fail("the burst did not lose the lock");
+      if (train_locks < 2) sb.fail("no relock after the burst");
+      if ((irq & (IRQ_LOCK | IRQ_LOCK_LOST)) != (IRQ_LOCK | IRQ_LOCK_LOST)) begin
+        sb.fail($sformatf("IRQ_STATUS 0x%02h lacks the lock or the loss bit", irq));
+      end
+      if ((status & STATUS_LOCKED) == 0) sb.fail("STATUS does not show the relock");
+    endtask
+
+    // DD_NOW at a random time while training, twice, with a restart between.
+    task train_dd_now();
+      int unsigned status;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      int unsigned values[$];
+      longint trained_at_write;
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      train_setup(1'b1, train_value(1, 1, 64, 0));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(1300));
+        begin
+          for (int round = 0; round < 2; round++) begin
+            wait_locked(700);
+            wait_words(sb.words + rng.range(20, 80));
+            // a write without byte lane 0 has no DD_NOW
+            env.write(REG_CTRL, CTRL_DD_NOW, 'hE);
+            env.read(REG_STATUS, status);
+            if ((status & STATUS_TRAINING) == 0) sb.fail("training ended without a DD_NOW on byte lane 0");
+            train_update();
+            trained_at_write = train_words_done;
+            env.write_ok(REG_CTRL, CTRL_DD_NOW);
+            poll_status(3);
+            checkpoint(values);
+            env.read(REG_CTRL, status);
+            if (status != 0) sb.fail($sformatf("CTRL reads 0x%08h after DD_NOW", status));
+            wait_words(sb.words + 20);
+            train_update();
+            env.read(REG_STATUS, status);
+            $display("%s: round %0d, %0d words trained at the DD_NOW write, %0d in the end", name, round,
+                     trained_at_write, train_words_done);
+            if (train_active || (status & STATUS_TRAINING) != 0) sb.fail("DD_NOW did not end training");
+            // Words that reached the slicer before the write can still train, at most one a cycle.
+            if (train_words_done > trained_at_write + 16) sb.fail("training went on after DD_NOW");
+            if (train_words_done == 0) sb.fail("no word was trained before DD_NOW");
+            checkpoint(values);
+            if (round == 0) begin
+              env.write_ok(REG_TRAIN, train_value(1, 1, 48, 0));
+              env.commit();
+            end
+          end
+          train_traffic();
+        end
+      join
+      train_close(1'b1, status, irq, errors, bits);
+    endtask
+
+    task train_nrz();
+      int unsigned status;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      use_source("nrz");
+      sb.count_errors = 1'b1;
+      sb.pam4 = 1'b0;
+      train_setup(1'b0, train_value(1, 1, 64, 80));
+      env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_LVL);
+      fork
+        play_words(words_or(640));
+        begin
+          env.wait_not_pending();
+          train_traffic();
+        end
+      join
+      train_close(1'b0, status, irq, errors, bits);
+      if (train_locks == 0) sb.fail("no lock on an NRZ PRBS31 record");
+      if (bits % prm.p != 0) sb.fail($sformatf("PRBS_BITS %0d is not a whole number of NRZ words", bits));
+      if (train_words_done != 80) sb.fail($sformatf("%0d NRZ words trained, TRAIN_WORDS 80", train_words_done));
+    endtask
+
+    // Commits under traffic: one that changes no training register keeps the
+    // lock, and ones that change RELOCK or TRAIN restart it.
+    task train_restart();
+      int unsigned status;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      longint locks_before;
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      train_setup(1'b1, train_value(1, 1, 64, 0));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(1800));
+        begin
+          wait_locked(700);
+          wait_words(sb.words + rng.range(5, 40));
+          env.write_ok(REG_STEP, step_value(12, 11, 11, 0));
+          env.commit();
+          wait_words(sb.words + 30);
+          train_update();
+          if (!train_locked) sb.fail("a commit of STEP alone restarted training");
+          locks_before = train_locks;
+
+          env.write_ok(REG_RELOCK, relock_value(8, 300));
+          commit_and_poll();
+          env.cycles(25);
+          env.read(REG_STATUS, status);
+          if ((status & STATUS_LOCKED) != 0) sb.fail("STATUS still locked after a restarting commit");
+          wait_locked(700);
+          if (train_locks != locks_before + 1) sb.fail("no lock after the RELOCK restart");
+          wait_words(sb.words + rng.range(5, 40));
+
+          env.write_ok(REG_TRAIN, train_value(0, 1, 64, 0));
+          commit_and_poll();
+          env.cycles(25);
+          env.read(REG_STATUS, status);
+          if ((status & (STATUS_LOCKED | STATUS_TRAINING)) != 0) begin
+            sb.fail($sformatf("STATUS 0x%02h after the commit that clears TRAIN_EN", status));
+          end
+          train_traffic();
+        end
+      join
+      train_close(1'b1, status, irq, errors, bits);
+      if (train_locks < 3) sb.fail($sformatf("%0d locks, three expected", train_locks));
+    endtask
+
+    task train_regs();
+      int unsigned data;
+      bit err;
+      read_all_documented();
+
+      // field ranges and reserved bits
+      illegal(REG_TRAIN, train_value(1, 1, 7, 100));
+      illegal(REG_TRAIN, train_value(1, 1, 0, 100));
+      illegal(REG_PRBS_POLY, 0);
+      illegal(REG_PRBS_POLY, 'h8000_0000);
+      illegal(REG_RELOCK, relock_value(0, 10));
+      env.write_ok(REG_TRAIN, train_value(1, 0, 8, 0) | 'hFC);
+      env.read(REG_TRAIN, data);
+      if (data != train_value(1, 0, 8, 0)) sb.fail($sformatf("TRAIN reads 0x%08h, reserved bits kept", data));
+      env.write_ok(REG_TRAIN, train_value(0, 1, 255, 65535));
+      env.write_ok(REG_PRBS_POLY, 'hFFFF_FFFF);
+      env.read(REG_PRBS_POLY, data);
+      if (data != 'h7FFF_FFFF) sb.fail($sformatf("PRBS_POLY reads 0x%08h after 0xFFFFFFFF", data));
+      env.write_ok(REG_PRBS_POLY, 'h0000_0001);
+      env.write_ok(REG_RELOCK, relock_value(65535, 65535));
+      env.write_ok(REG_RELOCK, relock_value(1, 0));
+
+      // byte strobes merge before the check
+      env.write_err(REG_TRAIN, 'h0000_0300, 'h2, err);
+      if (!err) sb.fail("LOCK_RUN 3 through byte lane 1 was accepted");
+      env.write_err(REG_PRBS_POLY, 'h0000_0000, 'h1, err);
+      if (!err) sb.fail("a PRBS_POLY of zero after the merge was accepted");
+
+      // counters and status are read-only, DD_NOW reads 0
+      illegal(REG_PRBS_ERRORS, 1);
+      illegal(REG_PRBS_BITS, 1);
+      env.write_ok(REG_CTRL, CTRL_DD_NOW | CTRL_FREEZE);
+      env.read(REG_CTRL, data);
+      if (data != CTRL_FREEZE) sb.fail($sformatf("CTRL reads 0x%08h after DD_NOW with FREEZE", data));
+      env.write_ok(REG_CTRL, 0);
+      env.write_ok(REG_IRQ_ENABLE, IRQ_ALL);
+      env.read(REG_IRQ_ENABLE, data);
+      if (data != IRQ_ALL) sb.fail($sformatf("IRQ_ENABLE reads 0x%08h after 0x3F", data));
+      env.write_ok(REG_IRQ_ENABLE, 0);
+
+      // pending commit refuses the new shadow registers
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      env.write_err(REG_TRAIN, train_value(1, 1, 64, 10), 'hF, err);
+      if (!err) sb.fail("TRAIN write while a commit is pending was accepted");
+      env.write_err(REG_PRBS_POLY, 'h41, 'hF, err);
+      if (!err) sb.fail("PRBS_POLY write while a commit is pending was accepted");
+      env.write_err(REG_RELOCK, relock_value(3, 3), 'hF, err);
+      if (!err) sb.fail("RELOCK write while a commit is pending was accepted");
+
+      // counters are datapath windows
+      env.adc.rst_n = 1'b0;
+      env.cycles(4);
+      env.read_err(REG_PRBS_ERRORS, data, err);
+      if (!err || data != 0) sb.fail("PRBS_ERRORS read during rst_n was not refused with zero");
+      env.adc.rst_n = 1'b1;
+      env.register_reset(3);
+      read_all_documented();
+    endtask
+
+    // Convergence on a record with training. The MSE over the last quarter
+    // against the Wiener MMSE, and whether the checker locked.
+    task converge_train();
+      longint total_words;
+      longint total;
+      longint count;
+      real mse_last;
+      real mmse;
+      real coef[31];
+      real tap;
+      real gap_db;
+      int train_words = 1500;
+      void'($value$plusargs("train_words=%d", train_words));
+      use_source("pam4");
+      total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
+      total = total_words * prm.p;
+      sb.count_errors = 1'b1;
+      train_setup(1'b1, train_value(1, 1, 64, train_words));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      play_words(total_words);
+      env.drain();
+      train_report();
+      model_mse(total * 3 / 4, mse_last, count);
+      mmse = env.wiener(coef, tap);
+      print_decisions();
+      if (count <= 0 || mmse <= 0.0 || mse_last <= 0.0) begin
+        sb.fail($sformatf("model gave no MSE (count %0d, MSE %g, MMSE %g)", count, mse_last, mmse));
+        return;
+      end
+      gap_db = 10.0 * $log10(mse_last / mmse);
+      $display("%s: %0s, MSE last quarter %g over %0d symbols, Wiener MMSE %g, gap %.2f dB (limit 1 dB)", name,
+               (train_locks > 0) ? "locked" : "never locked", mse_last, count, mmse, gap_db);
+      if (train_locks == 0) sb.fail("the PRBS checker never locked");
+      if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
     endtask
   endclass
 
