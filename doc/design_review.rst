@@ -60,9 +60,10 @@ First review
        closed, and a reference formed from decided bits is worse than the
        decisions.
      - medium
-     - The checker only seeds a free-running generator that relocks. Training
-       is not built yet.
-     - not built yet; ``converge_d1`` is a known issue
+     - The checker only seeds a free-running generator that relocks, and bit
+       errors are counted against the generator.
+     - ``train_burst``, ``train_relock``; ``converge_d1`` and
+       ``converge_d1_train`` are known issues (see R2-1)
    * - DR-6
      - A cursor change dropped or repeated symbols, and re-initialization
        reached the FFE some 25 words after the epoch flag.
@@ -117,8 +118,9 @@ Second review
      - high
      - Before lock, adaptation is held and a small table of starting taps,
        levels and thresholds is stepped through. The rule is in the
-       specification. Training is not built yet.
-     - not built yet; ``converge_d1`` is a known issue
+       specification. The hold is built, the start-point search is not.
+     - still open: ``converge_d1_train`` fails, the checker never locks, and
+       it is listed as a known issue
    * - R2-2
      - Holding ``T[0][0]`` and ``T[3][3]`` fixes only the sum of the two
        response terms, so joint adaptation drifts toward a 1+D target that

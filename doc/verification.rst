@@ -70,6 +70,13 @@ Tests
      - bit-exact thresholds at the shortest and longest windows, flat and
        empty histograms, step-limited approach, NRZ, commits around a window
        close, freeze, and the acceptance against the ideal error-count search
+   * - training
+     - ``train_lock``, ``train_burst``, ``train_relock``, ``train_dd_now``,
+       ``train_nrz``, ``train_restart``, ``train_regs``,
+       ``converge_d1_train``
+     - lock, a forced error burst during lock, loss and relock, the switch to
+       decision-directed by count and by command, NRZ, restarts by commit,
+       the PRBS counters against the model and against the record itself
    * - registers
      - ``regs_reset``, ``regs_access``, ``regs_pending``
      - reset values, read and write, byte strobes, illegal values, unmapped

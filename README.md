@@ -12,7 +12,8 @@ in SystemVerilog for ASAP7.
 ```
  adc_data ──► tme_ingress ──► tme_ffe ──► tme_dfe ──► tme_slicer ──► rx_bits
  adc_valid    DC, gain, LOS   FIR, align   prefix,     error, Gray,     rx_valid
-                 │   │        two banks    carry       NRZ pack, ATC
+                 │   │        two banks    carry       NRZ pack, ATC,
+                 │   │                                 PRBS training
                  │   │            ▲          ▲   ▲          │
                  │   │            │ publishes with epochs    │ decisions, errors
                  │   └──────────► tme_adapt ◄───────────────┘
@@ -22,9 +23,9 @@ in SystemVerilog for ASAP7.
  APB4 ◄──────► shadow and active registers, commit, snapshot, irq
 ```
 
-Only the DFE build ships in this release. The MLSE build, PRBS training and
-the monitors (SNR, histogram readback, error counters) are specified in part
-and not built.
+Only the DFE build ships in this release. The MLSE build, the start-point
+search of PRBS training and the monitors (SNR, histogram readback,
+pseudo-error counter) are specified in part and not built.
 
 ## Features
 
@@ -42,6 +43,12 @@ and not built.
   (saturated cube), sign-sign or error-threshold LMS, steps of 2^-4 to 2^-20,
   leakage, freeze, saturating accumulators, and adaptation of the DFE tap and
   the inner levels.
+- PRBS training with a programmable polynomial of degree up to 31: a
+  self-synchronizing checker seeds a free-running generator that produces a
+  word of reference bits per cycle through jump matrices, relocks after too
+  many mismatches in a window, counts PRBS bit errors, and hands over to
+  decision-directed adaptation after a programmed number of words or on
+  command.
 - Automatic threshold control from 64-bin histograms of every symbol, windows
   of 2^12 to 2^20 symbols, a pipelined valley search with smoothing and a step
   limit.
@@ -82,10 +89,10 @@ kept in `tools/`, whose README lists their versions and the step each runs.
 | decisions and coefficients against the model | all match | all match in every passing test | `make test` |
 | MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, DGD 0 | within 1 dB | 0.28 dB below | `make test-long` (`converge_d0`) |
 | same, DGD 0.5 symbol | within 1 dB | 0.19 dB below | `make test-long` (`converge_d05`) |
-| same, DGD 1 symbol | within 1 dB | 7.9 dB above (known issue) | `make test-long` (`converge_d1`) |
+| same, DGD 1 symbol | within 1 dB | 7.9 dB above decision-directed, 8.3 dB above with training, which never locks (known issues) | `make test-long` (`converge_d1`, `converge_d1_train`) |
 | thresholds against the ideal error-count search after 8 windows | within 2 bins | t_0 4 bins, t_1 1, t_2 2 (known issue) | `make test` (`atc_asym`) |
-| synthesis, P = 100, 31 taps | 1882 ps | met, 17 ps to spare by the layout estimate, 1,128,112 cells | `make synth` |
-| synthesis, P = 8, 31 taps | 1882 ps | met, 36 ps to spare by the layout estimate, 270,228 cells | `make synth` |
+| synthesis, P = 100, 31 taps | 1882 ps | met, 5 ps to spare by the layout estimate, 1,185,979 cells | `make synth` |
+| synthesis, P = 8, 31 taps | 1882 ps | met, 14 ps to spare by the layout estimate, 287,472 cells | `make synth` |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. Measured below the Wiener figure means the adapted inner levels
@@ -95,12 +102,12 @@ Cells per unit at P = 8 and P = 100 (`make synth`, units kept as modules):
 
 | unit | P = 8 | P = 100 |
 |---|---|---|
-| tme_ingress | 3,214 | 29,625 |
-| tme_ffe | 65,952 | 748,924 |
-| tme_dfe | 8,072 | 52,625 |
-| tme_slicer | 61,177 | 155,215 |
-| tme_adapt | 124,159 | 134,022 |
-| tme_mon_csr | 7,653 | 7,695 |
+| tme_ingress | 3,177 | 29,220 |
+| tme_ffe | 65,921 | 750,045 |
+| tme_dfe | 8,084 | 52,607 |
+| tme_slicer | 76,725 | 211,696 |
+| tme_adapt | 125,170 | 133,958 |
+| tme_mon_csr | 8,391 | 8,450 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
 At P = 8 the FFE, slicer and adaptation each exceed 40,000 cells, so a layout
@@ -108,15 +115,16 @@ would have to take them one by one or at reduced sizes; no layout was run.
 
 ## Known issues
 
-- `converge_d1`: decision-directed adaptation from a unity tap does not
-  converge at a differential delay of one symbol, where half of the first
-  decisions are wrong. It needs PRBS training with the start-point search that
+- `converge_d1` and `converge_d1_train`: at a differential delay of one
+  symbol, half of the decisions from a unity tap are wrong, so
+  decision-directed adaptation does not converge and the PRBS checker never
+  sees a run long enough to lock. It needs the start-point search that
   `doc/interface.rst` specifies, which is not built.
 - `atc_asym`: with strongly asymmetric noise the valley of the smoothed
   histogram sits nearer the level midpoint than the minimum-error threshold,
   so t_0 ends 4 bins from the ideal against a limit of 2.
-- Not built: the MLSE build, PRBS training and the PRBS error count, and the
-  monitors (SNR, histogram readback, pseudo-error and bit counters).
+- Not built: the MLSE build, the start-point search of training, and the
+  monitors (SNR, histogram readback, pseudo-error counter).
 - Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
   netlist simulation, and line and branch coverage.
 - The DFE proof takes each word's settings from the unit's own selection and
