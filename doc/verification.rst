@@ -104,5 +104,8 @@ Deliberate test bugs
 with ``shuf`` across the units (half in control logic) by
 ``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved
-equivalent by an eqy run (``dv/formal/tme_slicer_equiv.eqy``), and two rows
-are waived with their reasons in the table.
+equivalent by an eqy run (``dv/formal/tme_slicer_equiv.eqy``, at P = 4, with
+threshold control and training as black boxes because both copies share those
+modules unchanged), and two rows are waived with their reasons in the table.
+The same eqy setup finds the waived NRZ padding fault not equivalent, so the
+proof can fail.
