@@ -77,8 +77,9 @@ deliberate test bugs of `dv/mutants.tsv`). Other targets:
 | `make formal` | the P = 4 proof of the parallel DFE against a serial DFE |
 | `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner |
 
-The commands of the simulator, synthesis and the other vendor-style tools are
-kept in `tools/`, whose README lists their versions and the step each runs.
+The commands of the simulator, synthesis, the router and the equivalence
+checker are kept in `tools/`, whose README lists their versions and the step
+each runs.
 
 ## Measured results
 
