@@ -12,10 +12,6 @@ LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
 
-comma := ,
-params_g = $(foreach p,$(subst $(comma), ,$(1)),-G$(p))
-params_gatesyn = $(foreach p,$(subst $(comma), ,$(1)),-G $(p))
-
 .PHONY: all ci tools-check lint elab formal synth mutants test-units clean
 
 all: lint test elab
