@@ -64,8 +64,7 @@ Derived quantities used below:
 - ``DS = SPS*floor((NTAPS-1)/SPS)`` is the FFE decision delay in samples and
   ``DSYM = DS/SPS`` the same delay in symbols.
 
-Only the DFE build ships at present. The MLSE build is specified in the
-architecture notes and is not built yet.
+The MLSE build is specified in its own section below.
 
 Ports
 -----
@@ -693,12 +692,229 @@ of a threshold-control window. A write of 1 clears a bit. A set and a clear in
 the same cycle leave the bit set. ``irq`` is the registered OR of the enabled
 bits, one cycle after them.
 
+MLSE build
+----------
+
+The MLSE build (``BUILD`` = MLSE) replaces the DFE by a four-state Viterbi
+detector. Every other unit is the same, and every rule above holds unless this
+section changes it. The build has three more parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - range
+     - product
+     - meaning
+   * - ``MLSE_BLOCK``
+     - 2 to P, divides P
+     - 50
+     - symbols decided per MLSE block
+   * - ``MLSE_ACQ``
+     - 1 to 32
+     - 16
+     - acquisition symbols before a block
+   * - ``MLSE_TB``
+     - 1 to 32
+     - 16
+     - traceback symbols after a block
+
+Derived quantities:
+
+- ``NB = P / MLSE_BLOCK`` MLSE blocks per word.
+- ``WIN = MLSE_ACQ + MLSE_BLOCK + MLSE_TB`` trellis stages per window.
+- ``WL = 1 + floor((MLSE_TB - 1) / P)`` words that must follow a word before
+  its last window is complete (1 in the product).
+- ``BMS = 2*ADC_W - 10`` branch metric shift, ``BM_MAX = 1023``, path metrics
+  of ``PM_W = 12`` bits.
+
+The detector holds ``NB * WIN`` add-compare-select engines (164 in the
+product), one trellis stage per engine and cycle.
+
+Table
+~~~~~
+
+The state is the previous symbol. Branch ``(i, j)`` from state i to state j
+decides symbol j after symbol i and expects the level ``T[i][j]``, a signed
+``Y_W``-bit entry of the 16-entry table. In NRZ only states 0 and 3 exist and
+only the four entries with ``i, j`` in {0, 3} are used.
+
+Trellis arithmetic
+~~~~~~~~~~~~~~~~~~
+
+Let ``y_m`` be the FFE output of global symbol m (the FFE rules above, with
+``y_m = 0`` for m below zero after ``rst_n``). MLSE block b covers symbols
+``b*MLSE_BLOCK`` to ``b*MLSE_BLOCK + MLSE_BLOCK - 1``. Its window is the
+``WIN`` symbols from ``b*MLSE_BLOCK - MLSE_ACQ`` on, and window stage s
+(0 to ``WIN - 1``) takes symbol ``b*MLSE_BLOCK - MLSE_ACQ + s``. A block
+belongs to the word that holds its symbols, and it decodes with that word's
+modulation and with the table of that word's output block (see banks below).
+
+- Branch metric of stage s: ``BM[i][j] = min(((y - T[i][j])**2) >> BMS,
+  BM_MAX)`` with ``y`` the stage's symbol.
+- Path metrics ``PM[0..3]`` are unsigned ``PM_W``-bit values, all zero before
+  stage 0.
+- Normalization. At the start of every stage, when bit ``PM_W - 1`` is set in
+  every path metric of the active states (all four in PAM4, states 0 and 3 in
+  NRZ), that bit is cleared in all of them.
+- Add-compare-select. For every active state j,
+  ``PM'[j] = min over active i of (PM[i] + BM[i][j])``. The survivor of j is
+  the lowest i that reaches the minimum.
+- Decision. After stage ``WIN - 1`` the best final state is the active state
+  with the lowest path metric, the lowest index on a tie. Tracing the
+  survivors back from it gives the state after every stage, and the states
+  after stages ``MLSE_ACQ`` to ``MLSE_ACQ + MLSE_BLOCK - 1`` are the decisions
+  ``d_m`` of the block's symbols.
+
+The path-metric spread after a stage is at most ``BM_MAX``, because every
+state reaches every state in one step. With the normalization no path metric
+or candidate sum exceeds 4093, so nothing wraps or saturates. Windows share no
+state.
+
+Launch and output timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FFE output of word n reaches the detector at ``t_n + 11``. A window is
+complete when the word that holds its last symbol has arrived, so every valid
+word completes exactly ``NB`` windows, fewer for the first words after
+``rst_n``, whose missing earlier blocks do not exist. The decisions of word n
+are complete when word ``u = n + WL`` has arrived, and they reach the slicer,
+with their slicer inputs, at cycle::
+
+    s_n = t_u + WIN + 17
+
+In the product this is ``t_(n+1) + 99``, so ``rx_bits`` of a PAM4 block follows
+``adc_data`` of its word by 103 cycles with continuous input (limit 110). With
+no traffic after word n its decisions wait for word u. Gaps never starve or
+stall the engines in flight.
+
+In the MLSE build every delay that the sections above count from the slicer
+input of word n (``t_n + 17`` there) is counted from ``s_n`` instead. So the
+decisions and errors reach adaptation at ``s_n + 1``, ``rx_bits`` of a block
+that ends with word n appears at ``s_n + 3``, adaptation state after word n is
+published at ``s_n + 9``, the training and counter timings move likewise, and
+threshold control closes its windows and publishes at ``s_j + 23``. Where
+two words are compared by their arrival cycles for a rule at the slicer (such
+as the 512 cycles after a training restart), their slicer cycles are compared
+instead. The FFE block that starts with word m uses the coefficients of the
+latest publish of its own epoch made at a cycle up to ``t_m + 2``, which in
+the DFE build is the rule ``t_n <= t_m - 24`` above. The thresholds serve only
+the pseudo-error monitor and the histogram in this build.
+
+Previous decision and slicer input
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``d_(-1)`` of a word is the last decision of the previous valid word, 0 after
+``rst_n`` and at the flagged word of a modulation change. The slicer input of
+symbol k, with the table of its output block, is::
+
+    x_k = sat_X_W(y_k - T[d_(k-1)][d_k] + T[d_k][d_k])
+
+and the slicer's level targets are the table diagonal ``L_l = T[l][l]`` of the
+same table, so the error is ``e_k = sat_Y_W(T[d_(k-1)][d_k] - y_k)`` where
+nothing saturates. Threshold control labels every symbol with its MLSE
+decision, which does not depend on the thresholds.
+
+Table adaptation
+~~~~~~~~~~~~~~~~
+
+Adaptation owns the table. Each entry has an accumulator ``wt[i][j]`` of
+``Y_W + AF`` bits and ``T[i][j] = wt[i][j] >>> AF``. With ``MODE.ADAPT_LVL``
+set, word n adds, for each entry::
+
+    g[i][j] = sum over positions p with (d_(p-1), d_p) = (i, j) of e_p
+    wt[i][j] = wt[i][j] - ((g[i][j] << AF) >>> STEP.LVL)
+
+The decision before position 0 is the word's ``d_(-1)``. The current-symbol
+swing ``T[0][3] - T[0][0]`` is the gain reference, so those two entries move
+together: both take the update computed from ``g[0][0] + g[0][3]``. Every other
+entry adapts, ``T[3][3]`` included. Each accumulator saturates to its width.
+The FFE adapts by the rules above with this error. There is no DFE tap, and
+``MODE.ADAPT_TAP`` and ``STEP.TAP`` have no effect.
+
+A commit that reloads the levels (``COMMIT.RELOAD_LVL`` or a modulation
+change) loads the accumulators from ``TABLE_INIT``, and so does ``rst_n``
+with the reset values of ``TABLE_INIT``.
+
+Table banks
+~~~~~~~~~~~
+
+Adaptation publishes the whole table once per valid word, at ``s_n + 9``,
+tagged with the word's epoch. The detector keeps three banks and a current
+bank.
+
+- A word holds the bank of its output block from cycle ``t_n + 11`` to cycle
+  ``s_n``. A bank is free when it is not current and no word holds it.
+- A block-start word takes the current bank at ``t_n + 11``. The block-end
+  word of an NRZ block takes the bank of its block start. Every MLSE block of
+  a word and the slicer inputs of the word use that bank.
+- A publish at cycle c with the detector's epoch is written to the lowest
+  free bank when at least two banks are free during cycle c, and that bank is
+  current from cycle c + 1. Otherwise it is dropped. A publish with an older
+  epoch is dropped.
+- A flagged word that reloads the levels writes ``TABLE_INIT`` of the active
+  configuration into the lowest free bank at ``t_f + 11`` and takes it as the
+  current bank. A flagged word without a reload keeps the current bank. From
+  ``t_f + 11`` the detector's epoch is that of the flagged word, so a publish
+  in that cycle is of an older epoch and is dropped.
+- After ``rst_n`` bank 0 is current and holds the reset values of
+  ``TABLE_INIT``.
+
+An ordinary publish leaves a bank free, and the commit rule below keeps the
+words before a flagged word out of the detector by the next commit, so a
+flagged word always finds a free bank.
+
+Commits in the MLSE build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flag is in flight from ``t_f + 1`` until the cycle of the flagged word's
+publish, ``s_f + 9``, inclusive, and ``STATUS.IN_FLIGHT`` shows it. A commit
+is taken only at a block-start word that arrives after that cycle. In the
+DFE build the same rule gives the 27 cycles stated above. Note that the
+flagged word's publish waits for word ``f + WL``, so a commit can stay
+pending while the input is idle.
+
+Registers of the MLSE build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x0A0
+     - ``MLSE_CFG``
+     - RO
+     - [6:0] MLSE_BLOCK, [13:8] MLSE_ACQ, [21:16] MLSE_TB. Zero in the DFE
+       build
+   * - 0x500 + 4*(4i + j)
+     - ``TABLE_INIT_ij`` S
+     - RW
+     - signed ``Y_W`` bits sign-extended. Reset ``LEVEL_j`` reset value (no
+       intersymbol interference). Unmapped in the DFE build
+   * - 0x580 + 4*(4i + j)
+     - ``TABLE_RB_ij``
+     - RO
+     - entry ``T[i][j]`` from the snapshot, under the snapshot rule of the
+       coefficients. Unmapped in the DFE build
+
+Untruncated reference
+~~~~~~~~~~~~~~~~~~~~~
+
+For acceptance the reference model also runs one Viterbi over the whole record
+from the first symbol after ``rst_n``, with the same branch metrics (each
+symbol with the table its block used) and unbounded path metrics. At least
+99.99% of the MLSE decisions must agree with it. Where the four survivors of
+a window, traced back from its last stage, merge at or before the last symbol
+of its block, the block's decisions must equal the untruncated ones.
+
 Rules for parts not built yet
 -----------------------------
 
-The start-point search of training and the MLSE build are not in this
-release. The rules below
-are fixed now so that they are built and tested as stated.
+The start-point search of training is not in this release. The rule below
+is fixed now so that it is built and tested as stated.
 
 - Training start points. Before the self-synchronizing checker locks,
   adaptation is held, and the tap, levels and thresholds step through a small
@@ -706,10 +922,3 @@ are fixed now so that they are built and tested as stated.
   levels) until the checker locks. Training then starts from the unity
   cursor tap. A record with a differential delay of one symbol and a split of
   0.5 must lock and train within the convergence budget of 2^18 symbols.
-- MLSE gain reference. The current-symbol swing ``T[0][3] - T[0][0]`` is held at
-  its register value and those two entries move together. Every other entry
-  adapts, ``T[3][3]`` included. Holding ``T[0][0]`` and ``T[3][3]`` alone lets
-  joint adaptation drift toward a 1+D target that detects worse.
-- MLSE table banks. The table has three banks. An ordinary publish may take a
-  bank only when another bank stays free, so that a commit always finds a free
-  bank for its initial table while older blocks still decode with theirs.
