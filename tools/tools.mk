@@ -30,11 +30,11 @@ ASAP7_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,\
   fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
 SYNTH_THREADS ?= $(shell nproc)
 # Units kept as modules so that the cell report counts each one
-SYNTH_UNITS := tme_ingress tme_ffe tme_dfe tme_slicer tme_adapt tme_mon_csr
-# $(1) file list, $(2) parameters, $(3) output folder
+SYNTH_UNITS := tme_ingress tme_ffe tme_slicer tme_adapt tme_mon_csr
+# $(1) file list, $(2) parameters, $(3) output folder, $(4) decision unit (tme_dfe or tme_mlse)
 SYNTH = gatesyn --top tme_edc $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
   -D TME_USE_MACROS \
   --threads $(SYNTH_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/tme_edc.sdc --same-polarity \
-  $(foreach unit,$(SYNTH_UNITS),--keep $(unit)) \
+  $(foreach unit,$(SYNTH_UNITS) $(4),--keep $(unit)) \
   --stat $(3)/cells.txt -o $(3)/tme_edc.v $(2) -F $(1) > $(3)/synth.log 2>&1
