@@ -127,6 +127,18 @@ module tme_dfe #(
     publish_feedback <= {publish_feedback[PUBLISH_DELAY-2:1], round_products(publish_product)};
   end
 
+  // LEVELS OF EACH WORD
+  // The levels travel beside the feedback set they came from, so every word
+  // leaves with the levels its decisions used.
+  logic [ PUBLISH_DELAY-1:0][HYPOTHESES*Y_W-1:0] publish_level;
+  logic [HYPOTHESES*Y_W-1:0]                     level_active;
+  logic [HYPOTHESES*Y_W-1:0]                     level_pending;
+  logic [HYPOTHESES*Y_W-1:0]                     word_level;
+
+  always_ff @(posedge clk) begin
+    publish_level <= {publish_level[PUBLISH_DELAY-2:0], level.level};
+  end
+
   // WORD SETTINGS
   logic                         word_flag;
   logic                         word_start;
@@ -156,12 +168,15 @@ module tme_dfe #(
     if (word_reload) begin
       word_feedback  = reload_feedback;
       word_threshold = reload_threshold;
+      word_level     = pack_levels(cfg.active.level);
     end else if (word_start && !word_flag) begin
       word_feedback  = feedback_pending;
       word_threshold = threshold_pending;
+      word_level     = level_pending;
     end else begin
       word_feedback  = feedback_active;
       word_threshold = threshold_active;
+      word_level     = level_active;
     end
   end
 
@@ -177,6 +192,8 @@ module tme_dfe #(
       pam4              <= RESET_CFG.pam4;
       feedback_active   <= RESET_FEEDBACK;
       feedback_pending  <= RESET_FEEDBACK;
+      level_active      <= pack_levels(RESET_CFG.level);
+      level_pending     <= pack_levels(RESET_CFG.level);
       threshold_active  <= RESET_THRESHOLD;
       threshold_pending <= RESET_THRESHOLD;
     end else begin
@@ -184,12 +201,15 @@ module tme_dfe #(
       pam4  <= word_pam4;
       if (in.valid) begin
         feedback_active  <= word_feedback;
+        level_active     <= word_level;
         threshold_active <= word_threshold;
       end
       if (feedback_take) begin
         feedback_pending <= publish_feedback[PUBLISH_DELAY-1];
+        level_pending    <= publish_level[PUBLISH_DELAY-1];
       end else if (word_flag) begin
         feedback_pending <= word_feedback;
+        level_pending    <= word_level;
       end
       if (threshold_take) begin
         threshold_pending <= threshold_set_t'(thr.thr);
@@ -215,6 +235,7 @@ module tme_dfe #(
   logic           [P*Y_W-1:0] s1_data;
   effective_set_t             s1_effective;
   feedback_set_t              s1_feedback;
+  logic           [4*Y_W-1:0] s1_level;
   logic                       s1_pam4;
   logic                       s1_clear;
 
@@ -231,6 +252,7 @@ module tme_dfe #(
     s1_data      <= in.data;
     s1_effective <= word_effective;
     s1_feedback  <= word_feedback;
+    s1_level     <= word_level;
     s1_pam4      <= word_pam4;
     s1_clear     <= word_flag && cfg.active.mod_change;
   end
@@ -260,6 +282,7 @@ module tme_dfe #(
   tme_pkg::tag_t                        s2_tag;
   logic          [P*Y_W-1:0]            s2_data;
   feedback_set_t                        s2_feedback;
+  logic          [4*Y_W-1:0]            s2_level;
   logic                                 s2_clear;
   logic          [    P-1:0][MAP_W-1:0] s2_map;
 
@@ -275,6 +298,7 @@ module tme_dfe #(
     s2_tag      <= s1_tag;
     s2_data     <= s1_data;
     s2_feedback <= s1_feedback;
+    s2_level    <= s1_level;
     s2_clear    <= s1_clear;
     s2_map      <= symbol_map;
   end
@@ -295,12 +319,14 @@ module tme_dfe #(
   tme_pkg::tag_t [PREFIX_STAGES:0]            side_tag;
   logic          [PREFIX_STAGES:0][P*Y_W-1:0] side_data;
   feedback_set_t [PREFIX_STAGES:0]            side_feedback;
+  logic          [PREFIX_STAGES:0][4*Y_W-1:0] side_level;
   logic          [PREFIX_STAGES:0]            side_clear;
 
   assign side_valid[0] = s2_valid;
   assign side_tag[0] = s2_tag;
   assign side_data[0] = s2_data;
   assign side_feedback[0] = s2_feedback;
+  assign side_level[0] = s2_level;
   assign side_clear[0] = s2_clear;
 
   always_ff @(posedge clk) begin
@@ -315,6 +341,7 @@ module tme_dfe #(
     side_tag[PREFIX_STAGES:1]      <= side_tag[PREFIX_STAGES-1:0];
     side_data[PREFIX_STAGES:1]     <= side_data[PREFIX_STAGES-1:0];
     side_feedback[PREFIX_STAGES:1] <= side_feedback[PREFIX_STAGES-1:0];
+    side_level[PREFIX_STAGES:1]    <= side_level[PREFIX_STAGES-1:0];
     side_clear[PREFIX_STAGES:1]    <= side_clear[PREFIX_STAGES-1:0];
   end
 
@@ -362,6 +389,7 @@ module tme_dfe #(
   logic          [P*SYMBOL_W-1:0] out_decision;
   logic          [  SYMBOL_W-1:0] out_previous;
   logic          [     P*X_W-1:0] out_slicer_in;
+  logic          [     4*Y_W-1:0] out_level;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,6 +404,7 @@ module tme_dfe #(
     out_decision  <= decision;
     out_previous  <= carry_in;
     out_slicer_in <= slicer_in;
+    out_level     <= side_level[PREFIX_STAGES];
   end
 
   assign out.valid = out_valid;
@@ -383,5 +412,6 @@ module tme_dfe #(
   assign out.decision = out_decision;
   assign out.previous = out_previous;
   assign out.slicer_in = out_slicer_in;
+  assign out.level = out_level;
 
 endmodule

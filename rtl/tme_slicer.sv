@@ -1,7 +1,8 @@
 // Slicer error, Gray demapping, NRZ block packing, threshold control and PRBS training.
 module tme_slicer #(
     parameter int P     = 8,
-    parameter int ADC_W = 8
+    parameter int ADC_W = 8,
+    parameter int BUILD = tme_pkg::BUILD_DFE
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -138,6 +139,38 @@ module tme_slicer #(
     end
   end
 
+  // LEVEL TARGETS
+  // The MLSE build takes the table diagonal that came with the word, so the
+  // level publish path above is left unloaded there.
+  logic [3:0][Y_W-1:0] level_target;
+
+  if (BUILD == BUILD_MLSE) begin : g_word_level
+    assign level_target = in.level;
+  end else begin : g_published_level
+    // verilator lint_off UNUSEDSIGNAL
+    logic [4*Y_W-1:0] unused_word_level;  // equal to level_now, kept for the MLSE build
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_word_level = in.level;
+    assign level_target = level_now;
+  end
+
+  // THRESHOLD-CONTROL LABELS
+  // In the MLSE build every symbol is labelled with its decision. Threshold
+  // control does not take labels yet, so these stay unloaded.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2*P-1:0] atc_label;
+  logic           atc_label_valid;
+  // verilator lint_on UNUSEDSIGNAL
+
+  if (BUILD == BUILD_MLSE) begin : g_mlse_label
+    assign atc_label = in.decision;
+    assign atc_label_valid = 1'b1;
+  end else begin : g_no_label
+    assign atc_label = '0;
+    assign atc_label_valid = 1'b0;
+  end
+
   // TRAINING
   logic [    2*P-1:0]   gray_bits;
   logic [      P-1:0]   nrz_bits;
@@ -197,7 +230,7 @@ module tme_slicer #(
 
     assign decision = in.decision[2*k+:2];
     assign sample = in.slicer_in[k*X_W+:X_W];
-    assign target = level_now[decision_used[2*k+:2]];
+    assign target = level_target[decision_used[2*k+:2]];
     assign difference = (X_W + 1)'(target) - (X_W + 1)'(sample);
 
     always_comb begin
