@@ -1,11 +1,15 @@
-// Adaptation of the FFE coefficients, the DFE tap and the inner levels.
+// Adaptation of the FFE coefficients and of the DFE tap and inner levels or the MLSE table.
 module tme_adapt #(
-    parameter int P       = 100,
-    parameter int NTAPS   = 31,
-    parameter int ADC_W   = 8,
-    parameter int COEF_W  = 12,
-    parameter int SPS     = 1,
-    parameter int MAX_POS = 8
+    parameter int P          = 100,
+    parameter int NTAPS      = 31,
+    parameter int ADC_W      = 8,
+    parameter int COEF_W     = 12,
+    parameter int SPS        = 1,
+    parameter int MAX_POS    = 8,
+    parameter int BUILD      = tme_pkg::BUILD_DFE,
+    parameter int MLSE_BLOCK = tme_pkg::MLSE_BLOCK_DEFAULT,
+    parameter int MLSE_ACQ   = tme_pkg::MLSE_ACQ_DEFAULT,
+    parameter int MLSE_TB    = tme_pkg::MLSE_TB_DEFAULT
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -13,7 +17,8 @@ module tme_adapt #(
           tme_word_if.sink    samples,
           tme_error_if.sink   err,
           tme_coef_if.source  coef,
-          tme_level_if.source level
+          tme_level_if.source level,
+          tme_table_if.source table_publish
 );
 
   localparam int NS = P * SPS;
@@ -26,7 +31,20 @@ module tme_adapt #(
   localparam int EPOCH_W = tme_pkg::EPOCH_W;
   localparam int HIST = NTAPS - 1 + tme_pkg::decision_delay(NTAPS, SPS);
   localparam int BASE_W = $clog2(NS + HIST);
-  localparam int FIFO_DEPTH = tme_pkg::AT_ADAPT_IN - tme_pkg::AT_FFE_IN + 1;
+  localparam bit MLSE = (BUILD == tme_pkg::BUILD_MLSE);
+  localparam int ENTRIES = tme_pkg::TABLE_ENTRIES;
+
+  // REGRESSOR FIFO DEPTH
+  // In the MLSE build word n is read at s_n + 1 = t_(n+WL) + WIN + 18, so up to
+  // WIN + WL + 15 words are held and one more entry keeps the write off the read.
+  localparam int MLSE_HELD = tme_pkg::mlse_window(
+      MLSE_BLOCK, MLSE_ACQ, MLSE_TB
+  ) + tme_pkg::mlse_wait_words(
+      P, MLSE_TB
+  ) + tme_pkg::MLSE_OUT_LAG + 2 - tme_pkg::AT_FFE_IN;
+  localparam int FIFO_DEPTH = MLSE ? (1 << $clog2(
+      MLSE_HELD
+  )) : tme_pkg::AT_ADAPT_IN - tme_pkg::AT_FFE_IN + 1;
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);
 
   localparam tme_pkg::cfg_t DEFAULTS = tme_pkg::cfg_default(P, NTAPS, ADC_W, COEF_W, MAX_POS);
@@ -49,6 +67,16 @@ module tme_adapt #(
   localparam logic [1:0][Y_W-1:0] RESET_INNER = {
     DEFAULTS.level[2][Y_W-1:0], DEFAULTS.level[1][Y_W-1:0]
   };
+
+  function automatic logic [ENTRIES-1:0][Y_W-1:0] reset_table();
+    logic [ENTRIES-1:0][Y_W-1:0] value;
+    for (int e = 0; e < ENTRIES; e++) begin
+      value[e] = DEFAULTS.table_init[e][Y_W-1:0];
+    end
+    return value;
+  endfunction
+
+  localparam logic [ENTRIES-1:0][Y_W-1:0] RESET_TABLE = reset_table();
 
   // SETTINGS PER STAGE
   typedef struct packed {
@@ -105,8 +133,8 @@ module tme_adapt #(
 
   // A stage takes its settings from the active copy while the flagged word is
   // one stage ahead of it, so each word runs with its own epoch's settings.
-  // The active copy holds still from t_n + 1 to t_n + 27 for a flagged word n,
-  // because commits are at least 27 cycles apart.
+  // The active copy holds still from t_n + 1 until the publish of a flagged
+  // word n, because no commit is taken while its flag is in flight.
   // verilator lint_off UNUSEDSIGNAL
   // Each stage reads only its own fields, and synthesis removes the rest.
   setting_t setting    [19:25];
@@ -211,8 +239,9 @@ module tme_adapt #(
   end
 
   // REGRESSOR FIFO
-  // Word n is written at t_n + 3 and read at t_n + 18, so at most 16 words are
-  // held and a write never meets the read of the same entry.
+  // Words are written in order at t_n + 3 and read in order when their errors
+  // arrive, at t_n + 18 in the DFE build (16 words held) and at s_n + 1 in the
+  // MLSE build. The depth keeps a write off the entry being read.
   logic [FIFO_ADDR_W-1:0] write_pointer;
   logic [FIFO_ADDR_W-1:0] read_pointer;
   logic [NS*ADC_W-1:0]    word_19;
@@ -327,47 +356,107 @@ module tme_adapt #(
       .accumulator(accumulator)
   );
 
-  // TAP AND LEVELS
-  logic [             1:0][Y_W-1:0] inner_25;
-  logic [             1:0][Y_W-1:0] inner_init;
-  logic [tme_pkg::B_W-1:0]          tap;
-  logic                             update_level_23;
-  logic                             reload_level_23;
-  logic                             update_tap_25;
-  logic                             reload_tap_25;
+  // TAP AND LEVELS OR TABLE
+  logic [3:0][Y_W-1:0] level_25;  // L0 to L3 after the word at stage 25
+  logic [tme_pkg::B_W-1:0] tap;
 
-  assign inner_init = {cfg.active.level[2][Y_W-1:0], cfg.active.level[1][Y_W-1:0]};
-  assign update_level_23 = valid_q[23] && !control_q[23].freeze && setting[23].adapt_lvl
-      && setting[23].pam4;
-  assign reload_level_23 = valid_q[23] && control_q[23].reload_lvl;
-  assign update_tap_25 = valid_q[25] && !control_q[25].freeze && setting[25].adapt_tap;
-  assign reload_tap_25 = valid_q[25] && control_q[25].reload_lvl;
+  if (!MLSE) begin : g_level
+    logic [1:0][Y_W-1:0] inner_25;
+    logic [1:0][Y_W-1:0] inner_init;
+    logic                update_level_23;
+    logic                reload_level_23;
+    logic                update_tap_25;
+    logic                reload_tap_25;
 
-  tme_adapt_level #(
-      .ADC_W      (ADC_W),
-      .MAX_POS    (MAX_POS),
-      .RESET_TAP  (RESET_TAP),
-      .RESET_INNER(RESET_INNER)
-  ) u_level (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .error_19       (error_19),
-      .decision_19    (decision_19),
-      .previous_19    (previous_19),
-      .active_19      (active_19),
-      .outer_low_21   (setting[21].level_low),
-      .outer_high_21  (setting[21].level_high),
-      .step_level_21  (setting[21].step_lvl),
-      .update_level_23(update_level_23),
-      .reload_23      (reload_level_23),
-      .init_inner     (inner_init),
-      .step_tap_24    (setting[24].step_tap),
-      .update_tap_25  (update_tap_25),
-      .reload_25      (reload_tap_25),
-      .init_tap       (cfg.active.tap_init[tme_pkg::B_W-1:0]),
-      .inner_25       (inner_25),
-      .tap            (tap)
-  );
+    assign inner_init = {cfg.active.level[2][Y_W-1:0], cfg.active.level[1][Y_W-1:0]};
+    assign update_level_23 = valid_q[23] && !control_q[23].freeze && setting[23].adapt_lvl
+        && setting[23].pam4;
+    assign reload_level_23 = valid_q[23] && control_q[23].reload_lvl;
+    assign update_tap_25 = valid_q[25] && !control_q[25].freeze && setting[25].adapt_tap;
+    assign reload_tap_25 = valid_q[25] && control_q[25].reload_lvl;
+
+    tme_adapt_level #(
+        .ADC_W      (ADC_W),
+        .MAX_POS    (MAX_POS),
+        .RESET_TAP  (RESET_TAP),
+        .RESET_INNER(RESET_INNER)
+    ) u_level (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .error_19       (error_19),
+        .decision_19    (decision_19),
+        .previous_19    (previous_19),
+        .active_19      (active_19),
+        .outer_low_21   (setting[21].level_low),
+        .outer_high_21  (setting[21].level_high),
+        .step_level_21  (setting[21].step_lvl),
+        .update_level_23(update_level_23),
+        .reload_23      (reload_level_23),
+        .init_inner     (inner_init),
+        .step_tap_24    (setting[24].step_tap),
+        .update_tap_25  (update_tap_25),
+        .reload_25      (reload_tap_25),
+        .init_tap       (cfg.active.tap_init[tme_pkg::B_W-1:0]),
+        .inner_25       (inner_25),
+        .tap            (tap)
+    );
+
+    assign level_25 = {setting[25].level_high, inner_25[1], inner_25[0], setting[25].level_low};
+
+    // The table publish is idle in the DFE build.
+    assign table_publish.valid = 1'b0;
+    assign table_publish.table_entry = '0;
+  end else begin : g_table
+    logic [ENTRIES-1:0][Y_W-1:0] table_25;
+    logic [ENTRIES-1:0][Y_W-1:0] publish_table;
+    logic [ENTRIES-1:0][Y_W-1:0] table_init;
+    logic update_table_23;
+    logic reload_table_23;
+
+    always_comb begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        table_init[e] = cfg.active.table_init[e][Y_W-1:0];
+      end
+    end
+
+    assign update_table_23 = valid_q[23] && !control_q[23].freeze && setting[23].adapt_lvl;
+    assign reload_table_23 = valid_q[23] && control_q[23].reload_lvl;
+
+    tme_adapt_table #(
+        .ADC_W      (ADC_W),
+        .MAX_POS    (MAX_POS),
+        .RESET_TABLE(RESET_TABLE)
+    ) u_table (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .error_19   (error_19),
+        .decision_19(decision_19),
+        .previous_19(previous_19),
+        .active_19  (active_19),
+        .step_21    (setting[21].step_lvl),
+        .update_23  (update_table_23),
+        .reload_23  (reload_table_23),
+        .init_table (table_init),
+        .table_25   (table_25)
+    );
+
+    // There is no DFE tap, and the level publish carries the table diagonal.
+    for (genvar l = 0; l < 4; l++) begin : g_diagonal
+      assign level_25[l] = table_25[5*l];
+    end
+    assign tap = '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        publish_table <= RESET_TABLE;
+      end else if (valid_q[25]) begin
+        publish_table <= table_25;
+      end
+    end
+
+    assign table_publish.valid = valid_q[26];
+    assign table_publish.table_entry = publish_table;
+  end
 
   // PUBLISH
   logic [EPOCH_W-1:0] publish_epoch;
@@ -384,7 +473,7 @@ module tme_adapt #(
       };
     end else if (valid_q[25]) begin
       publish_epoch <= control_q[25].epoch;
-      publish_level <= {setting[25].level_high, inner_25[1], inner_25[0], setting[25].level_low};
+      publish_level <= level_25;
     end
   end
 
@@ -396,7 +485,9 @@ module tme_adapt #(
 
   assign level.valid = valid_q[26];
   assign level.epoch = publish_epoch;
-  assign level.tap   = tap;
+  assign level.tap = tap;
   assign level.level = publish_level;
+
+  assign table_publish.epoch = publish_epoch;
 
 endmodule

@@ -6,6 +6,7 @@ tme_decision_if.sv
 tme_error_if.sv
 tme_coef_if.sv
 tme_level_if.sv
+tme_table_if.sv
 tme_thr_if.sv
 tme_train_if.sv
 tme_ram_1r1w.sv
@@ -26,6 +27,7 @@ tme_adapt_regressor.sv
 tme_adapt_gradient.sv
 tme_adapt_ffe_acc.sv
 tme_adapt_level.sv
+tme_adapt_table.sv
 tme_adapt.sv
 tme_csr_apb.sv
 tme_csr_regs.sv

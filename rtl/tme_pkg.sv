@@ -29,6 +29,13 @@ package tme_pkg;
   localparam int COMMIT_GAP = 27;
   localparam int TRAIN_ENGINE_CYCLES = 512;  // lock allowed this long after a restart
 
+  // MLSE BUILD
+  localparam int MLSE_BLOCK_DEFAULT = 50;
+  localparam int MLSE_ACQ_DEFAULT = 16;
+  localparam int MLSE_TB_DEFAULT = 16;
+  localparam int MLSE_OUT_LAG = 17;  // s_n = t_u + WIN + MLSE_OUT_LAG
+  localparam int TABLE_ENTRIES = 16;  // T[i][j] at entry 4*i + j
+
   // ENUMERATIONS
   typedef enum logic [1:0] {
     ALG_LMS             = 2'd0,
@@ -93,6 +100,7 @@ package tme_pkg;
     logic [30:0] prbs_poly;
     logic [15:0] relock_win;
     logic [15:0] relock_limit;
+    logic [15:0][FIELD_W-1:0] table_init;  // MLSE table, entry 4*i+j
   } cfg_t;
 
   // DERIVED SIZES
@@ -102,6 +110,15 @@ package tme_pkg;
 
   function automatic int default_cursor(input int ntaps);
     return (ntaps - 1) / 2;
+  endfunction
+
+  function automatic int mlse_window(input int block, input int acq, input int tb);
+    return acq + block + tb;
+  endfunction
+
+  // Words that must follow a word before its last window is complete
+  function automatic int mlse_wait_words(input int p, input int tb);
+    return 1 + (tb - 1) / p;
   endfunction
 
   // REGISTER DEFAULTS
@@ -153,6 +170,9 @@ package tme_pkg;
     cfg.prbs_poly = 31'h4800_0000;
     cfg.relock_win = 16'd16;
     cfg.relock_limit = 16'd400;
+    for (int entry = 0; entry < 16; entry++) begin
+      cfg.table_init[entry] = cfg.level[entry%4];
+    end
     return cfg;
   endfunction
 
