@@ -4,7 +4,8 @@ module tme_csr_commit #(
     parameter int NTAPS   = 31,
     parameter int ADC_W   = 8,
     parameter int COEF_W  = 12,
-    parameter int MAX_POS = 8
+    parameter int MAX_POS = 8,
+    parameter int BUILD   = tme_pkg::BUILD_DFE
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,9 @@ module tme_csr_commit #(
     input logic          reload_ffe,
     input logic          reload_lvl,
     input tme_pkg::cfg_t shadow,
+
+    input logic                        coef_valid,  // adaptation publish
+    input logic [tme_pkg::EPOCH_W-1:0] coef_epoch,
 
     output logic                        pending,
     output logic                        in_flight,
@@ -92,13 +96,47 @@ module tme_csr_commit #(
   // FLAG IN FLIGHT AND EPOCH
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flight_q <= '0;
-      epoch_q  <= '0;
+      epoch_q <= '0;
     end else if (take) begin
-      flight_q <= FLIGHT_CYCLES;
-      epoch_q  <= epoch_q + 1'b1;
-    end else if (in_flight) begin
-      flight_q <= flight_q - 1'b1;
+      epoch_q <= epoch_q + 1'b1;
+    end
+  end
+
+  if (BUILD == tme_pkg::BUILD_MLSE) begin : g_flight_to_publish
+    // The flagged word's publish ends the flight. Its decisions wait for later
+    // words, so no fixed count covers it. The first publish tagged with the
+    // active epoch is always the flagged word's own, because publishes come in
+    // word order and the flagged word opens its epoch.
+    logic flag_published;
+
+    assign flag_published = in_flight && coef_valid && (coef_epoch == epoch_q);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flight_q <= '0;
+      end else if (take) begin
+        flight_q <= FLIGHT_W'(1);
+      end else if (flag_published) begin
+        flight_q <= '0;
+      end
+    end
+  end else begin : g_flight_count
+    // verilator lint_off UNUSEDSIGNAL
+    logic                        unused_coef_valid;
+    logic [tme_pkg::EPOCH_W-1:0] unused_coef_epoch;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_coef_valid = coef_valid;
+    assign unused_coef_epoch = coef_epoch;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flight_q <= '0;
+      end else if (take) begin
+        flight_q <= FLIGHT_CYCLES;
+      end else if (in_flight) begin
+        flight_q <= flight_q - 1'b1;
+      end
     end
   end
 

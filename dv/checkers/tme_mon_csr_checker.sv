@@ -1,5 +1,7 @@
 // Protocol and commit assertions for the register block.
-module tme_mon_csr_checker (
+module tme_mon_csr_checker #(
+    parameter int BUILD = tme_pkg::BUILD_DFE
+) (
     input logic clk,
     input logic rst_n,
     input logic presetn,
@@ -34,7 +36,10 @@ module tme_mon_csr_checker (
 
     input logic [tme_csr_pkg::IRQ_W-1:0] irq_status,
     input logic [tme_csr_pkg::IRQ_W-1:0] irq_enable,
-    input logic                          irq
+    input logic                          irq,
+
+    input logic                        coef_valid,  // adaptation publish
+    input logic [tme_pkg::EPOCH_W-1:0] coef_epoch
 );
 
   localparam int GAP = tme_pkg::COMMIT_GAP;
@@ -87,18 +92,37 @@ module tme_mon_csr_checker (
   assert property (@(posedge clk) take |-> word && block_start && pending && presetn)
   else $error("commit taken outside a valid block start with a pending commit");
 
-  a_take_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* GAP - 1])
-  else $error("commits closer than the commit gap");
+  if (BUILD == tme_pkg::BUILD_DFE) begin : g_dfe_gap
+    a_take_gap :
+    assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* GAP - 1])
+    else $error("commits closer than the commit gap");
+
+    a_in_flight_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take |=> in_flight [* GAP - 1] ##1 !in_flight)
+    else $error("in-flight window is not the commit gap");
+  end else begin : g_mlse_flight
+    // MLSE build: the flight ends with the first publish of the new epoch.
+    logic flag_publish;
+    assign flag_publish = in_flight && coef_valid && (coef_epoch == epoch);
+
+    a_in_flight_until_publish :
+    assert property (@(posedge clk) disable iff (!rst_n) in_flight && !flag_publish |=> in_flight)
+    else $error("flag in flight ended before the flagged word's publish");
+
+    a_in_flight_ends_at_publish :
+    assert property (@(posedge clk) disable iff (!rst_n) flag_publish |=> !in_flight)
+    else $error("flag still in flight after the flagged word's publish");
+
+    a_take_starts_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) take |=> in_flight)
+    else $error("commit taken without a flag in flight");
+  end
 
   a_take_not_in_flight :
   assert property (@(posedge clk) in_flight |-> !take)
   else $error("commit taken while a flag is in flight");
 
-  a_in_flight_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take |=> in_flight [* GAP - 1] ##1 !in_flight)
-  else $error("in-flight window is not the commit gap");
 
   a_pending_from_go :
   assert property (@(posedge clk) !pending ##1 pending |-> $past(commit_go))
@@ -170,7 +194,9 @@ module tme_mon_csr_checker (
 
 endmodule
 
-bind tme_mon_csr tme_mon_csr_checker u_checker (
+bind tme_mon_csr tme_mon_csr_checker #(
+    .BUILD(BUILD)
+) u_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .presetn    (presetn),
@@ -197,6 +223,8 @@ bind tme_mon_csr tme_mon_csr_checker u_checker (
     .dd_now     (cfg.dd_now),
     .lock_event (train.lock_event),
     .loss_event (train.loss_event),
+    .coef_valid (coef.valid),
+    .coef_epoch (coef.epoch),
     .irq_status (irq_status),
     .irq_enable (irq_enable),
     .irq        (irq)
