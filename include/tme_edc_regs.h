@@ -238,4 +238,20 @@
 #define TME_EDC_PRBS_ERRORS_OFFSET       0x300u
 #define TME_EDC_PRBS_BITS_OFFSET         0x304u
 
+/* MLSE BUILD */
+/* MLSE_CFG reads zero in the DFE build, where the tables are unmapped. */
+#define TME_EDC_MLSE_CFG_OFFSET          0x0A0u
+#define TME_EDC_MLSE_CFG_BLOCK_MASK      0x0000007Fu
+#define TME_EDC_MLSE_CFG_BLOCK_SHIFT     0
+#define TME_EDC_MLSE_CFG_ACQ_MASK        0x00003F00u
+#define TME_EDC_MLSE_CFG_ACQ_SHIFT       8
+#define TME_EDC_MLSE_CFG_TB_MASK         0x003F0000u
+#define TME_EDC_MLSE_CFG_TB_SHIFT        16
+
+/* Entry T[i][j] of the table, shadow and snapshot readback */
+#define TME_EDC_TABLE_INIT_OFFSET(i, j)  (0x500u + 4u * (4u * (unsigned)(i) + (unsigned)(j)))
+#define TME_EDC_TABLE_RB_OFFSET(i, j)    (0x580u + 4u * (4u * (unsigned)(i) + (unsigned)(j)))
+#define TME_EDC_TABLE_VALUE_MASK         0x0000FFFFu
+#define TME_EDC_TABLE_VALUE_SHIFT        0
+
 #endif

@@ -51,6 +51,17 @@ package tme_csr_pkg;
   localparam logic [ADDR_W-1:0] PRBS_BITS_OFFSET = 12'h304;
   localparam logic [ADDR_W-1:0] WINDOW_BASE = 12'h200;  // datapath windows from here up
 
+  // MLSE BUILD REGISTERS
+  localparam logic [ADDR_W-1:0] MLSE_CFG_OFFSET = 12'h0A0;
+  localparam logic [ADDR_W-1:0] TABLE_INIT_BASE = 12'h500;
+  localparam logic [ADDR_W-1:0] TABLE_RB_BASE = 12'h580;
+  localparam int MLSE_BLOCK_LSB = 0;
+  localparam int MLSE_BLOCK_W = 7;
+  localparam int MLSE_ACQ_LSB = 8;
+  localparam int MLSE_ACQ_W = 6;
+  localparam int MLSE_TB_LSB = 16;
+  localparam int MLSE_TB_W = 6;
+
   // CONSTANT REGISTERS
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h544D_4501;
 

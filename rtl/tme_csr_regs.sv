@@ -2,13 +2,16 @@
 module tme_csr_regs
   import tme_csr_pkg::*;
 #(
-    parameter int P       = 100,
-    parameter int NTAPS   = 31,
-    parameter int ADC_W   = 8,
-    parameter int COEF_W  = 12,
-    parameter int SPS     = 1,
-    parameter int MAX_POS = 8,
-    parameter int BUILD   = tme_pkg::BUILD_DFE
+    parameter int P          = 100,
+    parameter int NTAPS      = 31,
+    parameter int ADC_W      = 8,
+    parameter int COEF_W     = 12,
+    parameter int SPS        = 1,
+    parameter int MAX_POS    = 8,
+    parameter int BUILD      = tme_pkg::BUILD_DFE,
+    parameter int MLSE_BLOCK = tme_pkg::MLSE_BLOCK_DEFAULT,
+    parameter int MLSE_ACQ   = tme_pkg::MLSE_ACQ_DEFAULT,
+    parameter int MLSE_TB    = tme_pkg::MLSE_TB_DEFAULT
 ) (
     input logic clk,
     input logic presetn,
@@ -49,7 +52,8 @@ module tme_csr_regs
     input  logic [NTAPS*COEF_W-1:0] snap_coef,
     input  logic [tme_pkg::B_W-1:0] snap_tap,
     input  logic [ 4*(ADC_W+4)-1:0] snap_level,
-    input  logic [ 3*(ADC_W+4)-1:0] snap_thr
+    input  logic [ 3*(ADC_W+4)-1:0] snap_thr,
+    input  logic [16*(ADC_W+4)-1:0] snap_table
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -72,6 +76,20 @@ module tme_csr_regs
     value[BUILD_MLSE_BIT] = (BUILD == tme_pkg::BUILD_MLSE);
     return value;
   endfunction
+
+  // MLSE_CFG REGISTER
+  function automatic logic [DATA_W-1:0] mlse_cfg_value();
+    logic [DATA_W-1:0] value;
+    value = '0;
+    if (BUILD == tme_pkg::BUILD_MLSE) begin
+      value[MLSE_BLOCK_LSB+:MLSE_BLOCK_W] = MLSE_BLOCK_W'(MLSE_BLOCK);
+      value[MLSE_ACQ_LSB+:MLSE_ACQ_W] = MLSE_ACQ_W'(MLSE_ACQ);
+      value[MLSE_TB_LSB+:MLSE_TB_W] = MLSE_TB_W'(MLSE_TB);
+    end
+    return value;
+  endfunction
+
+  localparam logic [DATA_W-1:0] MLSE_CFG_VALUE = mlse_cfg_value();
 
   // FIELD HELPERS
   function automatic logic fits_signed(input logic [DATA_W-1:0] value, input int width,
@@ -124,6 +142,21 @@ module tme_csr_regs
       && (address[ADDR_W-1:ARRAY_LSB] == COEF_INIT_BASE[ADDR_W-1:ARRAY_LSB]);
   assign coef_rb_hit = array_aligned && (int'(index) < NTAPS)
       && (address[ADDR_W-1:ARRAY_LSB] == COEF_RB_BASE[ADDR_W-1:ARRAY_LSB]);
+
+  // MLSE TABLE DECODE
+  // Both tables are unmapped in the DFE build.
+  logic table_init_hit;
+  logic table_rb_hit;
+
+  if (BUILD == tme_pkg::BUILD_MLSE) begin : g_table_decode
+    assign table_init_hit = array_aligned && (int'(index) < tme_pkg::TABLE_ENTRIES)
+        && (address[ADDR_W-1:ARRAY_LSB] == TABLE_INIT_BASE[ADDR_W-1:ARRAY_LSB]);
+    assign table_rb_hit = array_aligned && (int'(index) < tme_pkg::TABLE_ENTRIES)
+        && (address[ADDR_W-1:ARRAY_LSB] == TABLE_RB_BASE[ADDR_W-1:ARRAY_LSB]);
+  end else begin : g_no_table_decode
+    assign table_init_hit = 1'b0;
+    assign table_rb_hit   = 1'b0;
+  end
 
   // READ VALUES AND ACCESS CLASS
   always_comb begin
@@ -310,6 +343,10 @@ module tme_csr_regs
         register_value = prbs_bits;
         read_only = 1'b1;
       end
+      MLSE_CFG_OFFSET: begin
+        register_value = MLSE_CFG_VALUE;
+        read_only = 1'b1;
+      end
       default: begin
         if (coef_init_hit) begin
           for (int tap = 0; tap < NTAPS; tap++) begin
@@ -327,6 +364,22 @@ module tme_csr_regs
           end
           read_only = 1'b1;
           readback  = 1'b1;
+        end else if (table_init_hit) begin
+          for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+            if (int'(index) == entry) begin
+              register_value[FIELD_LOW_LSB+:FIELD_W] = shadow_q.table_init[entry];
+            end
+          end
+          shadow_register = 1'b1;
+        end else if (table_rb_hit) begin
+          for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+            if (int'(index) == entry) begin
+              register_value[FIELD_LOW_LSB+:FIELD_W] =
+                  extend_field(DATA_W'(snap_table[entry*Y_W+:Y_W]), Y_W);
+            end
+          end
+          read_only = 1'b1;
+          readback  = 1'b1;
         end else begin
           mapped = 1'b0;
         end
@@ -340,7 +393,8 @@ module tme_csr_regs
     end
   end
 
-  assign window = mapped && (address >= WINDOW_BASE);
+  // TABLE_INIT lies above the window base but is a shadow register.
+  assign window = mapped && (address >= WINDOW_BASE) && !table_init_hit;
   assign commit_register = (address == COMMIT_OFFSET);
 
   // BYTE MERGE
@@ -405,6 +459,8 @@ module tme_csr_regs
       default: begin
         if (coef_init_hit) begin
           legal = fits_signed(merged >> FIELD_LOW_LSB, COEF_W, FIELD_W);
+        end else if (table_init_hit) begin
+          legal = fits_signed(merged >> FIELD_LOW_LSB, Y_W, FIELD_W);
         end
       end
     endcase
@@ -509,6 +565,13 @@ module tme_csr_regs
             for (int tap = 0; tap < NTAPS; tap++) begin
               if (int'(index) == tap) begin
                 shadow_q.coef_init[tap] <= merged[FIELD_LOW_LSB+:FIELD_W];
+              end
+            end
+          end
+          if (table_init_hit) begin
+            for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+              if (int'(index) == entry) begin
+                shadow_q.table_init[entry] <= merged[FIELD_LOW_LSB+:FIELD_W];
               end
             end
           end

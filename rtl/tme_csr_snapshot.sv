@@ -12,12 +12,14 @@ module tme_csr_snapshot #(
     input logic [tme_pkg::B_W-1:0] tap_bus,
     input logic [       4*Y_W-1:0] level_bus,
     input logic [       3*Y_W-1:0] thr_bus,
+    input logic [      16*Y_W-1:0] table_bus,
 
     output logic                    taken,
     output logic [NTAPS*COEF_W-1:0] coef,
     output logic [tme_pkg::B_W-1:0] tap,
     output logic [       4*Y_W-1:0] level,
-    output logic [       3*Y_W-1:0] thr
+    output logic [       3*Y_W-1:0] thr,
+    output logic [      16*Y_W-1:0] table_rb
 );
 
   logic capture_q;
@@ -42,6 +44,14 @@ module tme_csr_snapshot #(
       tap   <= tap_bus;
       level <= level_bus;
       thr   <= thr_bus;
+    end
+  end
+
+  // MLSE TABLE
+  // Only the MLSE build reads the table, so synthesis removes it from the DFE build.
+  always_ff @(posedge clk) begin
+    if (capture_q) begin
+      table_rb <= table_bus;
     end
   end
 

@@ -2,13 +2,16 @@
 module tme_mon_csr
   import tme_csr_pkg::*;
 #(
-    parameter int P       = 100,
-    parameter int NTAPS   = 31,
-    parameter int ADC_W   = 8,
-    parameter int COEF_W  = 12,
-    parameter int SPS     = 1,
-    parameter int MAX_POS = 8,
-    parameter int BUILD   = tme_pkg::BUILD_DFE
+    parameter int P          = 100,
+    parameter int NTAPS      = 31,
+    parameter int ADC_W      = 8,
+    parameter int COEF_W     = 12,
+    parameter int SPS        = 1,
+    parameter int MAX_POS    = 8,
+    parameter int BUILD      = tme_pkg::BUILD_DFE,
+    parameter int MLSE_BLOCK = tme_pkg::MLSE_BLOCK_DEFAULT,
+    parameter int MLSE_ACQ   = tme_pkg::MLSE_ACQ_DEFAULT,
+    parameter int MLSE_TB    = tme_pkg::MLSE_TB_DEFAULT
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,16 +38,12 @@ module tme_mon_csr
     tme_cfg_if.source cfg,
     tme_coef_if.sink  coef,
     tme_level_if.sink level,
+    tme_table_if.sink table_bus,
     tme_thr_if.sink   thr,
     tme_train_if.sink train
 );
 
   localparam int Y_W = ADC_W + 4;
-
-  // BUILD CHECK
-  if (BUILD != tme_pkg::BUILD_DFE) begin : g_build_check
-    $error("only the DFE build is available in this release");
-  end
 
   logic                                 write_enable;
   logic                                 write_error;
@@ -74,6 +73,7 @@ module tme_mon_csr
   logic          [    tme_pkg::B_W-1:0] snap_tap;
   logic          [           4*Y_W-1:0] snap_level;
   logic          [           3*Y_W-1:0] snap_thr;
+  logic          [          16*Y_W-1:0] snap_table;
 
   // APB SLAVE
   tme_csr_apb u_apb (
@@ -93,13 +93,16 @@ module tme_mon_csr
 
   // REGISTERS
   tme_csr_regs #(
-      .P      (P),
-      .NTAPS  (NTAPS),
-      .ADC_W  (ADC_W),
-      .COEF_W (COEF_W),
-      .SPS    (SPS),
-      .MAX_POS(MAX_POS),
-      .BUILD  (BUILD)
+      .P         (P),
+      .NTAPS     (NTAPS),
+      .ADC_W     (ADC_W),
+      .COEF_W    (COEF_W),
+      .SPS       (SPS),
+      .MAX_POS   (MAX_POS),
+      .BUILD     (BUILD),
+      .MLSE_BLOCK(MLSE_BLOCK),
+      .MLSE_ACQ  (MLSE_ACQ),
+      .MLSE_TB   (MLSE_TB)
   ) u_regs (
       .clk              (clk),
       .presetn          (presetn),
@@ -135,7 +138,8 @@ module tme_mon_csr
       .snap_coef        (snap_coef),
       .snap_tap         (snap_tap),
       .snap_level       (snap_level),
-      .snap_thr         (snap_thr)
+      .snap_thr         (snap_thr),
+      .snap_table       (snap_table)
   );
 
   // COMMIT SEQUENCER
@@ -144,7 +148,8 @@ module tme_mon_csr
       .NTAPS  (NTAPS),
       .ADC_W  (ADC_W),
       .COEF_W (COEF_W),
-      .MAX_POS(MAX_POS)
+      .MAX_POS(MAX_POS),
+      .BUILD  (BUILD)
   ) u_commit (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -154,6 +159,8 @@ module tme_mon_csr
       .reload_ffe (commit_reload_ffe),
       .reload_lvl (commit_reload_lvl),
       .shadow     (shadow),
+      .coef_valid (coef.valid),
+      .coef_epoch (coef.epoch),
       .pending    (pending),
       .in_flight  (in_flight),
       .epoch      (epoch),
@@ -181,11 +188,13 @@ module tme_mon_csr
       .tap_bus  (level.tap),
       .level_bus(level.level),
       .thr_bus  (thr.thr),
+      .table_bus(table_bus.table_entry),
       .taken    (snap_taken),
       .coef     (snap_coef),
       .tap      (snap_tap),
       .level    (snap_level),
-      .thr      (snap_thr)
+      .thr      (snap_thr),
+      .table_rb (snap_table)
   );
 
   // INTERRUPTS

@@ -44,6 +44,11 @@ package tme_tb_regs_pkg;
   localparam int REG_PRBS_ERRORS  = 'h300;
   localparam int REG_PRBS_BITS    = 'h304;
 
+  // MLSE BUILD
+  localparam int REG_MLSE_CFG     = 'h0A0;  // zero in the DFE build
+  localparam int REG_TABLE_INIT   = 'h500;  // plus 4*(4i+j), MLSE build only
+  localparam int REG_TABLE_RB     = 'h580;  // plus 4*(4i+j), MLSE build only
+
   // FIELDS
   localparam int unsigned COMMIT_GO         = 32'h1;
   localparam int unsigned COMMIT_RELOAD_FFE = 32'h2;
@@ -77,6 +82,10 @@ package tme_tb_regs_pkg;
   localparam int unsigned ID_VALUE = 32'h544D_4501;
 
   // FIELD PACKING
+  function automatic int unsigned mlse_cfg_value(int block, int acq, int tb);
+    return (block & 'h7F) | ((acq & 'h3F) << 8) | ((tb & 'h3F) << 16);
+  endfunction
+
   function automatic int unsigned mode_value(bit pam4, int alg, bit adapt_ffe, bit adapt_tap,
                                              bit adapt_lvl, bit atc_en);
     return int'(pam4) | (alg << 4) | (int'(adapt_ffe) << 8) | (int'(adapt_tap) << 9)
