@@ -2,6 +2,7 @@
 
 BUILD_DIR ?= build
 DFE_LIST := rtl/tme_edc_dfe.f
+MLSE_LIST := rtl/tme_edc_mlse.f
 
 include tools/tools.mk
 -include dv/tests.mk
@@ -11,6 +12,12 @@ LINT_CONFIGS := \
   P=100,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
+
+# The MLSE build at the product, the smallest layout and T/2
+MLSE_LINT_CONFIGS := \
+  P=100,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8,BUILD=1,MLSE_BLOCK=50,MLSE_ACQ=16,MLSE_TB=16 \
+  P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8,BUILD=1,MLSE_BLOCK=4,MLSE_ACQ=16,MLSE_TB=16 \
+  P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4,BUILD=1,MLSE_BLOCK=8,MLSE_ACQ=16,MLSE_TB=16
 
 .PHONY: all ci tools-check lint elab formal synth mutants test-units clean
 
@@ -33,6 +40,13 @@ lint:
 	  echo "lint slang $$cfg"; \
 	  slang --top tme_edc -Werror $$args -F $(DFE_LIST) > /dev/null; \
 	done
+	@set -e; for cfg in $(MLSE_LINT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "lint verilator $$cfg"; \
+	  verilator --lint-only -Wall --top-module tme_edc $$args -F $(MLSE_LIST); \
+	  echo "lint slang $$cfg"; \
+	  slang --top tme_edc -Werror $$args -F $(MLSE_LIST) > /dev/null; \
+	done
 	@echo "lint: passed"
 
 # ELABORATION
@@ -42,6 +56,11 @@ elab:
 	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G /' | tr '\n' ' '); \
 	  echo "elab $$cfg"; \
 	  $(call ELAB,$(DFE_LIST),$$args); \
+	done
+	@set -e; for cfg in $(MLSE_LINT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G /' | tr '\n' ' '); \
+	  echo "elab $$cfg"; \
+	  $(call ELAB,$(MLSE_LIST),$$args); \
 	done
 	@echo "elab: passed"
 
@@ -73,15 +92,27 @@ formal:
 	cd dv/formal && sby -f tme_dfe_serial.sby -d $(abspath $(BUILD_DIR))/formal/dfe_serial prove
 
 # SYNTHESIS
-SYNTH_CONFIGS := p100 p8
+SYNTH_CONFIGS := p100 p8 mlse-p100 mlse-p8
 SYNTH_PARAMS_p100 := P=100 NTAPS=31 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=8
 SYNTH_PARAMS_p8 := P=8 NTAPS=31 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=8
+SYNTH_PARAMS_mlse-p100 := $(SYNTH_PARAMS_p100) BUILD=1 MLSE_BLOCK=50 MLSE_ACQ=16 MLSE_TB=16
+SYNTH_PARAMS_mlse-p8 := $(SYNTH_PARAMS_p8) BUILD=1 MLSE_BLOCK=4 MLSE_ACQ=16 MLSE_TB=16
+
+# File list and decision unit of each build
+SYNTH_LIST_p100 := $(DFE_LIST)
+SYNTH_LIST_p8 := $(DFE_LIST)
+SYNTH_LIST_mlse-p100 := $(MLSE_LIST)
+SYNTH_LIST_mlse-p8 := $(MLSE_LIST)
+SYNTH_DECISION_p100 := tme_dfe
+SYNTH_DECISION_p8 := tme_dfe
+SYNTH_DECISION_mlse-p100 := tme_mlse
+SYNTH_DECISION_mlse-p8 := tme_mlse
 
 synth: $(addprefix synth-,$(SYNTH_CONFIGS))
 
 synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
-	$(call SYNTH,$(DFE_LIST),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*)
+	$(call SYNTH,$(SYNTH_LIST_$*),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*,$(SYNTH_DECISION_$*))
 	@grep -h "FLOW-040" $(BUILD_DIR)/synth/$*/synth.log || (echo "synth-$*: no timing summary in the log"; exit 1)
 
 clean:

@@ -6,7 +6,11 @@ module tme_edc #(
     parameter int COEF_W  = 12,
     parameter int SPS     = 1,
     parameter int MAX_POS = 8,
-    parameter int BUILD   = tme_pkg::BUILD_DFE
+    parameter int BUILD   = tme_pkg::BUILD_DFE,
+
+    parameter int MLSE_BLOCK = tme_pkg::MLSE_BLOCK_DEFAULT,
+    parameter int MLSE_ACQ   = tme_pkg::MLSE_ACQ_DEFAULT,
+    parameter int MLSE_TB    = tme_pkg::MLSE_TB_DEFAULT
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +60,20 @@ module tme_edc #(
   if (MAX_POS < 1 || MAX_POS > tme_pkg::MAX_POS_BUILT) begin : g_bad_max_pos
     $error("MAX_POS must be in 1 to 8");
   end
+  if (BUILD != tme_pkg::BUILD_DFE && BUILD != tme_pkg::BUILD_MLSE) begin : g_bad_build
+    $error("BUILD must be DFE or MLSE");
+  end
+  if (BUILD == tme_pkg::BUILD_MLSE) begin : g_mlse_checks
+    if (MLSE_BLOCK < 2 || MLSE_BLOCK > P || (P % MLSE_BLOCK) != 0) begin : g_bad_block
+      $error("MLSE_BLOCK must be in 2 to P and divide P");
+    end
+    if (MLSE_ACQ < 1 || MLSE_ACQ > 32) begin : g_bad_acq
+      $error("MLSE_ACQ must be in 1 to 32");
+    end
+    if (MLSE_TB < 1 || MLSE_TB > 32) begin : g_bad_tb
+      $error("MLSE_TB must be in 1 to 32");
+    end
+  end
 
   // UNIT CONNECTIONS
   tme_cfg_if cfg ();
@@ -81,17 +99,21 @@ module tme_edc #(
       .COEF_W(COEF_W)
   ) coef_publish ();
   tme_level_if #(.Y_W(Y_W)) level_publish ();
+  tme_table_if #(.Y_W(Y_W)) table_publish ();
   tme_thr_if #(.Y_W(Y_W)) thr_publish ();
 
   // REGISTERS AND COMMIT
   tme_mon_csr #(
-      .P      (P),
-      .NTAPS  (NTAPS),
-      .ADC_W  (ADC_W),
-      .COEF_W (COEF_W),
-      .SPS    (SPS),
-      .MAX_POS(MAX_POS),
-      .BUILD  (BUILD)
+      .P         (P),
+      .NTAPS     (NTAPS),
+      .ADC_W     (ADC_W),
+      .COEF_W    (COEF_W),
+      .SPS       (SPS),
+      .MAX_POS   (MAX_POS),
+      .BUILD     (BUILD),
+      .MLSE_BLOCK(MLSE_BLOCK),
+      .MLSE_ACQ  (MLSE_ACQ),
+      .MLSE_TB   (MLSE_TB)
   ) u_mon_csr (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -112,6 +134,7 @@ module tme_edc #(
       .cfg      (cfg),
       .coef     (coef_publish),
       .level    (level_publish),
+      .table_bus(table_publish),
       .thr      (thr_publish),
       .train    (train_status)
   );
@@ -161,14 +184,42 @@ module tme_edc #(
         .thr  (thr_publish),
         .out  (decision_word)
     );
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic                        unused_table_valid;  // the table publish has no sink here
+    logic [tme_pkg::EPOCH_W-1:0] unused_table_epoch;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_table_valid = table_publish.valid;
+    assign unused_table_epoch = table_publish.epoch;
   end else begin : g_mlse
-    $error("the MLSE build is not available in this release");
+    tme_mlse #(
+        .P         (P),
+        .ADC_W     (ADC_W),
+        .MLSE_BLOCK(MLSE_BLOCK),
+        .MLSE_ACQ  (MLSE_ACQ),
+        .MLSE_TB   (MLSE_TB)
+    ) u_mlse (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cfg          (cfg),
+        .in           (ffe_word),
+        .table_publish(table_publish),
+        .out          (decision_word)
+    );
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic [tme_pkg::EPOCH_W-1:0] unused_thr_epoch;  // no unit takes the thresholds by epoch here
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_thr_epoch = thr_publish.epoch;
   end
 
   // SLICER
   tme_slicer #(
       .P    (P),
-      .ADC_W(ADC_W)
+      .ADC_W(ADC_W),
+      .BUILD(BUILD)
   ) u_slicer (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -184,20 +235,25 @@ module tme_edc #(
 
   // ADAPTATION
   tme_adapt #(
-      .P      (P),
-      .NTAPS  (NTAPS),
-      .ADC_W  (ADC_W),
-      .COEF_W (COEF_W),
-      .SPS    (SPS),
-      .MAX_POS(MAX_POS)
+      .P         (P),
+      .NTAPS     (NTAPS),
+      .ADC_W     (ADC_W),
+      .COEF_W    (COEF_W),
+      .SPS       (SPS),
+      .MAX_POS   (MAX_POS),
+      .BUILD     (BUILD),
+      .MLSE_BLOCK(MLSE_BLOCK),
+      .MLSE_ACQ  (MLSE_ACQ),
+      .MLSE_TB   (MLSE_TB)
   ) u_adapt (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .samples(sample_word),
-      .err    (error_word),
-      .coef   (coef_publish),
-      .level  (level_publish)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .samples      (sample_word),
+      .err          (error_word),
+      .coef         (coef_publish),
+      .level        (level_publish),
+      .table_publish(table_publish)
   );
 
 endmodule

@@ -1,0 +1,44 @@
+tme_pkg.sv
+tme_csr_pkg.sv
+tme_mlse_pkg.sv
+tme_cfg_if.sv
+tme_word_if.sv
+tme_decision_if.sv
+tme_error_if.sv
+tme_coef_if.sv
+tme_level_if.sv
+tme_table_if.sv
+tme_thr_if.sv
+tme_train_if.sv
+tme_ram_1r1w.sv
+tme_ingress.sv
+tme_ffe_tree.sv
+tme_ffe.sv
+tme_mlse_metric.sv
+tme_mlse_acs.sv
+tme_mlse_lane.sv
+tme_mlse_launch.sv
+tme_mlse_bank.sv
+tme_mlse_output.sv
+tme_mlse.sv
+tme_slicer_sum_tree.sv
+tme_slicer_histogram.sv
+tme_slicer_valley.sv
+tme_slicer_atc.sv
+tme_slicer_prbs_first.sv
+tme_slicer_train.sv
+tme_slicer.sv
+tme_adapt_error.sv
+tme_adapt_regressor.sv
+tme_adapt_gradient.sv
+tme_adapt_ffe_acc.sv
+tme_adapt_level.sv
+tme_adapt_table.sv
+tme_adapt.sv
+tme_csr_apb.sv
+tme_csr_regs.sv
+tme_csr_commit.sv
+tme_csr_snapshot.sv
+tme_csr_irq.sv
+tme_mon_csr.sv
+tme_edc.sv
