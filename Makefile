@@ -13,12 +13,6 @@ LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
 
-# The MLSE build at the product, the smallest layout and T/2
-MLSE_LINT_CONFIGS := \
-  P=100,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8,BUILD=1,MLSE_BLOCK=50,MLSE_ACQ=16,MLSE_TB=16 \
-  P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8,BUILD=1,MLSE_BLOCK=4,MLSE_ACQ=16,MLSE_TB=16 \
-  P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4,BUILD=1,MLSE_BLOCK=8,MLSE_ACQ=16,MLSE_TB=16
-
 .PHONY: all ci tools-check lint elab formal synth mutants test-units clean
 
 all: lint test elab
@@ -30,6 +24,12 @@ tools-check:
 	@for tool in verilator slang python3 cc $(TOOL_COMMANDS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# The MLSE build at the product, the smallest layout and T/2
+MLSE_LINT_CONFIGS := \
+  P=100,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8,BUILD=1,MLSE_BLOCK=50,MLSE_ACQ=16,MLSE_TB=16 \
+  P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8,BUILD=1,MLSE_BLOCK=4,MLSE_ACQ=16,MLSE_TB=16 \
+  P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4,BUILD=1,MLSE_BLOCK=8,MLSE_ACQ=16,MLSE_TB=16
 
 # LINT
 lint:
