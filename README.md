@@ -64,10 +64,10 @@ and the verification notes are `doc/verification.rst`.
 ## Running
 
 `make ci` is the test command. It runs `lint` (Verilator `-Wall` and slang on
-three builds), `test` (the C model self-test, two unit testbenches and the
-top-level suite of `dv/tests/tests.toml` against the bit-exact model),
-`elab` (no latch, loop, undriven or multiply driven net) and `mutants` (the
-deliberate test bugs of `dv/mutants.tsv`). Other targets:
+three configurations of each build), `test` (the C model self-test, two unit
+testbenches and the top-level suite of `dv/tests/tests.toml` against the
+bit-exact model), `elab` (no latch, loop, undriven or multiply driven net)
+and `mutants` (the deliberate test bugs of `dv/mutants.tsv`). Other targets:
 
 | target | what it runs |
 |---|---|
@@ -75,7 +75,7 @@ deliberate test bugs of `dv/mutants.tsv`). Other targets:
 | `make test-long` | the 2^18-symbol convergence runs |
 | `make test-verilator` | four tests built with Verilator |
 | `make formal` | the P = 4 proof of the parallel DFE against a serial DFE |
-| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner |
+| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`) |
 
 The commands of the simulator, synthesis, the router and the equivalence
 checker are kept in `tools/`, whose README lists their versions and the step
@@ -94,6 +94,7 @@ each runs.
 | thresholds against the ideal error-count search after 8 windows | within 2 bins | t_0 4 bins, t_1 1, t_2 2 (known issue) | `make test` (`atc_asym`) |
 | synthesis, P = 100, 31 taps | 1882 ps | met, 5 ps to spare by the layout estimate, 1,185,979 cells | `make synth` |
 | synthesis, P = 8, 31 taps | 1882 ps | met, 14 ps to spare by the layout estimate, 287,472 cells | `make synth` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 14 ps to spare by the layout estimate, 573,729 cells | `make synth-mlse-p8` |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. Measured below the Wiener figure means the adapted inner levels
@@ -109,6 +110,19 @@ Cells per unit at P = 8 and P = 100 (`make synth`, units kept as modules):
 | tme_slicer | 76,725 | 211,696 |
 | tme_adapt | 125,170 | 133,958 |
 | tme_mon_csr | 8,391 | 8,450 |
+
+The MLSE build at P = 8, with MLSE_BLOCK, MLSE_ACQ and MLSE_TB of 4, 16 and
+16, has the cells per unit below (`make synth-mlse-p8`). The MLSE build at
+P = 100 (`make synth-mlse-p100`) has not been synthesized yet.
+
+| unit | P = 8 |
+|---|---|
+| tme_ingress | 3,142 |
+| tme_ffe | 65,925 |
+| tme_mlse | 277,807 |
+| tme_slicer | 73,209 |
+| tme_adapt | 143,033 |
+| tme_mon_csr | 10,590 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
 At P = 8 the FFE, slicer and adaptation each exceed 40,000 cells, so a layout
@@ -138,7 +152,7 @@ would have to take them one by one or at reduced sizes; no layout was run.
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL and the file list `tme_edc_dfe.f` |
+| `rtl/` | the RTL and the file lists `tme_edc_dfe.f` and `tme_edc_mlse.f` |
 | `dv/` | model, testbench, checkers, tests, channel records, proofs, scripts |
 | `doc/` | specification, design review, verification notes |
 | `syn/` | timing constraints |
