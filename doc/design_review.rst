@@ -126,9 +126,11 @@ Second review
        response terms, so joint adaptation drifts toward a 1+D target that
        loses 1.8 dB of detection margin.
      - medium
-     - Hold the swing ``T[0][3] - T[0][0]`` instead. The rule is in the
-       specification. The MLSE build is not built yet.
-     - not built yet
+     - Hold the swing ``T[0][3] - T[0][0]`` instead. Both entries take one
+       step from the summed gradients of the two branches, so the swing never
+       moves.
+     - ``mlse_table`` and ``mlse_accept``, which compare every ``TABLE_RB``
+       snapshot with the model
    * - R2-3
      - Two MLSE table banks are both in use when a commit follows a table
        publish, so the commit cannot land on its flagged block.
