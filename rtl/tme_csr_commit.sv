@@ -121,6 +121,7 @@ module tme_csr_commit #(
       end
     end
   end else begin : g_flight_count
+    // The DFE build counts the fixed gap and has no use for the publish.
     // verilator lint_off UNUSEDSIGNAL
     logic                        unused_coef_valid;
     logic [tme_pkg::EPOCH_W-1:0] unused_coef_epoch;
