@@ -60,6 +60,9 @@ test-units:
 	$(call SIM_UNIT,tb_tme_slicer_valley,rtl/tme_pkg.sv rtl/tme_slicer_valley.sv dv/tb/tb_tme_slicer_valley.sv) \
 	  > $(BUILD_DIR)/units/slicer_valley.log 2>&1 || { tail -20 $(BUILD_DIR)/units/slicer_valley.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/slicer_valley.log
+	$(call SIM_UNIT,tb_tme_mon_snr,rtl/tme_pkg.sv rtl/tme_mon_snr.sv dv/tb/tb_tme_mon_snr.sv) \
+	  > $(BUILD_DIR)/units/mon_snr.log 2>&1 || { tail -20 $(BUILD_DIR)/units/mon_snr.log; exit 1; }
+	@tail -1 $(BUILD_DIR)/units/mon_snr.log
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants.tsv, each run on a copy of rtl/.

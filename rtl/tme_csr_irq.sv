@@ -10,6 +10,8 @@ module tme_csr_irq
     input logic window_done,
     input logic lock_event,
     input logic loss_event,
+    input logic snr_done,
+    input logic counter_event, // an increment saturated a counter the cycle before
 
     input logic [IRQ_W-1:0] clear,         // write-one-to-clear mask
     input logic             enable_write,
@@ -42,6 +44,8 @@ module tme_csr_irq
     events[IRQ_WINDOW_BIT] = window_done;
     events[IRQ_LOCK_BIT] = lock_event;
     events[IRQ_LOCK_LOST_BIT] = loss_event;
+    events[IRQ_SNR_BIT] = snr_done;
+    events[IRQ_CNT_SAT_BIT] = counter_event;
   end
 
   // STATUS AND ENABLE

@@ -51,6 +51,17 @@ package tme_csr_pkg;
   localparam logic [ADDR_W-1:0] PRBS_BITS_OFFSET = 12'h304;
   localparam logic [ADDR_W-1:0] WINDOW_BASE = 12'h200;  // datapath windows from here up
 
+  // MONITOR OFFSETS
+  localparam logic [ADDR_W-1:0] SNR_CFG_OFFSET = 12'h080;
+  localparam logic [ADDR_W-1:0] PE_MARGIN_OFFSET = 12'h084;
+  localparam logic [ADDR_W-1:0] HIST_CTRL_OFFSET = 12'h218;
+  localparam logic [ADDR_W-1:0] SNR_DB_OFFSET = 12'h310;
+  localparam logic [ADDR_W-1:0] SNR_SIGNAL_OFFSET = 12'h314;
+  localparam logic [ADDR_W-1:0] SNR_ERROR_OFFSET = 12'h318;
+  localparam logic [ADDR_W-1:0] PE_ERRORS_OFFSET = 12'h320;
+  localparam logic [ADDR_W-1:0] PE_BITS_OFFSET = 12'h324;
+  localparam logic [ADDR_W-1:0] HIST_BASE = 12'h800;  // bins up to 0xFFC
+
   // CONSTANT REGISTERS
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h544D_4501;
 
@@ -72,6 +83,7 @@ package tme_csr_pkg;
   // CTRL AND COMMIT FIELDS
   localparam int CTRL_FREEZE_BIT = 0;
   localparam int CTRL_DD_NOW_BIT = 1;
+  localparam int CTRL_CNT_CLEAR_BIT = 2;
   localparam int COMMIT_GO_BIT = 0;
   localparam int COMMIT_RELOAD_FFE_BIT = 1;
   localparam int COMMIT_RELOAD_LVL_BIT = 2;
@@ -86,15 +98,20 @@ package tme_csr_pkg;
   localparam int STATUS_EPOCH_LSB = 4;
   localparam int STATUS_LOCKED_BIT = 6;
   localparam int STATUS_TRAINING_BIT = 7;
+  localparam int STATUS_SNR_VALID_BIT = 8;
+  localparam int STATUS_CNT_SAT_BIT = 9;
+  localparam int STATUS_HIST_HELD_BIT = 10;
 
   // INTERRUPT BITS
-  localparam int IRQ_W = 6;
+  localparam int IRQ_W = 8;
   localparam int IRQ_COMMIT_BIT = 0;
   localparam int IRQ_LOS_SET_BIT = 1;
   localparam int IRQ_LOS_CLEAR_BIT = 2;
   localparam int IRQ_WINDOW_BIT = 3;
   localparam int IRQ_LOCK_BIT = 4;
   localparam int IRQ_LOCK_LOST_BIT = 5;
+  localparam int IRQ_SNR_BIT = 6;
+  localparam int IRQ_CNT_SAT_BIT = 7;
 
   // MODE FIELDS
   localparam int MODE_PAM4_BIT = 0;
@@ -177,5 +194,20 @@ package tme_csr_pkg;
 
   // SNAPSHOT
   localparam int SNAP_BIT = 0;
+
+  // MONITOR FIELDS
+  localparam int SNR_EN_BIT = 0;
+  localparam int SNR_WIN_LSB = 8;
+  localparam int SNR_WIN_W = 5;
+  localparam int SNR_WIN_MAX = 16;
+  localparam int HIST_HOLD_BIT = 0;
+  localparam int HIST_HELD_BIT = 1;
+  localparam int HIST_INDEX_W = 9;
+  localparam int SNR_DB_W = 16;
+  localparam int COUNTERS = 4;  // PRBS_ERRORS, PRBS_BITS, PE_ERRORS, PE_BITS
+  localparam int COUNT_PRBS_ERRORS = 0;
+  localparam int COUNT_PRBS_BITS = 1;
+  localparam int COUNT_PE_ERRORS = 2;
+  localparam int COUNT_PE_BITS = 3;
 
 endpackage

@@ -22,16 +22,16 @@ module tme_csr_regs
     output logic [DATA_W-1:0] read_data,
     output logic              read_error,
 
-    input  logic                                 pending,
-    input  logic                                 in_flight,
-    input  logic          [tme_pkg::EPOCH_W-1:0] epoch,
-    input  logic                                 los,
-    output logic                                 commit_go,
-    output logic                                 commit_reload_ffe,
-    output logic                                 commit_reload_lvl,
-    output tme_pkg::cfg_t                        shadow,
-    output logic                                 freeze,
-    output logic                                 dd_now,  // CTRL.DD_NOW written the cycle before
+    input logic pending,
+    input logic in_flight,
+    input logic [tme_pkg::EPOCH_W-1:0] epoch,
+    input logic los,
+    output logic commit_go,
+    output logic commit_reload_ffe,
+    output logic commit_reload_lvl,
+    output tme_pkg::cfg_t shadow,
+    output logic freeze,
+    output logic dd_now,  // CTRL.DD_NOW written the cycle before
 
     input logic              train_locked,
     input logic              train_training,
@@ -49,7 +49,20 @@ module tme_csr_regs
     input  logic [NTAPS*COEF_W-1:0] snap_coef,
     input  logic [tme_pkg::B_W-1:0] snap_tap,
     input  logic [ 4*(ADC_W+4)-1:0] snap_level,
-    input  logic [ 3*(ADC_W+4)-1:0] snap_thr
+    input  logic [ 3*(ADC_W+4)-1:0] snap_thr,
+
+    input  logic                snr_valid,
+    input  logic [SNR_DB_W-1:0] snr_db,
+    input  logic [  DATA_W-1:0] snr_signal,
+    input  logic [  DATA_W-1:0] snr_error,
+    input  logic [  DATA_W-1:0] pe_errors,
+    input  logic [  DATA_W-1:0] pe_bits,
+    input  logic                counter_saturated,
+    output logic [COUNTERS-1:0] count_load,         // load lands at the end of this cycle
+    output logic [  DATA_W-1:0] count_value,
+    output logic                hist_hold,
+    input  logic                hist_held,
+    input  logic [  DATA_W-1:0] hist_data
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -117,6 +130,14 @@ module tme_csr_regs
   logic          [FFE_FIELD_W-1:0] new_nact;
   logic          [FFE_FIELD_W-1:0] new_cursor;
 
+  // MONITOR REGISTERS
+  logic                            hist_hit;
+  logic                            counter_register;
+  logic          [   COUNTERS-1:0] counter_select;
+  logic                            hist_hold_q;
+  logic          [   COUNTERS-1:0] count_load_q;
+  logic          [     DATA_W-1:0] count_value_q;
+
   // ARRAY DECODE
   assign array_aligned = (address[WORD_LSB-1:0] == '0);
   assign index = address[ARRAY_LSB-1:WORD_LSB];
@@ -124,6 +145,20 @@ module tme_csr_regs
       && (address[ADDR_W-1:ARRAY_LSB] == COEF_INIT_BASE[ADDR_W-1:ARRAY_LSB]);
   assign coef_rb_hit = array_aligned && (int'(index) < NTAPS)
       && (address[ADDR_W-1:ARRAY_LSB] == COEF_RB_BASE[ADDR_W-1:ARRAY_LSB]);
+  assign hist_hit = array_aligned && (address >= HIST_BASE);
+
+  always_comb begin
+    counter_select = '0;
+    unique case (address)
+      PRBS_ERRORS_OFFSET: counter_select[COUNT_PRBS_ERRORS] = 1'b1;
+      PRBS_BITS_OFFSET:   counter_select[COUNT_PRBS_BITS] = 1'b1;
+      PE_ERRORS_OFFSET:   counter_select[COUNT_PE_ERRORS] = 1'b1;
+      PE_BITS_OFFSET:     counter_select[COUNT_PE_BITS] = 1'b1;
+      default:            counter_select = '0;
+    endcase
+  end
+
+  assign counter_register = |counter_select;
 
   // READ VALUES AND ACCESS CLASS
   always_comb begin
@@ -154,6 +189,9 @@ module tme_csr_regs
         register_value[STATUS_EPOCH_LSB+:tme_pkg::EPOCH_W] = epoch;
         register_value[STATUS_LOCKED_BIT] = train_locked;
         register_value[STATUS_TRAINING_BIT] = train_training;
+        register_value[STATUS_SNR_VALID_BIT] = snr_valid;
+        register_value[STATUS_CNT_SAT_BIT] = counter_saturated;
+        register_value[STATUS_HIST_HELD_BIT] = hist_held;
         read_only = 1'b1;
       end
       IRQ_STATUS_OFFSET: register_value[IRQ_W-1:0] = irq_status;
@@ -302,14 +340,35 @@ module tme_csr_regs
         read_only = 1'b1;
         readback = 1'b1;
       end
-      PRBS_ERRORS_OFFSET: begin
-        register_value = prbs_errors;
+      PRBS_ERRORS_OFFSET: register_value = prbs_errors;
+      PRBS_BITS_OFFSET: register_value = prbs_bits;
+      SNR_CFG_OFFSET: begin
+        register_value[SNR_EN_BIT] = shadow_q.snr_en;
+        register_value[SNR_WIN_LSB+:SNR_WIN_W] = shadow_q.snr_win;
+        shadow_register = 1'b1;
+      end
+      PE_MARGIN_OFFSET: begin
+        register_value[FIELD_LOW_LSB+:FIELD_W] = shadow_q.pe_margin;
+        shadow_register = 1'b1;
+      end
+      HIST_CTRL_OFFSET: begin
+        register_value[HIST_HOLD_BIT] = hist_hold_q;
+        register_value[HIST_HELD_BIT] = hist_held;
+      end
+      SNR_DB_OFFSET: begin
+        register_value = DATA_W'($signed(snr_db));
         read_only = 1'b1;
       end
-      PRBS_BITS_OFFSET: begin
-        register_value = prbs_bits;
+      SNR_SIGNAL_OFFSET: begin
+        register_value = snr_signal;
         read_only = 1'b1;
       end
+      SNR_ERROR_OFFSET: begin
+        register_value = snr_error;
+        read_only = 1'b1;
+      end
+      PE_ERRORS_OFFSET: register_value = pe_errors;
+      PE_BITS_OFFSET: register_value = pe_bits;
       default: begin
         if (coef_init_hit) begin
           for (int tap = 0; tap < NTAPS; tap++) begin
@@ -327,6 +386,9 @@ module tme_csr_regs
           end
           read_only = 1'b1;
           readback  = 1'b1;
+        end else if (hist_hit) begin
+          register_value = hist_data;
+          read_only = 1'b1;
         end else begin
           mapped = 1'b0;
         end
@@ -400,6 +462,8 @@ module tme_csr_regs
             && (int'(merged[ATC_STEP_LSB+:ATC_STEP_W]) >= ATC_STEP_MIN);
       end
       TRAIN_OFFSET: legal = (int'(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]) >= LOCK_RUN_MIN);
+      SNR_CFG_OFFSET: legal = (int'(merged[SNR_WIN_LSB+:SNR_WIN_W]) <= SNR_WIN_MAX);
+      PE_MARGIN_OFFSET: legal = (int'(merged[FIELD_LOW_LSB+:FIELD_W]) <= ETH_MAX);
       PRBS_POLY_OFFSET: legal = (merged[PRBS_POLY_LSB+:PRBS_POLY_W] != '0);
       RELOCK_OFFSET: legal = (merged[RELOCK_WIN_LSB+:RELOCK_WIN_W] != '0);
       default: begin
@@ -501,9 +565,14 @@ module tme_csr_regs
         end
         PRBS_POLY_OFFSET: shadow_q.prbs_poly <= merged[PRBS_POLY_LSB+:PRBS_POLY_W];
         RELOCK_OFFSET: begin
-          shadow_q.relock_win <= merged[RELOCK_WIN_LSB+:RELOCK_WIN_W];
+          shadow_q.relock_win   <= merged[RELOCK_WIN_LSB+:RELOCK_WIN_W];
           shadow_q.relock_limit <= merged[RELOCK_LIMIT_LSB+:RELOCK_LIMIT_W];
         end
+        SNR_CFG_OFFSET: begin
+          shadow_q.snr_en  <= merged[SNR_EN_BIT];
+          shadow_q.snr_win <= merged[SNR_WIN_LSB+:SNR_WIN_W];
+        end
+        PE_MARGIN_OFFSET: shadow_q.pe_margin <= merged[FIELD_LOW_LSB+:FIELD_W];
         default: begin
           if (coef_init_hit) begin
             for (int tap = 0; tap < NTAPS; tap++) begin
@@ -526,6 +595,35 @@ module tme_csr_regs
     end
   end
 
+  // HISTOGRAM HOLD
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      hist_hold_q <= 1'b0;
+    end else if (write_accept && (address == HIST_CTRL_OFFSET)) begin
+      hist_hold_q <= merged[HIST_HOLD_BIT];
+    end
+  end
+
+  // COUNTER LOADS
+  // A load is registered here and lands in the counters one cycle after the write.
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      count_load_q <= '0;
+    end else if (write_accept && (address == CTRL_OFFSET) && merged[CTRL_CNT_CLEAR_BIT]) begin
+      count_load_q <= '1;
+    end else if (write_accept && counter_register) begin
+      count_load_q <= counter_select;
+    end else begin
+      count_load_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_accept) begin
+      count_value_q <= (address == CTRL_OFFSET) ? '0 : merged;
+    end
+  end
+
   // STROBES TO OTHER UNITS
   // Interrupt clear takes the written ones of byte lane 0 only, because merging
   // the old status into a write-one-to-clear register would clear every bit.
@@ -542,5 +640,8 @@ module tme_csr_regs
   assign shadow = shadow_q;
   assign freeze = freeze_q;
   assign dd_now = dd_now_q;
+  assign hist_hold = hist_hold_q;
+  assign count_load = count_load_q;
+  assign count_value = count_value_q;
 
 endmodule

@@ -82,6 +82,8 @@ module tme_edc #(
   ) coef_publish ();
   tme_level_if #(.Y_W(Y_W)) level_publish ();
   tme_thr_if #(.Y_W(Y_W)) thr_publish ();
+  tme_mon_if monitor ();
+  tme_hist_if histogram ();
 
   // REGISTERS AND COMMIT
   tme_mon_csr #(
@@ -113,8 +115,20 @@ module tme_edc #(
       .coef     (coef_publish),
       .level    (level_publish),
       .thr      (thr_publish),
-      .train    (train_status)
+      .train    (train_status),
+      .err      (error_word),
+      .mon      (monitor),
+      .hist     (histogram)
   );
+
+  // HISTOGRAM READBACK
+  // Tied off until the slicer drives its side of the interface, so bin reads return
+  // zero and the bins never show as held.
+  logic unused_histogram_request;
+
+  assign histogram.held = 1'b0;
+  assign histogram.data = '0;
+  assign unused_histogram_request = ^{histogram.hold, histogram.addr};
 
   // INGRESS
   tme_ingress #(
@@ -178,6 +192,7 @@ module tme_edc #(
       .err     (error_word),
       .thr     (thr_publish),
       .train   (train_status),
+      .mon     (monitor),
       .rx_bits (rx_bits),
       .rx_valid(rx_valid)
   );

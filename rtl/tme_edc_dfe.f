@@ -8,6 +8,8 @@ tme_coef_if.sv
 tme_level_if.sv
 tme_thr_if.sv
 tme_train_if.sv
+tme_mon_if.sv
+tme_hist_if.sv
 tme_ram_1r1w.sv
 tme_ingress.sv
 tme_ffe_tree.sv
@@ -20,6 +22,7 @@ tme_slicer_valley.sv
 tme_slicer_atc.sv
 tme_slicer_prbs_first.sv
 tme_slicer_train.sv
+tme_slicer_pseudo.sv
 tme_slicer.sv
 tme_adapt_error.sv
 tme_adapt_regressor.sv
@@ -32,5 +35,6 @@ tme_csr_regs.sv
 tme_csr_commit.sv
 tme_csr_snapshot.sv
 tme_csr_irq.sv
+tme_mon_snr.sv
 tme_mon_csr.sv
 tme_edc.sv

@@ -1,4 +1,4 @@
-// Register block, commit sequencer and snapshot readback of the equalizer.
+// Register block, commit sequencer, snapshot readback and monitors of the equalizer.
 module tme_mon_csr
   import tme_csr_pkg::*;
 #(
@@ -36,7 +36,10 @@ module tme_mon_csr
     tme_coef_if.sink  coef,
     tme_level_if.sink level,
     tme_thr_if.sink   thr,
-    tme_train_if.sink train
+    tme_train_if.sink train,
+    tme_error_if.sink err,
+    tme_mon_if.sink   mon,
+    tme_hist_if.sink  hist
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -74,6 +77,17 @@ module tme_mon_csr
   logic          [    tme_pkg::B_W-1:0] snap_tap;
   logic          [           4*Y_W-1:0] snap_level;
   logic          [           3*Y_W-1:0] snap_thr;
+
+  logic                                 snr_done;
+  logic                                 snr_valid;
+  logic          [        SNR_DB_W-1:0] snr_db;
+  logic          [          DATA_W-1:0] snr_signal;
+  logic          [          DATA_W-1:0] snr_error;
+  logic          [        COUNTERS-1:0] count_load;
+  logic          [        COUNTERS-1:0] count_full;
+  logic          [        COUNTERS-1:0] count_full_q;
+  logic          [        COUNTERS-1:0] count_loaded_q;
+  logic                                 counter_event;
 
   // APB SLAVE
   tme_csr_apb u_apb (
@@ -135,8 +149,23 @@ module tme_mon_csr
       .snap_coef        (snap_coef),
       .snap_tap         (snap_tap),
       .snap_level       (snap_level),
-      .snap_thr         (snap_thr)
+      .snap_thr         (snap_thr),
+      .snr_valid        (snr_valid),
+      .snr_db           (snr_db),
+      .snr_signal       (snr_signal),
+      .snr_error        (snr_error),
+      .pe_errors        (mon.pe_errors),
+      .pe_bits          (mon.pe_bits),
+      .counter_saturated(|count_full),
+      .count_load       (count_load),
+      .count_value      (mon.count_value),
+      .hist_hold        (hist.hold),
+      .hist_held        (hist.held),
+      .hist_data        (hist.data)
   );
+
+  assign mon.count_load = count_load;
+  assign hist.addr = paddr[HIST_INDEX_W+WORD_LSB-1:WORD_LSB];
 
   // COMMIT SEQUENCER
   tme_csr_commit #(
@@ -188,21 +217,80 @@ module tme_mon_csr
       .thr      (snap_thr)
   );
 
+  // SNR
+  localparam tme_pkg::cfg_t ACTIVE_RESET = tme_pkg::cfg_default(P, NTAPS, ADC_W, COEF_W, MAX_POS);
+  localparam logic [3:0][Y_W-1:0] SNR_RESET_LEVEL = {
+    ACTIVE_RESET.level[3][Y_W-1:0],
+    ACTIVE_RESET.level[2][Y_W-1:0],
+    ACTIVE_RESET.level[1][Y_W-1:0],
+    ACTIVE_RESET.level[0][Y_W-1:0]
+  };
+
+  logic [3:0][Y_W-1:0] snr_level;
+
+  for (genvar l = 0; l < 4; l++) begin : g_snr_level
+    assign snr_level[l] = cfg.active.level[l][Y_W-1:0];
+  end
+
+  tme_mon_snr #(
+      .P          (P),
+      .Y_W        (Y_W),
+      .RESET_LEVEL(SNR_RESET_LEVEL),
+      .RESET_WIN  (ACTIVE_RESET.snr_win),
+      .RESET_EN   (ACTIVE_RESET.snr_en)
+  ) u_snr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .word_valid  (err.valid),
+      .word_flag   (err.tag.flag),
+      .decision    (err.decision),
+      .error       (err.error),
+      .new_en      (cfg.active.snr_en),
+      .new_win     (cfg.active.snr_win),
+      .new_level   (snr_level),
+      .done        (snr_done),
+      .result_valid(snr_valid),
+      .snr_db      (snr_db),
+      .signal_sum  (snr_signal),
+      .error_sum   (snr_error)
+  );
+
+  // COUNTER SATURATION
+  // The counters are watched from here, so the event comes one cycle after the
+  // increment. A load that leaves a counter full is not an event.
+  assign count_full[COUNT_PRBS_ERRORS] = &train.prbs_errors;
+  assign count_full[COUNT_PRBS_BITS] = &train.prbs_bits;
+  assign count_full[COUNT_PE_ERRORS] = &mon.pe_errors;
+  assign count_full[COUNT_PE_BITS] = &mon.pe_bits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_full_q <= '0;
+    end else begin
+      count_full_q <= count_full;
+    end
+    count_loaded_q <= count_load;
+  end
+
+  assign counter_event = |(count_full & ~count_full_q & ~count_loaded_q);
+
   // INTERRUPTS
   tme_csr_irq u_irq (
-      .clk         (clk),
-      .presetn     (presetn),
-      .commit_taken(take),
-      .los         (los),
-      .window_done (thr.valid),
-      .lock_event  (train.lock_event),
-      .loss_event  (train.loss_event),
-      .clear       (irq_clear),
-      .enable_write(irq_enable_write),
-      .enable_data (irq_enable_data),
-      .status      (irq_status),
-      .enable      (irq_enable),
-      .irq         (irq)
+      .clk          (clk),
+      .presetn      (presetn),
+      .commit_taken (take),
+      .los          (los),
+      .window_done  (thr.valid),
+      .lock_event   (train.lock_event),
+      .loss_event   (train.loss_event),
+      .snr_done     (snr_done),
+      .counter_event(counter_event),
+      .clear        (irq_clear),
+      .enable_write (irq_enable_write),
+      .enable_data  (irq_enable_data),
+      .status       (irq_status),
+      .enable       (irq_enable),
+      .irq          (irq)
   );
 
 endmodule

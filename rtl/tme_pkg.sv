@@ -93,6 +93,10 @@ package tme_pkg;
     logic [30:0] prbs_poly;
     logic [15:0] relock_win;
     logic [15:0] relock_limit;
+    // monitors
+    logic snr_en;
+    logic [4:0] snr_win;
+    logic [FIELD_W-1:0] pe_margin;
   } cfg_t;
 
   // DERIVED SIZES
@@ -153,6 +157,8 @@ package tme_pkg;
     cfg.prbs_poly = 31'h4800_0000;
     cfg.relock_win = 16'd16;
     cfg.relock_limit = 16'd400;
+    cfg.snr_win = 5'd10;
+    cfg.pe_margin = scaled_level(32, adc_w);
     return cfg;
   endfunction
 

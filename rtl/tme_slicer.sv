@@ -11,6 +11,7 @@ module tme_slicer #(
            tme_error_if.source            err,
            tme_thr_if.source              thr,
            tme_train_if.source            train,
+           tme_mon_if.source              mon,
     output logic                [2*P-1:0] rx_bits,
     output logic                          rx_valid
 );
@@ -139,20 +140,20 @@ module tme_slicer #(
   end
 
   // TRAINING
-  logic [    2*P-1:0]   gray_bits;
-  logic [      P-1:0]   nrz_bits;
-  logic                 train_restart;
-  logic [    2*P-1:0]   decided_bits;
-  logic                 train_word;
-  logic                 hold_word;
-  logic [P-1:0][1:0]    reference_symbols;
-  logic [      1:0]     reference_previous;
-  logic [    2*P-1:0]   decision_used;
-  logic [      1:0]     previous_used;
-  tag_t                 tag_used;
+  logic [2*P-1:0]      gray_bits;
+  logic [  P-1:0]      nrz_bits;
+  logic                train_restart;
+  logic [2*P-1:0]      decided_bits;
+  logic                train_word;
+  logic                hold_word;
+  logic [  P-1:0][1:0] reference_symbols;
+  logic [    1:0]      reference_previous;
+  logic [2*P-1:0]      decision_used;
+  logic [    1:0]      previous_used;
+  tag_t                tag_used;
 
   assign train_restart = restart && cfg.active.train_restart;
-  assign decided_bits = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
+  assign decided_bits  = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
 
   tme_slicer_train #(
       .P(P)
@@ -175,6 +176,8 @@ module tme_slicer #(
       .hold_word         (hold_word),
       .reference_symbols (reference_symbols),
       .reference_previous(reference_previous),
+      .count_load        (mon.count_load[1:0]),
+      .count_value       (mon.count_value),
       .train             (train)
   );
 
@@ -341,6 +344,31 @@ module tme_slicer #(
       .threshold       (threshold),
       .publish         (publish),
       .publish_epoch   (publish_epoch)
+  );
+
+  // PSEUDO-ERRORS
+  logic [2:0][Y_W-1:0] binned_threshold;
+
+  assign binned_threshold = reload ? reload_threshold : threshold;
+
+  tme_slicer_pseudo #(
+      .P           (P),
+      .X_W         (X_W),
+      .Y_W         (Y_W),
+      .RESET_MARGIN(DEFAULTS.pe_margin[Y_W-2:0])
+  ) u_pseudo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .word_valid (in.valid),
+      .restart    (restart),
+      .new_margin (cfg.active.pe_margin[Y_W-2:0]),
+      .pam4       (pam4),
+      .slicer_in  (in.slicer_in),
+      .threshold  (binned_threshold),
+      .count_load (mon.count_load[3:2]),
+      .count_value(mon.count_value),
+      .pe_errors  (mon.pe_errors),
+      .pe_bits    (mon.pe_bits)
   );
 
   assign thr.valid = publish && rst_n;

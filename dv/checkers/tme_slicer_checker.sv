@@ -50,7 +50,9 @@ module tme_slicer_checker #(
     input logic lock_event,
     input logic loss_event,
     input logic [31:0] prbs_errors,
-    input logic [31:0] prbs_bits
+    input logic [31:0] prbs_bits,
+    input logic [1:0] count_load,
+    input logic [31:0] count_value
 );
 
   localparam int PUBLISH_AGE = tme_pkg::AT_THR_PUBLISH - tme_pkg::AT_SLICER_IN;
@@ -138,18 +140,10 @@ module tme_slicer_checker #(
   assert property (disable iff (!rst_n) loss_event |-> locked && second_use);
 
   a_lock_state :
-  assert property (disable iff (!rst_n) $past(
-      rst_n
-  ) && $past(
-      lock_event
-  ) |-> locked);
+  assert property (disable iff (!rst_n) $past(rst_n) && $past(lock_event) |-> locked);
 
   a_loss_state :
-  assert property (disable iff (!rst_n) $past(
-      rst_n
-  ) && $past(
-      loss_event
-  ) |-> !locked);
+  assert property (disable iff (!rst_n) $past(rst_n) && $past(loss_event) |-> !locked);
 
   a_lock_changes_by_event :
   assert property (disable iff (!rst_n) $past(
@@ -160,9 +154,36 @@ module tme_slicer_checker #(
       locked
   ));
 
+  // A host load may leave the errors above the bits.
+  logic loaded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (|count_load) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  a_counter_load :
+  assert property (disable iff (!rst_n) $past(
+      rst_n && count_load[0]
+  ) |-> prbs_errors == $past(
+      count_value
+  ));
+
+  a_bits_load :
+  assert property (disable iff (!rst_n) $past(
+      rst_n && count_load[1]
+  ) |-> prbs_bits == $past(
+      count_value
+  ));
+
   a_bits_counted :
   assert property (disable iff (!rst_n) $past(
       rst_n
+  ) && !$past(
+      |count_load
   ) && !$past(
       second_valid && second_use
   ) |-> prbs_bits == $past(
@@ -174,6 +195,8 @@ module tme_slicer_checker #(
   a_bits_step :
   assert property (disable iff (!rst_n) $past(
       rst_n
+  ) && !$past(
+      count_load[1]
   ) && $past(
       second_valid && second_use
   ) && $past(
@@ -185,7 +208,7 @@ module tme_slicer_checker #(
   )));
 
   a_errors_within_bits :
-  assert property (disable iff (!rst_n) prbs_errors <= prbs_bits);
+  assert property (disable iff (!rst_n || loaded_q) prbs_errors <= prbs_bits);
 
   a_counters_cleared :
   assert property (!rst_n |=> prbs_bits == '0 && prbs_errors == '0 && !locked);
@@ -286,36 +309,36 @@ bind tme_slicer tme_slicer_checker #(
     .P  (P),
     .Y_W(ADC_W + 4)
 ) u_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .in_valid      (in.valid),
-    .in_tag        (in.tag),
-    .in_decision   (in.decision),
-    .pam4          (pam4),
-    .held_pam4     (pam4_q),
-    .held_bin_shift(atc_bin_q),
-    .epoch         (epoch_q),
-    .swap          (swap),
-    .reload        (reload),
-    .pending_valid (pending_valid_q),
-    .level_now     (level_now),
-    .level_current (level_q),
-    .err_valid     (err.valid),
-    .err_tag       (err.tag),
-    .err_decision  (err.decision),
-    .rx_valid      (rx_valid),
-    .thr_valid     (thr.valid),
-    .thr_epoch     (thr.epoch),
-    .thr_thr       (thr.thr),
-    .closing       (u_atc.closing),
-    .restart       (u_atc.restart),
-    .hold          (u_atc.hold_q),
-    .age           (u_atc.age_q),
-    .histogram     (u_atc.histogram),
-    .search_start  (u_atc.search_start),
-    .search_select (u_atc.search_select),
-    .search_done   (u_atc.search_done),
-    .done_select   (u_atc.done_select),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .in_valid          (in.valid),
+    .in_tag            (in.tag),
+    .in_decision       (in.decision),
+    .pam4              (pam4),
+    .held_pam4         (pam4_q),
+    .held_bin_shift    (atc_bin_q),
+    .epoch             (epoch_q),
+    .swap              (swap),
+    .reload            (reload),
+    .pending_valid     (pending_valid_q),
+    .level_now         (level_now),
+    .level_current     (level_q),
+    .err_valid         (err.valid),
+    .err_tag           (err.tag),
+    .err_decision      (err.decision),
+    .rx_valid          (rx_valid),
+    .thr_valid         (thr.valid),
+    .thr_epoch         (thr.epoch),
+    .thr_thr           (thr.thr),
+    .closing           (u_atc.closing),
+    .restart           (u_atc.restart),
+    .hold              (u_atc.hold_q),
+    .age               (u_atc.age_q),
+    .histogram         (u_atc.histogram),
+    .search_start      (u_atc.search_start),
+    .search_select     (u_atc.search_select),
+    .search_done       (u_atc.search_done),
+    .done_select       (u_atc.done_select),
     .in_previous       (in.previous),
     .err_previous      (err.previous),
     .train_restart     (train_restart),
@@ -333,5 +356,7 @@ bind tme_slicer tme_slicer_checker #(
     .lock_event        (train.lock_event),
     .loss_event        (train.loss_event),
     .prbs_errors       (train.prbs_errors),
-    .prbs_bits         (train.prbs_bits)
+    .prbs_bits         (train.prbs_bits),
+    .count_load        (mon.count_load[1:0]),
+    .count_value       (mon.count_value)
 );

@@ -36,7 +36,11 @@ module tme_slicer_flat #(
     output logic                                 train_lock_event,
     output logic                                 train_loss_event,
     output logic          [                31:0] train_prbs_errors,
-    output logic          [                31:0] train_prbs_bits
+    output logic          [                31:0] train_prbs_bits,
+    input  logic          [                 3:0] mon_count_load,
+    input  logic          [                31:0] mon_count_value,
+    output logic          [                31:0] mon_pe_errors,
+    output logic          [                31:0] mon_pe_bits
 );
 
   tme_cfg_if cfg ();
@@ -51,6 +55,7 @@ module tme_slicer_flat #(
   ) error_word ();
   tme_thr_if #(.Y_W(ADC_W + 4)) thr_publish ();
   tme_train_if train_status ();
+  tme_mon_if monitor ();
 
   assign cfg.active = cfg_active;
   assign cfg.freeze = cfg_freeze;
@@ -82,6 +87,10 @@ module tme_slicer_flat #(
   assign train_loss_event = train_status.loss_event;
   assign train_prbs_errors = train_status.prbs_errors;
   assign train_prbs_bits = train_status.prbs_bits;
+  assign monitor.count_load = mon_count_load;
+  assign monitor.count_value = mon_count_value;
+  assign mon_pe_errors = monitor.pe_errors;
+  assign mon_pe_bits = monitor.pe_bits;
 
   tme_slicer #(
       .P    (P),
@@ -95,6 +104,7 @@ module tme_slicer_flat #(
       .err     (error_word),
       .thr     (thr_publish),
       .train   (train_status),
+      .mon     (monitor),
       .rx_bits (rx_bits),
       .rx_valid(rx_valid)
   );
