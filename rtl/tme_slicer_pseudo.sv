@@ -39,9 +39,10 @@ module tme_slicer_pseudo #(
   end
 
   // BOUNDS
-  logic signed [2:0][C_W-1:0] lower;
-  logic signed [2:0][C_W-1:0] upper;
-  logic        [2:0]          active;
+  // Unpacked, so that each bound stays signed when it is selected.
+  logic signed [C_W-1:0] lower  [3];
+  logic signed [C_W-1:0] upper  [3];
+  logic        [    2:0] active;
 
   for (genvar i = 0; i < 3; i++) begin : g_bound
     assign lower[i] = C_W'($signed(threshold[i])) - margin;
