@@ -356,7 +356,7 @@ module tme_csr_regs
         register_value[HIST_HELD_BIT] = hist_held;
       end
       SNR_DB_OFFSET: begin
-        register_value = DATA_W'($signed(snr_db));
+        register_value[SNR_DB_W-1:0] = snr_db;
         read_only = 1'b1;
       end
       SNR_SIGNAL_OFFSET: begin
