@@ -30,7 +30,11 @@ Structure
 
 Unit testbenches exist only where the top level reaches a corner poorly: the
 DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
-128) and the valley search (``tb_tme_slicer_valley``, edge bins and ties).
+128), the valley search (``tb_tme_slicer_valley``, edge bins and ties) and the
+SNR monitor (``tb_tme_mon_snr``, windows of 1 to 16 and of 256 words, zero
+sums and resets, against the integer rule and within 0.14 dB of the exact
+ratio). Its stimulus at P = 8 never reaches the clamps of the figure at
+±128 dB.
 
 Tests
 -----

@@ -11,7 +11,7 @@ module tme_mon_csr_checker (
     input logic        pwrite,
     input logic [31:0] pwdata,
     // verilator lint_off UNUSEDSIGNAL
-    input logic [ 3:0] pstrb,   // only lane 0 holds bits that are checked
+    input logic [ 3:0] pstrb,    // only lane 0 holds bits that are checked
     // verilator lint_on UNUSEDSIGNAL
     input logic [31:0] prdata,
     input logic        pready,
@@ -31,6 +31,9 @@ module tme_mon_csr_checker (
     input logic dd_now,
     input logic lock_event,
     input logic loss_event,
+    input logic snr_done,
+    input logic counter_event,
+    input logic [3:0] count_load,
 
     input logic [tme_csr_pkg::IRQ_W-1:0] irq_status,
     input logic [tme_csr_pkg::IRQ_W-1:0] irq_enable,
@@ -73,9 +76,7 @@ module tme_mon_csr_checker (
   else $error("transfer did not complete in its second access cycle");
 
   a_after_access :
-  assert property (@(posedge clk) psel && penable && pready |-> $past(
-      psel && penable && presetn
-  ))
+  assert property (@(posedge clk) psel && penable && pready |-> $past(psel && penable && presetn))
   else $error("transfer completed without a judged access cycle");
 
   a_read_data_zero :
@@ -163,6 +164,28 @@ module tme_mon_csr_checker (
       presetn && loss_event |=> irq_status[tme_csr_pkg::IRQ_LOCK_LOST_BIT])
   else $error("loss of lock did not set its interrupt bit");
 
+  // MONITORS
+  logic counter_address;
+  assign counter_address = (paddr == tme_csr_pkg::PRBS_ERRORS_OFFSET)
+      || (paddr == tme_csr_pkg::PRBS_BITS_OFFSET) || (paddr == tme_csr_pkg::PE_ERRORS_OFFSET)
+      || (paddr == tme_csr_pkg::PE_BITS_OFFSET);
+
+  a_snr_sets_irq :
+  assert property (@(posedge clk) presetn && snr_done |=> irq_status[tme_csr_pkg::IRQ_SNR_BIT])
+  else $error("SNR window did not set its interrupt bit");
+
+  a_saturation_sets_irq :
+  assert property (@(posedge clk)
+      presetn && counter_event |=> irq_status[tme_csr_pkg::IRQ_CNT_SAT_BIT])
+  else $error("counter saturation did not set its interrupt bit");
+
+  a_load_from_write :
+  assert property (@(posedge clk) presetn |=> (|count_load) == $past(
+      pready && pwrite && !pslverr && (counter_address || ((paddr == tme_csr_pkg::CTRL_OFFSET)
+      && pstrb[0] && pwdata[tme_csr_pkg::CTRL_CNT_CLEAR_BIT]))
+  ))
+  else $error("counter load is not the cycle after a counter write or CNT_CLEAR");
+
   // INTERRUPT LINE
   a_irq_registered :
   assert property (@(posedge clk) presetn |=> irq == $past(|(irq_status & irq_enable)))
@@ -171,33 +194,36 @@ module tme_mon_csr_checker (
 endmodule
 
 bind tme_mon_csr tme_mon_csr_checker u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .presetn    (presetn),
-    .adc_valid  (adc_valid),
-    .paddr      (paddr),
-    .psel       (psel),
-    .penable    (penable),
-    .pwrite     (pwrite),
-    .pwdata     (pwdata),
-    .pstrb      (pstrb),
-    .prdata     (prdata),
-    .pready     (pready),
-    .pslverr    (pslverr),
-    .commit_go  (commit_go),
-    .pending    (pending),
-    .in_flight  (in_flight),
-    .epoch      (epoch),
-    .shadow     (shadow),
-    .take       (take),
-    .block_start(cfg.block_start),
-    .block_end  (cfg.block_end),
-    .word_epoch (cfg.epoch),
-    .active     (cfg.active),
-    .dd_now     (cfg.dd_now),
-    .lock_event (train.lock_event),
-    .loss_event (train.loss_event),
-    .irq_status (irq_status),
-    .irq_enable (irq_enable),
-    .irq        (irq)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .presetn      (presetn),
+    .adc_valid    (adc_valid),
+    .paddr        (paddr),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .prdata       (prdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .commit_go    (commit_go),
+    .pending      (pending),
+    .in_flight    (in_flight),
+    .epoch        (epoch),
+    .shadow       (shadow),
+    .take         (take),
+    .block_start  (cfg.block_start),
+    .block_end    (cfg.block_end),
+    .word_epoch   (cfg.epoch),
+    .active       (cfg.active),
+    .dd_now       (cfg.dd_now),
+    .lock_event   (train.lock_event),
+    .loss_event   (train.loss_event),
+    .snr_done     (snr_done),
+    .counter_event(counter_event),
+    .count_load   (count_load),
+    .irq_status   (irq_status),
+    .irq_enable   (irq_enable),
+    .irq          (irq)
 );
