@@ -272,7 +272,7 @@ module tme_mon_csr
     count_loaded_q <= count_load;
   end
 
-  assign counter_event = |(count_full & ~count_full_q & ~count_loaded_q);
+  assign counter_event = rst_n && |(count_full & ~count_full_q & ~count_loaded_q);
 
   // INTERRUPTS
   tme_csr_irq u_irq (

@@ -476,7 +476,8 @@ module tme_mon_snr #(
     end
   end
 
-  assign done = i_valid_q;
+  // A result that meets rst_n is dropped, and so is its interrupt.
+  assign done = i_valid_q && rst_n;
   assign result_valid = result_valid_q;
   assign snr_db = snr_db_q;
   assign signal_sum = signal_sum_q;

@@ -58,6 +58,7 @@ module tb_tme_mon_snr;
 
   int passed = 0;
   int failed = 0;
+  int dropped = 0;
   longint cycle = 0;
 
   tme_mon_snr #(
@@ -198,6 +199,11 @@ module tb_tme_mon_snr;
   always @(posedge clk) begin
     if (check_next) compare(last_result);
     check_next = 1'b0;
+    if (!rst_n && u_snr.i_valid_q) dropped++;
+    if (!rst_n && done) begin
+      failed++;
+      $error("cycle %0d: result during rst_n", cycle);
+    end
     if (rst_n && done) begin
       if (expected.size() == 0) begin
         failed++;
@@ -229,6 +235,7 @@ module tb_tme_mon_snr;
 
   int scale;
   int since_flag;
+  int resets = 0;
 
   initial begin
     model_reset();
@@ -257,28 +264,37 @@ module tb_tme_mon_snr;
         for (int k = 0; k < P; k++) error[k*Y_W+:Y_W] = (scale == 1) ? '0 : draw_error(scale);
         model_word();
       end
-      // A datapath reset now and then drops every window and result in flight.
-      if (n % 9000 == 8999) begin
+      // A datapath reset now and then drops every window and result in flight. It
+      // takes the place of the word drawn above, which is removed from the model too.
+      if (n % 997 == 996) begin
         word_valid = 1'b0;
         rst_n = 1'b0;
         expected.delete();
-        @(negedge clk);
+        repeat ($urandom_range(1, 3)) @(negedge clk);
         rst_n = 1'b1;
         model_reset();
         since_flag = 100;
+        resets++;
         if (result_valid !== 1'b0) begin
           failed++;
           $error("results not cleared by rst_n");
         end
       end
     end
+    @(negedge clk);
     word_valid = 1'b0;
     repeat (LATENCY + 4) @(negedge clk);
     if (expected.size() != 0) begin
       failed++;
-      $error("%0d windows gave no result", expected.size());
+      $error("%0d windows gave no result, the first due at cycle %0d, now %0d", expected.size(),
+             expected[0].cycle, cycle);
     end
+    $display("tb_tme_mon_snr: %0d resets, %0d results dropped by a reset", resets, dropped);
     $display("tb_tme_mon_snr: %0d passed, %0d failed", passed, failed);
+    if (dropped == 0) begin
+      failed++;
+      $error("no reset met a result in flight");
+    end
     if (failed != 0 || passed < 1000) $fatal(1, "SNR monitor mismatches");
     $finish;
   end
