@@ -209,6 +209,19 @@
 
 #define TME_EDC_LOCK_GAP                 512  /* cycles from a restart before a lock */
 
+/* START-POINT SEARCH */
+#define TME_EDC_SEARCH_OFFSET            0x078u
+#define TME_EDC_SEARCH_EN_MASK           0x00000001u
+#define TME_EDC_SEARCH_EN_SHIFT          0
+#define TME_EDC_SEARCH_POINTS_MASK       0x00000F00u  /* 1 to 8 */
+#define TME_EDC_SEARCH_POINTS_SHIFT      8
+#define TME_EDC_SEARCH_HOLD_MASK         0xFFFF0000u  /* words, at least TME_EDC_SEARCH_HOLD_MIN */
+#define TME_EDC_SEARCH_HOLD_SHIFT        16
+#define TME_EDC_SEARCH_HOLD_MIN(lock_run, p) (26u + ((unsigned)(lock_run) + (unsigned)(p) - 1u) / (unsigned)(p))
+#define TME_EDC_SEARCH_ENTRIES           8u
+/* Word k of point q: 0 holds sp(-2), sp(-1), 1 holds sp(0), sp(1), 2 holds sp(2), spb */
+#define TME_EDC_SP_OFFSET(q, k)          (0x400u + 16u * (unsigned)(q) + 4u * (unsigned)(k))
+
 #define TME_EDC_COEF_INIT_OFFSET(j)      (0x100u + 4u * (unsigned)(j))
 #define TME_EDC_COEF_INIT_VALUE_MASK     0x0000FFFFu
 #define TME_EDC_COEF_INIT_VALUE_SHIFT    0
@@ -237,5 +250,17 @@
 /* Saturating 32-bit counts, cleared by rst_n */
 #define TME_EDC_PRBS_ERRORS_OFFSET       0x300u
 #define TME_EDC_PRBS_BITS_OFFSET         0x304u
+
+#define TME_EDC_SEARCH_STATUS_OFFSET     0x308u
+#define TME_EDC_SEARCH_STATUS_POINT_MASK 0x00000007u  /* point of the latest word */
+#define TME_EDC_SEARCH_STATUS_POINT_SHIFT 0
+#define TME_EDC_SEARCH_STATUS_LAST_MASK  0x00000070u  /* point that last locked */
+#define TME_EDC_SEARCH_STATUS_LAST_SHIFT 4
+#define TME_EDC_SEARCH_STATUS_TRIED_MASK 0x0000FF00u
+#define TME_EDC_SEARCH_STATUS_TRIED_SHIFT 8
+#define TME_EDC_SEARCH_STATUS_WORD_MASK  0x00010000u  /* latest word was a search word */
+#define TME_EDC_SEARCH_STATUS_WORD_SHIFT 16
+#define TME_EDC_SEARCH_STATUS_LOCKED_MASK 0x00020000u
+#define TME_EDC_SEARCH_STATUS_LOCKED_SHIFT 17
 
 #endif

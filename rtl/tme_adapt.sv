@@ -94,6 +94,8 @@ module tme_adapt #(
     logic [EPOCH_W-1:0] epoch;
     logic               reload_ffe;
     logic               reload_lvl;
+    logic               load;        // start point of the search
+    logic [2:0]         load_point;
   } control_t;
 
   // WORD PIPELINE
@@ -184,6 +186,8 @@ module tme_adapt #(
     control_18.epoch = err.tag.epoch;
     control_18.reload_ffe = take_18 && (cfg.active.reload_ffe || (cfg.active.cursor != cursor_held));
     control_18.reload_lvl = take_18 && (cfg.active.reload_lvl || cfg.active.mod_change);
+    control_18.load = err.load;
+    control_18.load_point = err.load_point;
   end
 
   // POSITION SELECT
@@ -296,6 +300,36 @@ module tme_adapt #(
       .delta_25    (delta_25)
   );
 
+  // START POINT
+  // A load replaces the accumulators after any reload of the same word, and the word
+  // itself arrives frozen.
+  logic                                load_25;
+  logic [       NTAPS-1:0][COEF_W-1:0] search_coef;
+  logic [tme_pkg::B_W-1:0]             search_tap;
+  logic [             2:0]             search_point;
+
+  assign load_25 = valid_q[25] && control_q[25].load;
+
+  tme_adapt_search #(
+      .NTAPS  (NTAPS),
+      .COEF_W (COEF_W),
+      .ADC_W  (ADC_W),
+      .P      (P),
+      .MAX_POS(MAX_POS)
+  ) u_search (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .take_24      (valid_q[24] && control_q[24].flag),
+      .active_coef  (cfg.active.search_coef),
+      .active_tap   (cfg.active.search_tap),
+      .active_cursor(cfg.active.cursor),
+      .load_25      (load_25),
+      .load_point_25(control_q[25].load_point),
+      .coef         (search_coef),
+      .tap          (search_tap),
+      .point        (search_point)
+  );
+
   // FFE ACCUMULATORS
   logic [NTAPS-1:0][ ACC_W-1:0] accumulator;
   logic [NTAPS-1:0][COEF_W-1:0] coef_init;
@@ -309,7 +343,7 @@ module tme_adapt #(
   end
 
   assign update_ffe_25 = valid_q[25] && !control_q[25].freeze && setting[25].adapt_ffe;
-  assign reload_ffe_25 = valid_q[25] && control_q[25].reload_ffe;
+  assign reload_ffe_25 = valid_q[25] && (control_q[25].reload_ffe || control_q[25].load);
 
   tme_adapt_ffe_acc #(
       .NTAPS     (NTAPS),
@@ -320,7 +354,7 @@ module tme_adapt #(
       .rst_n      (rst_n),
       .update_25  (update_ffe_25),
       .reload_25  (reload_ffe_25),
-      .init       (coef_init),
+      .init       (load_25 ? search_coef : coef_init),
       .nact_25    (setting[25].nact),
       .leak_25    (setting[25].leak),
       .delta_25   (delta_25),
@@ -341,7 +375,7 @@ module tme_adapt #(
       && setting[23].pam4;
   assign reload_level_23 = valid_q[23] && control_q[23].reload_lvl;
   assign update_tap_25 = valid_q[25] && !control_q[25].freeze && setting[25].adapt_tap;
-  assign reload_tap_25 = valid_q[25] && control_q[25].reload_lvl;
+  assign reload_tap_25 = valid_q[25] && (control_q[25].reload_lvl || control_q[25].load);
 
   tme_adapt_level #(
       .ADC_W      (ADC_W),
@@ -364,7 +398,7 @@ module tme_adapt #(
       .step_tap_24    (setting[24].step_tap),
       .update_tap_25  (update_tap_25),
       .reload_25      (reload_tap_25),
-      .init_tap       (cfg.active.tap_init[tme_pkg::B_W-1:0]),
+      .init_tap       (load_25 ? search_tap : cfg.active.tap_init[tme_pkg::B_W-1:0]),
       .inner_25       (inner_25),
       .tap            (tap)
   );
@@ -398,5 +432,6 @@ module tme_adapt #(
   assign level.epoch = publish_epoch;
   assign level.tap   = tap;
   assign level.level = publish_level;
+  assign level.point = search_point;
 
 endmodule

@@ -10,7 +10,7 @@ module tme_adapt_ffe_acc #(
     input  logic                          rst_n,
     input  logic                          update_25,   // valid, not frozen, FFE enabled
     input  logic                          reload_25,
-    input  logic [NTAPS-1:0][ COEF_W-1:0] init,        // read at the flagged word only
+    input  logic [NTAPS-1:0][ COEF_W-1:0] init,        // read at a reload or a load only
     input  logic [      4:0]              nact_25,
     input  logic [      4:0]              leak_25,
     input  logic [NTAPS-1:0][DELTA_W-1:0] delta_25,

@@ -26,7 +26,7 @@ module tme_adapt_level #(
 
     input logic                    update_tap_25,  // valid, not frozen, enabled
     input logic                    reload_25,
-    input logic [tme_pkg::B_W-1:0] init_tap,       // read at the flagged word only
+    input logic [tme_pkg::B_W-1:0] init_tap,       // read at a reload or a load only
 
     output logic [             1:0][Y_W-1:0] inner_25,  // L1, L2 after the word at stage 25
     output logic [tme_pkg::B_W-1:0]          tap

@@ -109,7 +109,10 @@ module tme_csr_commit #(
       || (shadow.train_hold != active_q.train_hold) || (shadow.lock_run != active_q.lock_run)
       || (shadow.train_words != active_q.train_words) || (shadow.prbs_poly != active_q.prbs_poly)
       || (shadow.relock_win != active_q.relock_win)
-      || (shadow.relock_limit != active_q.relock_limit);
+      || (shadow.relock_limit != active_q.relock_limit)
+      || (shadow.search_en != active_q.search_en)
+      || (shadow.search_points != active_q.search_points)
+      || (shadow.search_hold != active_q.search_hold);
 
   always_comb begin
     next_active = shadow;

@@ -49,6 +49,10 @@ package tme_csr_pkg;
   localparam logic [ADDR_W-1:0] COEF_RB_BASE = 12'h280;
   localparam logic [ADDR_W-1:0] PRBS_ERRORS_OFFSET = 12'h300;
   localparam logic [ADDR_W-1:0] PRBS_BITS_OFFSET = 12'h304;
+  localparam logic [ADDR_W-1:0] SEARCH_OFFSET = 12'h078;
+  localparam logic [ADDR_W-1:0] SEARCH_STATUS_OFFSET = 12'h308;
+  localparam logic [ADDR_W-1:0] SEARCH_TABLE_BASE = 12'h400;  // 16 bytes a point
+  localparam logic [ADDR_W-1:0] SEARCH_TABLE_END = 12'h480;
   localparam logic [ADDR_W-1:0] WINDOW_BASE = 12'h200;  // datapath windows from here up
 
   // CONSTANT REGISTERS
@@ -177,5 +181,18 @@ package tme_csr_pkg;
 
   // SNAPSHOT
   localparam int SNAP_BIT = 0;
+
+  // START-POINT SEARCH FIELDS
+  localparam int SEARCH_EN_BIT = 0;
+  localparam int SEARCH_POINTS_LSB = 8;
+  localparam int SEARCH_POINTS_W = 4;
+  localparam int SEARCH_HOLD_LSB = 16;
+  localparam int SEARCH_HOLD_W = 16;
+  localparam int SEARCH_HOLD_BASE = 26;  // loop delay of a point in words, plus one
+  localparam int SEARCH_POINT_LSB = 0;
+  localparam int SEARCH_LAST_LSB = 4;
+  localparam int SEARCH_TRIED_LSB = 8;
+  localparam int SEARCH_WORD_BIT = 16;
+  localparam int SEARCH_LOCKED_BIT = 17;
 
 endpackage

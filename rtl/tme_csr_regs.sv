@@ -22,21 +22,25 @@ module tme_csr_regs
     output logic [DATA_W-1:0] read_data,
     output logic              read_error,
 
-    input  logic                                 pending,
-    input  logic                                 in_flight,
-    input  logic          [tme_pkg::EPOCH_W-1:0] epoch,
-    input  logic                                 los,
-    output logic                                 commit_go,
-    output logic                                 commit_reload_ffe,
-    output logic                                 commit_reload_lvl,
-    output tme_pkg::cfg_t                        shadow,
-    output logic                                 freeze,
-    output logic                                 dd_now,  // CTRL.DD_NOW written the cycle before
+    input logic pending,
+    input logic in_flight,
+    input logic [tme_pkg::EPOCH_W-1:0] epoch,
+    input logic los,
+    output logic commit_go,
+    output logic commit_reload_ffe,
+    output logic commit_reload_lvl,
+    output tme_pkg::cfg_t shadow,
+    output logic freeze,
+    output logic dd_now,  // CTRL.DD_NOW written the cycle before
 
     input logic              train_locked,
     input logic              train_training,
     input logic [DATA_W-1:0] prbs_errors,
     input logic [DATA_W-1:0] prbs_bits,
+    input logic [       2:0] search_point,
+    input logic [       2:0] search_last,
+    input logic [       7:0] search_tried,
+    input logic              search_word,
 
     input  logic [IRQ_W-1:0] irq_status,
     input  logic [IRQ_W-1:0] irq_enable,
@@ -96,26 +100,43 @@ module tme_csr_regs
     return (int'(step) >= STEP_MIN) && (int'(step) <= STEP_MAX);
   endfunction
 
-  tme_pkg::cfg_t                   shadow_q;
-  logic                            freeze_q;
-  logic                            dd_now_q;
-  logic                            array_aligned;
-  logic          [    INDEX_W-1:0] index;
-  logic                            coef_init_hit;
-  logic                            coef_rb_hit;
-  logic                            mapped;
-  logic                            read_only;
-  logic                            shadow_register;
-  logic                            window;
-  logic                            readback;
-  logic                            commit_register;
-  logic                            go_bit;
-  logic                            legal;
-  logic                            write_accept;
-  logic          [     DATA_W-1:0] register_value;
-  logic          [     DATA_W-1:0] merged;
-  logic          [FFE_FIELD_W-1:0] new_nact;
-  logic          [FFE_FIELD_W-1:0] new_cursor;
+  tme_pkg::cfg_t                     shadow_q;
+  logic                              freeze_q;
+  logic                              dd_now_q;
+  logic                              array_aligned;
+  logic          [      INDEX_W-1:0] index;
+  logic                              coef_init_hit;
+  logic                              coef_rb_hit;
+  logic                              mapped;
+  logic                              read_only;
+  logic                              shadow_register;
+  logic                              window;
+  logic                              readback;
+  logic                              commit_register;
+  logic                              go_bit;
+  logic                              legal;
+  logic                              write_accept;
+  logic          [       DATA_W-1:0] register_value;
+  logic          [       DATA_W-1:0] merged;
+  logic          [  FFE_FIELD_W-1:0] new_nact;
+  logic          [  FFE_FIELD_W-1:0] new_cursor;
+
+  // START-POINT SEARCH DECODE
+  // Each point takes 16 bytes, and the fourth word of a point is not mapped.
+  logic                              search_table_hit;
+  logic          [              2:0] search_entry;
+  logic          [              1:0] search_field;
+  logic          [SEARCH_HOLD_W-1:0] hold_min_shadow;
+
+  function automatic logic [SEARCH_HOLD_W-1:0] hold_min(input logic [TRAIN_LOCK_RUN_W-1:0] run);
+    return SEARCH_HOLD_W'(SEARCH_HOLD_BASE + (int'(run) + P - 1) / P);
+  endfunction
+
+  assign search_table_hit = (address[WORD_LSB-1:0] == '0) && (address >= SEARCH_TABLE_BASE)
+      && (address < SEARCH_TABLE_END) && (address[3:2] != 2'd3);
+  assign search_entry = address[6:4];
+  assign search_field = address[3:2];
+  assign hold_min_shadow = hold_min(shadow_q.lock_run);
 
   // ARRAY DECODE
   assign array_aligned = (address[WORD_LSB-1:0] == '0);
@@ -310,8 +331,38 @@ module tme_csr_regs
         register_value = prbs_bits;
         read_only = 1'b1;
       end
+      SEARCH_OFFSET: begin
+        register_value[SEARCH_EN_BIT] = shadow_q.search_en;
+        register_value[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] = shadow_q.search_points;
+        register_value[SEARCH_HOLD_LSB+:SEARCH_HOLD_W] = shadow_q.search_hold;
+        shadow_register = 1'b1;
+      end
+      SEARCH_STATUS_OFFSET: begin
+        register_value[SEARCH_POINT_LSB+:3] = search_point;
+        register_value[SEARCH_LAST_LSB+:3] = search_last;
+        register_value[SEARCH_TRIED_LSB+:8] = search_tried;
+        register_value[SEARCH_WORD_BIT] = search_word;
+        register_value[SEARCH_LOCKED_BIT] = train_locked;
+        read_only = 1'b1;
+      end
       default: begin
-        if (coef_init_hit) begin
+        if (search_table_hit) begin
+          unique case (search_field)
+            2'd0: begin
+              register_value[FIELD_LOW_LSB+:FIELD_W]  = shadow_q.search_coef[search_entry][0];
+              register_value[FIELD_HIGH_LSB+:FIELD_W] = shadow_q.search_coef[search_entry][1];
+            end
+            2'd1: begin
+              register_value[FIELD_LOW_LSB+:FIELD_W]  = shadow_q.search_coef[search_entry][2];
+              register_value[FIELD_HIGH_LSB+:FIELD_W] = shadow_q.search_coef[search_entry][3];
+            end
+            default: begin
+              register_value[FIELD_LOW_LSB+:FIELD_W]  = shadow_q.search_coef[search_entry][4];
+              register_value[FIELD_HIGH_LSB+:FIELD_W] = shadow_q.search_tap[search_entry];
+            end
+          endcase
+          shadow_register = 1'b1;
+        end else if (coef_init_hit) begin
           for (int tap = 0; tap < NTAPS; tap++) begin
             if (int'(index) == tap) begin
               register_value[FIELD_LOW_LSB+:FIELD_W] = shadow_q.coef_init[tap];
@@ -340,7 +391,7 @@ module tme_csr_regs
     end
   end
 
-  assign window = mapped && (address >= WINDOW_BASE);
+  assign window = mapped && (address >= WINDOW_BASE) && !search_table_hit;
   assign commit_register = (address == COMMIT_OFFSET);
 
   // BYTE MERGE
@@ -399,11 +450,22 @@ module tme_csr_regs
             && (int'(merged[ATC_BIN_LSB+:ATC_BIN_W]) <= ATC_BIN_MAX)
             && (int'(merged[ATC_STEP_LSB+:ATC_STEP_W]) >= ATC_STEP_MIN);
       end
-      TRAIN_OFFSET: legal = (int'(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]) >= LOCK_RUN_MIN);
+      TRAIN_OFFSET: begin
+        legal = (int'(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]) >= LOCK_RUN_MIN)
+            && (shadow_q.search_hold >= hold_min(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]));
+      end
       PRBS_POLY_OFFSET: legal = (merged[PRBS_POLY_LSB+:PRBS_POLY_W] != '0);
       RELOCK_OFFSET: legal = (merged[RELOCK_WIN_LSB+:RELOCK_WIN_W] != '0);
+      SEARCH_OFFSET: begin
+        legal = (merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] != '0)
+            && (int'(merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W]) <= tme_pkg::SEARCH_POINTS)
+            && (merged[SEARCH_HOLD_LSB+:SEARCH_HOLD_W] >= hold_min_shadow);
+      end
       default: begin
-        if (coef_init_hit) begin
+        if (search_table_hit) begin
+          legal = fits_signed(merged >> FIELD_LOW_LSB, COEF_W, FIELD_W) && fits_signed(
+              merged >> FIELD_HIGH_LSB, (search_field == 2'd2) ? tme_pkg::B_W : COEF_W, FIELD_W);
+        end else if (coef_init_hit) begin
           legal = fits_signed(merged >> FIELD_LOW_LSB, COEF_W, FIELD_W);
         end
       end
@@ -501,11 +563,31 @@ module tme_csr_regs
         end
         PRBS_POLY_OFFSET: shadow_q.prbs_poly <= merged[PRBS_POLY_LSB+:PRBS_POLY_W];
         RELOCK_OFFSET: begin
-          shadow_q.relock_win <= merged[RELOCK_WIN_LSB+:RELOCK_WIN_W];
+          shadow_q.relock_win   <= merged[RELOCK_WIN_LSB+:RELOCK_WIN_W];
           shadow_q.relock_limit <= merged[RELOCK_LIMIT_LSB+:RELOCK_LIMIT_W];
         end
+        SEARCH_OFFSET: begin
+          shadow_q.search_en <= merged[SEARCH_EN_BIT];
+          shadow_q.search_points <= merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W];
+          shadow_q.search_hold <= merged[SEARCH_HOLD_LSB+:SEARCH_HOLD_W];
+        end
         default: begin
-          if (coef_init_hit) begin
+          if (search_table_hit) begin
+            unique case (search_field)
+              2'd0: begin
+                shadow_q.search_coef[search_entry][0] <= merged[FIELD_LOW_LSB+:FIELD_W];
+                shadow_q.search_coef[search_entry][1] <= merged[FIELD_HIGH_LSB+:FIELD_W];
+              end
+              2'd1: begin
+                shadow_q.search_coef[search_entry][2] <= merged[FIELD_LOW_LSB+:FIELD_W];
+                shadow_q.search_coef[search_entry][3] <= merged[FIELD_HIGH_LSB+:FIELD_W];
+              end
+              default: begin
+                shadow_q.search_coef[search_entry][4] <= merged[FIELD_LOW_LSB+:FIELD_W];
+                shadow_q.search_tap[search_entry] <= merged[FIELD_HIGH_LSB+:FIELD_W];
+              end
+            endcase
+          end else if (coef_init_hit) begin
             for (int tap = 0; tap < NTAPS; tap++) begin
               if (int'(index) == tap) begin
                 shadow_q.coef_init[tap] <= merged[FIELD_LOW_LSB+:FIELD_W];

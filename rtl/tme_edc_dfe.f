@@ -20,12 +20,14 @@ tme_slicer_valley.sv
 tme_slicer_atc.sv
 tme_slicer_prbs_first.sv
 tme_slicer_train.sv
+tme_slicer_search.sv
 tme_slicer.sv
 tme_adapt_error.sv
 tme_adapt_regressor.sv
 tme_adapt_gradient.sv
 tme_adapt_ffe_acc.sv
 tme_adapt_level.sv
+tme_adapt_search.sv
 tme_adapt.sv
 tme_csr_apb.sv
 tme_csr_regs.sv

@@ -11,7 +11,25 @@ interface tme_error_if #(
   logic          [  2*P-1:0] decision;
   logic          [      1:0] previous;
   logic          [P*Y_W-1:0] error;
+  logic                      load;  // start point to load with this word
+  logic          [      2:0] load_point;
 
-  modport source(output valid, output tag, output decision, output previous, output error);
-  modport sink(input valid, input tag, input decision, input previous, input error);
+  modport source(
+      output valid,
+      output tag,
+      output decision,
+      output previous,
+      output error,
+      output load,
+      output load_point
+  );
+  modport sink(
+      input valid,
+      input tag,
+      input decision,
+      input previous,
+      input error,
+      input load,
+      input load_point
+  );
 endinterface

@@ -29,6 +29,26 @@ package tme_pkg;
   localparam int COMMIT_GAP = 27;
   localparam int TRAIN_ENGINE_CYCLES = 512;  // lock allowed this long after a restart
 
+  // START-POINT TABLE
+  // BEGIN GENERATED BLOCK
+  // Written by dv/scripts/tme_start_points.py from the channel model, do not edit.
+  // Taps cursor-2 to cursor+2 in units of 2**-10, the DFE tap in units of 2**-9.
+  localparam int SEARCH_POINTS = 8;
+  localparam int SEARCH_DEFAULT_POINTS = 6;
+  localparam int SEARCH_DEFAULT_HOLD = 64;
+  localparam int SEARCH_COEF[SEARCH_POINTS][5] = '{
+      '{0, 0, 1024, 0, 0},
+      '{8, -87, 1009, 94, -9},
+      '{19, -146, 1083, 149, -22},
+      '{46, -250, 1210, 242, -52},
+      '{105, -431, 1397, 390, -118},
+      '{-57, -166, 1719, 71, -30},
+      '{0, 0, 1024, 0, 0},
+      '{0, 0, 1024, 0, 0}
+  };
+  localparam int SEARCH_TAP[SEARCH_POINTS] = '{0, 95, 144, 212, 300, 432, 0, 0};
+  // END GENERATED BLOCK
+
   // ENUMERATIONS
   typedef enum logic [1:0] {
     ALG_LMS             = 2'd0,
@@ -93,6 +113,11 @@ package tme_pkg;
     logic [30:0] prbs_poly;
     logic [15:0] relock_win;
     logic [15:0] relock_limit;
+    logic search_en;
+    logic [3:0] search_points;
+    logic [15:0] search_hold;
+    logic [SEARCH_POINTS-1:0][4:0][FIELD_W-1:0] search_coef;  // taps cursor-2 to cursor+2
+    logic [SEARCH_POINTS-1:0][FIELD_W-1:0] search_tap;
   } cfg_t;
 
   // DERIVED SIZES
@@ -153,6 +178,14 @@ package tme_pkg;
     cfg.prbs_poly = 31'h4800_0000;
     cfg.relock_win = 16'd16;
     cfg.relock_limit = 16'd400;
+    cfg.search_points = 4'(SEARCH_DEFAULT_POINTS);
+    cfg.search_hold = 16'(SEARCH_DEFAULT_HOLD);
+    for (int q = 0; q < SEARCH_POINTS; q++) begin
+      for (int d = 0; d < 5; d++) begin
+        cfg.search_coef[q][d] = FIELD_W'(SEARCH_COEF[q][d] >>> (12 - coef_w));
+      end
+      cfg.search_tap[q] = FIELD_W'(SEARCH_TAP[q]);
+    end
     return cfg;
   endfunction
 

@@ -139,20 +139,21 @@ module tme_slicer #(
   end
 
   // TRAINING
-  logic [    2*P-1:0]   gray_bits;
-  logic [      P-1:0]   nrz_bits;
-  logic                 train_restart;
-  logic [    2*P-1:0]   decided_bits;
-  logic                 train_word;
-  logic                 hold_word;
-  logic [P-1:0][1:0]    reference_symbols;
-  logic [      1:0]     reference_previous;
-  logic [    2*P-1:0]   decision_used;
-  logic [      1:0]     previous_used;
-  tag_t                 tag_used;
+  logic [2*P-1:0]      gray_bits;
+  logic [  P-1:0]      nrz_bits;
+  logic                train_restart;
+  logic [2*P-1:0]      decided_bits;
+  logic                train_word;
+  logic                hold_word;
+  logic                locked_after;
+  logic [  P-1:0][1:0] reference_symbols;
+  logic [    1:0]      reference_previous;
+  logic [2*P-1:0]      decision_used;
+  logic [    1:0]      previous_used;
+  tag_t                tag_used;
 
   assign train_restart = restart && cfg.active.train_restart;
-  assign decided_bits = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
+  assign decided_bits  = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
 
   tme_slicer_train #(
       .P(P)
@@ -175,7 +176,40 @@ module tme_slicer #(
       .hold_word         (hold_word),
       .reference_symbols (reference_symbols),
       .reference_previous(reference_previous),
+      .locked_after      (locked_after),
       .train             (train)
+  );
+
+  // START-POINT SEARCH
+  logic       search_en;
+  logic       load;
+  logic [2:0] load_point;
+
+  tme_slicer_search #(
+      .LEVEL_DELAY(LEVEL_DELAY)
+  ) u_search (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .word_valid        (in.valid),
+      .flag              (restart),
+      .restart           (train_restart),
+      .new_en            (cfg.active.search_en),
+      .new_points        (cfg.active.search_points),
+      .new_hold          (cfg.active.search_hold),
+      .hold_word         (hold_word),
+      .locked_after      (locked_after),
+      .lock_event        (train.lock_event),
+      .loss_event        (train.loss_event),
+      .publish_point     (level.point),
+      .arrival           (arrival),
+      .swap              (swap),
+      .search_en         (search_en),
+      .load              (load),
+      .load_point        (load_point),
+      .status_point      (train.search_point),
+      .status_last       (train.search_last),
+      .status_tried      (train.search_tried),
+      .status_search_word(train.search_word)
   );
 
   // A trained word is judged against the reference symbols, and a held word is frozen.
@@ -183,7 +217,7 @@ module tme_slicer #(
     decision_used = train_word ? reference_symbols : in.decision;
     previous_used = train_word ? reference_previous : in.previous;
     tag_used = in.tag;
-    tag_used.freeze = in.tag.freeze || hold_word;
+    tag_used.freeze = in.tag.freeze || hold_word || load;
   end
 
   // ERRORS AND BITS PER SYMBOL
@@ -221,6 +255,8 @@ module tme_slicer #(
   logic [  2*P-1:0] err_decision_q;
   logic [      1:0] err_previous_q;
   logic [P*Y_W-1:0] err_error_q;
+  logic             err_load_q;
+  logic [      2:0] err_load_point_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -237,11 +273,18 @@ module tme_slicer #(
     err_error_q    <= error_now;
   end
 
+  always_ff @(posedge clk) begin
+    err_load_q       <= load;
+    err_load_point_q <= load_point;
+  end
+
   assign err.valid = err_valid_q;
   assign err.tag = err_tag_q;
   assign err.decision = err_decision_q;
   assign err.previous = err_previous_q;
   assign err.error = err_error_q;
+  assign err.load = err_load_q;
+  assign err.load_point = err_load_point_q;
 
   // GRAY STAGE
   logic           bits_valid_q;
@@ -326,7 +369,7 @@ module tme_slicer #(
       .word_valid      (in.valid),
       .restart         (restart),
       .reload          (reload),
-      .freeze          (in.tag.freeze),
+      .freeze          (in.tag.freeze || hold_word),
       .slicer_in       (in.slicer_in),
       .pam4            (pam4),
       .enable          (atc_en),
@@ -337,6 +380,8 @@ module tme_slicer #(
       .held_smooth     (atc_smooth_q),
       .held_step       (atc_step_q),
       .epoch           (epoch_q),
+      .clamp           (search_en),
+      .level           (level_q),
       .reload_threshold(reload_threshold),
       .threshold       (threshold),
       .publish         (publish),

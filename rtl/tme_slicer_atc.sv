@@ -21,6 +21,8 @@ module tme_slicer_atc #(
     input  logic [                 1:0]          held_smooth,
     input  logic [                 7:0]          held_step,
     input  logic [tme_pkg::EPOCH_W-1:0]          epoch,
+    input  logic                                 clamp,             // keep between the levels
+    input  logic [                 3:0][Y_W-1:0] level,
     input  logic [                 2:0][Y_W-1:0] reload_threshold,
     output logic [                 2:0][Y_W-1:0] threshold,
     output logic                                 publish,
@@ -176,6 +178,44 @@ module tme_slicer_atc #(
   assign min_gap  = (Y_W + 1)'(1) << held_bin_shift;
   assign ordered  = (gap_low >= min_gap) && (gap_high >= min_gap);
 
+  // LEVEL CLAMP
+  logic [2:0][Y_W-1:0] kept;
+
+  function automatic logic [Y_W-1:0] between(
+      input logic [Y_W-1:0] value, input logic [Y_W-1:0] below, input logic [Y_W-1:0] above);
+    logic signed [Y_W+1:0] low;
+    logic signed [Y_W+1:0] high;
+    logic signed [Y_W+1:0] result;
+    low = (Y_W + 2)'($signed(below)) + 1;
+    high = (Y_W + 2)'($signed(above)) - 1;
+    result = (Y_W + 2)'($signed(value));
+    if (result < low) result = low;
+    if (result > high) result = high;
+    if (result > (Y_W + 2)'(Y_MAX)) result = (Y_W + 2)'(Y_MAX);
+    if (result < (Y_W + 2)'(Y_MIN)) result = (Y_W + 2)'(Y_MIN);
+    return result[Y_W-1:0];
+  endfunction
+
+  // The clamp follows the order check, so a window that keeps its old thresholds
+  // still brings them back between the levels.
+  always_comb begin
+    kept = threshold_q;
+    if (!held_pam4) begin
+      kept[1] = moved_q[1];
+    end else if (ordered) begin
+      kept = moved_q;
+    end
+    if (clamp) begin
+      if (held_pam4) begin
+        for (int i = 0; i < 3; i++) begin
+          kept[i] = between(kept[i], level[i], level[i+1]);
+        end
+      end else begin
+        kept[1] = between(kept[1], level[0], level[3]);
+      end
+    end
+  end
+
   // THRESHOLDS AND PUBLISH
   logic                        publish_q;
   logic [tme_pkg::EPOCH_W-1:0] publish_epoch_q;
@@ -194,11 +234,7 @@ module tme_slicer_atc #(
       if (reload) begin
         threshold_q <= reload_threshold;
       end else if (apply) begin
-        if (!held_pam4) begin
-          threshold_q[1] <= moved_q[1];
-        end else if (ordered) begin
-          threshold_q <= moved_q;
-        end
+        threshold_q <= kept;
       end
     end
   end

@@ -2,25 +2,26 @@
 module tme_slicer_train #(
     parameter int P = 8
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 word_valid,
-    input  logic                 restart,            // flagged word that restarts training
-    input  logic                 pam4,               // modulation of the word at the slicer
-    input  logic [    2*P-1:0]   decided,            // rx_bits order, NRZ in the low half
-    input  logic                 dd_now,
-    input  logic                 new_train_en,
-    input  logic                 new_hold,
-    input  logic [        7:0]   new_lock_run,
-    input  logic [       15:0]   new_train_words,
-    input  logic [       30:0]   new_poly,
-    input  logic [       15:0]   new_relock_win,
-    input  logic [       15:0]   new_relock_limit,
-    output logic                 train_word,         // error taken against the reference
-    output logic                 hold_word,          // word goes to adaptation frozen
-    output logic [P-1:0][1:0]    reference_symbols,
-    output logic [        1:0]   reference_previous,
-           tme_train_if.source   train
+    input logic clk,
+    input logic rst_n,
+    input logic word_valid,
+    input logic restart,  // flagged word that restarts training
+    input logic pam4,  // modulation of the word at the slicer
+    input logic [2*P-1:0] decided,  // rx_bits order, NRZ in the low half
+    input logic dd_now,
+    input logic new_train_en,
+    input logic new_hold,
+    input logic [7:0] new_lock_run,
+    input logic [15:0] new_train_words,
+    input logic [30:0] new_poly,
+    input logic [15:0] new_relock_win,
+    input logic [15:0] new_relock_limit,
+    output logic train_word,  // error taken against the reference
+    output logic hold_word,  // word goes to adaptation frozen
+    output logic [P-1:0][1:0] reference_symbols,
+    output logic [1:0] reference_previous,
+    output logic locked_after,  // after the latest word before this cycle
+    tme_train_if.source train
 );
 
   import tme_pkg::*;
@@ -132,17 +133,17 @@ module tme_slicer_train #(
 
   // CHECKER, FIRST STAGE
   // Bits of the word at the slicer are predicted from the history and from each other.
-  logic [STATE_W-1:0]         history_q;
-  logic [STATE_W-1:0]         history;
-  logic [STATE_W-1:0]         history_next;
-  logic [STATE_W+N_MAX-1:0]   stream;
-  logic [  N_MAX-1:0]         predicted;
-  logic [  N_MAX-1:0]         mismatch;
-  logic [  N_MAX-1:0]         word_mask;
-  logic                       mismatch_found;
-  logic [INDEX_W-1:0]         mismatch_index;
+  logic [      STATE_W-1:0] history_q;
+  logic [      STATE_W-1:0] history;
+  logic [      STATE_W-1:0] history_next;
+  logic [STATE_W+N_MAX-1:0] stream;
+  logic [        N_MAX-1:0] predicted;
+  logic [        N_MAX-1:0] mismatch;
+  logic [        N_MAX-1:0] word_mask;
+  logic                     mismatch_found;
+  logic [      INDEX_W-1:0] mismatch_index;
 
-  assign history = restart ? '0 : history_q;
+  assign history   = restart ? '0 : history_q;
   assign word_mask = pam4 ? '1 : N_MAX'({P{1'b1}});
 
   // The stream runs oldest first: the history, bit 30 oldest, then the word.
@@ -274,7 +275,7 @@ module tme_slicer_train #(
 
   for (genvar j = 0; j < STATE_W; j++) begin : g_state_map
     assign source_next[j] = parity(state_map_q[j], source);
-    assign seed_next[j] = parity(state_map_q[j], history_next);
+    assign seed_next[j]   = parity(state_map_q[j], history_next);
   end
 
   for (genvar i = 0; i < N_MAX; i++) begin : g_output_map
@@ -343,14 +344,14 @@ module tme_slicer_train #(
   end
 
   // RUN AND LOCK DECISION
-  logic [        7:0] run_q;
-  logic [        7:0] run_before;
-  logic [        8:0] word_bits;
-  logic [        9:0] run_sum;
-  logic [        7:0] trailing;
-  logic [        7:0] run;
-  logic               lock;
-  logic               loss;
+  logic [7:0] run_q;
+  logic [7:0] run_before;
+  logic [8:0] word_bits;
+  logic [9:0] run_sum;
+  logic [7:0] trailing;
+  logic [7:0] run;
+  logic       lock;
+  logic       loss;
 
   assign run_before = second_restart_q ? '0 : run_q;
   assign locked_before = locked_q && !second_restart_q;
@@ -374,7 +375,7 @@ module tme_slicer_train #(
   logic [            15:0] window_words_q;
   logic [WINDOW_ERR_W-1:0] window_errors_q;
   logic [            15:0] window_words;
-  logic [WINDOW_ERR_W:0]   window_sum;
+  logic [  WINDOW_ERR_W:0] window_sum;
   logic [WINDOW_ERR_W-1:0] window_errors;
   logic                    window_word;
   logic                    window_end;
@@ -409,6 +410,10 @@ module tme_slicer_train #(
     end
   end
 
+  // LOCK AFTER THE LATEST WORD
+  // The word in the second stage is the latest word before the one at the slicer.
+  assign locked_after = second_valid_q ? ((locked_before && !loss) || lock) : locked_q;
+
   // COUNTERS
   logic [31:0] prbs_errors_q;
   logic [31:0] prbs_bits_q;
@@ -416,7 +421,7 @@ module tme_slicer_train #(
   logic [32:0] bits_sum;
 
   assign errors_sum = 33'(prbs_errors_q) + 33'(second_errors_q);
-  assign bits_sum = 33'(prbs_bits_q) + 33'(word_bits);
+  assign bits_sum   = 33'(prbs_bits_q) + 33'(word_bits);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Reset values of the training start-point table, from the channel model.
+
+Each point is the least-squares equalizer (five FFE taps around the cursor and the
+DFE tap) for the ASE-loaded PAM4 channel of the pmd_g05_d1 case with its differential
+delay replaced, measured on records of the channel model with seeds that no test uses.
+Point 0 is the unity centre tap. With --write the table is rewritten between the
+generated-block markers of rtl/tme_pkg.sv.
+"""
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import tme_channel  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+OUTPUT = ROOT / "rtl" / "tme_pkg.sv"
+BEGIN = "  // BEGIN GENERATED BLOCK\n"
+END = "  // END GENERATED BLOCK\n"
+BASE_CASE = "pmd_g05_d1"
+DELAYS = [0.5, 0.625, 0.75, 0.875, 1.0]  # symbols, points 1 to 5
+SEEDS = [9001, 9002, 9003]
+SYMBOLS = 1 << 15
+POINTS = 8
+COEF_UNITY = 1 << 10  # COEF_W = 12
+DEFAULT_HOLD = 64  # words
+TAP_UNITY = 1 << 9
+LEVELS = np.array([-384, -128, 128, 384]) / 4.0  # ADC codes at ADC_W = 8
+
+
+def fit(delay):
+    case = dict(tme_channel.load_cases(tme_channel.CASES_FILE)[BASE_CASE])
+    case.pop("description", None)
+    rows, targets = [], []
+    for seed in SEEDS:
+        params = dict(case, dgd_symbols=delay, seed=seed, adc_w=8, sps=1)
+        _, symbols, codes, _ = tme_channel.make_record(params, symbols_count=SYMBOLS)
+        samples = codes[0].astype(float)
+        k = np.arange(4, len(samples) - 4)
+        rows.append(np.stack([samples[k + 2], samples[k + 1], samples[k], samples[k - 1],
+                              samples[k - 2], -LEVELS[symbols[k - 1]]], axis=1))
+        targets.append(LEVELS[symbols[k]])
+    weights, *_ = np.linalg.lstsq(np.concatenate(rows), np.concatenate(targets), rcond=None)
+    coef = [int(round(w * COEF_UNITY)) for w in weights[:5]]
+    tap = int(round(weights[5] * TAP_UNITY))
+    return coef, tap
+
+
+def table():
+    unity = ([0, 0, COEF_UNITY, 0, 0], 0)
+    points = [unity] + [fit(delay) for delay in DELAYS]
+    return points + [unity] * (POINTS - len(points))
+
+
+def render(points):
+    lines = [
+        "  // Written by dv/scripts/tme_start_points.py from the channel model, do not edit.",
+        "  // Taps cursor-2 to cursor+2 in units of 2**-10, the DFE tap in units of 2**-9.",
+        f"  localparam int SEARCH_POINTS = {POINTS};",
+        f"  localparam int SEARCH_DEFAULT_POINTS = {len(DELAYS) + 1};",
+        f"  localparam int SEARCH_DEFAULT_HOLD = {DEFAULT_HOLD};",
+        "  localparam int SEARCH_COEF[SEARCH_POINTS][5] = '{",
+    ]
+    for index, (coef, _) in enumerate(points):
+        end = "," if index < len(points) - 1 else ""
+        lines.append("      '{" + ", ".join(str(c) for c in coef) + "}" + end)
+    lines += ["  };",
+              "  localparam int SEARCH_TAP[SEARCH_POINTS] = '{" + ", ".join(str(t) for _, t in points) + "};"]
+    return "\n".join(lines) + "\n"
+
+
+def rewrite(points):
+    text = OUTPUT.read_text()
+    head, rest = text.split(BEGIN, 1)
+    _, tail = rest.split(END, 1)
+    OUTPUT.write_text(head + BEGIN + render(points) + END + tail)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--write", action="store_true", help="rewrite the table in the package")
+    args = parser.parse_args()
+    points = table()
+    for index, (coef, tap) in enumerate(points):
+        print(f"point {index}: taps {coef} tap {tap}")
+    if args.write:
+        rewrite(points)
+        print(f"wrote {OUTPUT.relative_to(ROOT)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
