@@ -17,6 +17,16 @@ Structure
   with split and differential delay), followed by an AFE filter and an ADC
   sampled at a fixed phase. The cases are in ``dv/tests/cases/records.toml``,
   and records are made in the build folder when a test needs them.
+- Every record is sampled at the noiseless eye centre, the peak of the pulse
+  response that the CDR sees, shifted by the case's ``phase_offset``. The
+  differential delay is split evenly about that phase (each principal state
+  is delayed by half of it, in opposite directions), so at one symbol of delay
+  and a split of 0.5 the sampled channel is about [1/4, 1/2, 1/4] (precursor,
+  cursor, postcursor).
+- ``dv/scripts/tme_start_points.py`` derives the reset values of the
+  start-point table from the same channel model (least-squares equalizers at
+  differential delays of 0.5 to 1 symbol, on seeds that no test uses) and
+  writes them into ``rtl/tme_pkg.sv``.
 - ``dv/tb`` holds the testbench: word driver with random valid gaps, APB4
   driver, scoreboard with a cycle watchdog, and the test routines.
 - ``dv/checkers`` holds the bound checker modules with the concurrent

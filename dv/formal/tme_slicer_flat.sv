@@ -21,11 +21,14 @@ module tme_slicer_flat #(
     input  logic          [tme_pkg::EPOCH_W-1:0] level_epoch,
     input  logic          [    tme_pkg::B_W-1:0] level_tap,
     input  logic          [     4*(ADC_W+4)-1:0] level_level,
+    input  logic          [                 2:0] level_point,
     output logic                                 err_valid,
     output tme_pkg::tag_t                        err_tag,
     output logic          [             2*P-1:0] err_decision,
     output logic          [                 1:0] err_previous,
     output logic          [     P*(ADC_W+4)-1:0] err_error,
+    output logic                                 err_load,
+    output logic          [                 2:0] err_load_point,
     output logic                                 thr_valid,
     output logic          [tme_pkg::EPOCH_W-1:0] thr_epoch,
     output logic          [     3*(ADC_W+4)-1:0] thr_thr,
@@ -36,7 +39,11 @@ module tme_slicer_flat #(
     output logic                                 train_lock_event,
     output logic                                 train_loss_event,
     output logic          [                31:0] train_prbs_errors,
-    output logic          [                31:0] train_prbs_bits
+    output logic          [                31:0] train_prbs_bits,
+    output logic          [                 2:0] train_search_point,
+    output logic          [                 2:0] train_search_last,
+    output logic          [                 7:0] train_search_tried,
+    output logic                                 train_search_word
 );
 
   tme_cfg_if cfg ();
@@ -68,11 +75,14 @@ module tme_slicer_flat #(
   assign level_publish.epoch = level_epoch;
   assign level_publish.tap = level_tap;
   assign level_publish.level = level_level;
+  assign level_publish.point = level_point;
   assign err_valid = error_word.valid;
   assign err_tag = error_word.tag;
   assign err_decision = error_word.decision;
   assign err_previous = error_word.previous;
   assign err_error = error_word.error;
+  assign err_load = error_word.load;
+  assign err_load_point = error_word.load_point;
   assign thr_valid = thr_publish.valid;
   assign thr_epoch = thr_publish.epoch;
   assign thr_thr = thr_publish.thr;
@@ -82,6 +92,10 @@ module tme_slicer_flat #(
   assign train_loss_event = train_status.loss_event;
   assign train_prbs_errors = train_status.prbs_errors;
   assign train_prbs_bits = train_status.prbs_bits;
+  assign train_search_point = train_status.search_point;
+  assign train_search_last = train_status.search_last;
+  assign train_search_tried = train_status.search_tried;
+  assign train_search_word = train_status.search_word;
 
   tme_slicer #(
       .P    (P),

@@ -1285,7 +1285,7 @@ package tme_tb_tests_pkg;
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h078, 'h0FC, 'h17C, 'h218, 'h27C, 'h308, 'h7F0, 'hFFC};
+      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h218, 'h27C, 'h4FC, 'h7F0, 'hFFC};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
         list.push_back(REG_COEF_RB + 4 * prm.ntaps);
