@@ -338,7 +338,7 @@ module tme_adapt #(
 
   always_comb begin
     for (int j = 0; j < NTAPS; j++) begin
-      coef_init[j] = cfg.active.coef_init[j][COEF_W-1:0];
+      coef_init[j] = load_25 ? search_coef[j] : cfg.active.coef_init[j][COEF_W-1:0];
     end
   end
 
@@ -354,7 +354,7 @@ module tme_adapt #(
       .rst_n      (rst_n),
       .update_25  (update_ffe_25),
       .reload_25  (reload_ffe_25),
-      .init       (load_25 ? search_coef : coef_init),
+      .init       (coef_init),
       .nact_25    (setting[25].nact),
       .leak_25    (setting[25].leak),
       .delta_25   (delta_25),
