@@ -44,7 +44,9 @@ module tme_mon_csr_checker (
       || (shadow.train_hold != active.train_hold) || (shadow.lock_run != active.lock_run)
       || (shadow.train_words != active.train_words) || (shadow.prbs_poly != active.prbs_poly)
       || (shadow.relock_win != active.relock_win) || (shadow.relock_limit != active.relock_limit)
-      || (shadow.pam4 != active.pam4);
+      || (shadow.pam4 != active.pam4) || (shadow.search_en != active.search_en)
+      || (shadow.search_points != active.search_points)
+      || (shadow.search_hold != active.search_hold);
 
   logic word;
   assign word = adc_valid & rst_n;
