@@ -154,3 +154,60 @@ Second review
        and ``presetn`` cancels a pending commit.
      - ``regs_pending`` (shadow writes and GO while pending, presetn cancelling
        a pending commit)
+
+Start-point search review
+-------------------------
+
+The first build of training missed the convergence acceptance at one symbol
+of differential delay, and the plan gained a start-point search. A review of
+the changed plan against the requirements found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - The records sample at the noiseless eye centre with the delay split
+       evenly, so at one symbol of delay the channel is about [1/4, 1/2, 1/4].
+       A DFE tap cannot remove the precursor, and even an exact postcursor
+       cancel leaves over a third of the symbols wrong.
+     - high
+     - Every start point carries the FFE taps from cursor-2 to cursor+2 as
+       well as the DFE tap. The reset table holds least-squares equalizers of
+       the channel model at delays of 0.5 to 1 symbol, and the records'
+       sampling phase is stated in ``doc/verification.rst``.
+     - ``converge_d1_train``, ``converge_d1_train_b``, ``converge_d075_train``;
+       the checker now locks at one symbol, but ``converge_d1_train`` stays a
+       known issue at 6.73 dB (see the README)
+   * - R3-2
+     - A point that halves the levels while ``L_0`` and ``L_3`` stay at their
+       registers decides every outer symbol as inner, and one that also
+       scales ``L_0`` and ``L_3`` measures the MSE against smaller targets.
+     - medium
+     - No level scale is built. The points change only FFE taps and the DFE
+       tap, so the gain reference stays at its registers and the MSE is
+       measured against the nominal levels.
+     - ``converge_d1_train``, ``search_last_point``
+   * - R3-3
+     - During the search, or after a point with a poor eye, ``t_1`` and
+       ``t_2`` find their valley at the lowest bin every window and collapse
+       onto ``t_0``, after which decision-directed adaptation diverges.
+     - high
+     - Threshold control skips every held word, and with the search enabled
+       each threshold of a window result is clamped between its two adjacent
+       level targets.
+     - ``search_thresholds``, ``search_none``
+   * - R3-4
+     - A point's decisions reach the checker 25 words after the point is
+       loaded. With a short hold the lock fires while the table is already
+       several points further, and training starts from a closed eye.
+     - medium
+     - ``HOLD`` below ``26 + ceil(LOCK_RUN / P)`` words is refused with
+       ``PSLVERR``. Each word carries the index of its point, and a lock loads
+       the point of the word that locked.
+     - ``search_short_hold``, ``search_regs``

@@ -79,10 +79,43 @@ def rewrite(points):
     OUTPUT.write_text(head + BEGIN + render(points) + END + tail)
 
 
+def feedback_check(delay, symbols=1 << 16, half=15):
+    """MSE of the least-squares FFE and DFE tap with decided feedback, against ideal feedback."""
+    case = dict(tme_channel.load_cases(tme_channel.CASES_FILE)[BASE_CASE])
+    case.pop("description", None)
+    params = dict(case, dgd_symbols=delay, adc_w=8, sps=1)
+    _, symbols_sent, codes, _ = tme_channel.make_record(params, symbols_count=symbols)
+    samples = codes[0].astype(float)
+    k = np.arange(half + 1, len(samples) - half - 1)
+    rows = np.stack([samples[k + i] for i in range(half, -half - 1, -1)]
+                    + [-LEVELS[symbols_sent[k - 1]]], axis=1)
+    target = LEVELS[symbols_sent[k]]
+    weights, *_ = np.linalg.lstsq(rows, target, rcond=None)
+    ideal = np.mean((rows @ weights - target) ** 2)
+    ffe = rows[:, :-1] @ weights[:-1]
+    thresholds = np.array([-64.0, 0.0, 64.0])
+    previous, square, wrong = 0, 0.0, 0
+    for index, value in enumerate(ffe):
+        x = value - weights[-1] * LEVELS[previous]
+        decision = int((x >= thresholds).sum())
+        square += (x - target[index]) ** 2
+        wrong += decision != symbols_sent[k[index]]
+        previous = decision
+    decided = square / len(ffe)
+    print(f"delay {delay}: DFE tap {weights[-1]:.3f}, ideal-feedback MSE {ideal:.1f}, "
+          f"decided-feedback MSE {decided:.1f} ({10 * np.log10(decided / ideal):.2f} dB above), "
+          f"symbol errors {wrong / len(ffe):.3f}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--write", action="store_true", help="rewrite the table in the package")
+    parser.add_argument("--feedback-check", type=float, metavar="DELAY",
+                        help="compare decided and ideal DFE feedback for a 31-tap fit at DELAY symbols")
     args = parser.parse_args()
+    if args.feedback_check is not None:
+        feedback_check(args.feedback_check)
+        return 0
     points = table()
     for index, (coef, tap) in enumerate(points):
         print(f"point {index}: taps {coef} tap {tap}")

@@ -23,9 +23,9 @@ in SystemVerilog for ASAP7.
  APB4 ◄──────► shadow and active registers, commit, snapshot, irq
 ```
 
-Only the DFE build ships in this release. The MLSE build, the start-point
-search of PRBS training and the monitors (SNR, histogram readback,
-pseudo-error counter) are specified in part and not built.
+Only the DFE build ships in this release. The MLSE build and the monitors
+(SNR, histogram readback, pseudo-error counter) are specified in part and not
+built.
 
 ## Features
 
@@ -49,6 +49,11 @@ pseudo-error counter) are specified in part and not built.
   many mismatches in a window, counts PRBS bit errors, and hands over to
   decision-directed adaptation after a programmed number of words or on
   command.
+- A start-point search before the first lock: while adaptation is held, the
+  FFE taps around the cursor and the DFE tap step through a table of up to
+  eight points, each held for a programmed number of words, and training
+  starts from the point whose decisions locked. The reset table is derived
+  from the channel model by `dv/scripts/tme_start_points.py`.
 - Automatic threshold control from 64-bin histograms of every symbol, windows
   of 2^12 to 2^20 symbols, a pipelined valley search with smoothing and a step
   limit.
@@ -116,16 +121,25 @@ would have to take them one by one or at reduced sizes; no layout was run.
 
 ## Known issues
 
-- `converge_d1` and `converge_d1_train`: at a differential delay of one
-  symbol, half of the decisions from a unity tap are wrong, so
-  decision-directed adaptation does not converge and the PRBS checker never
-  sees a run long enough to lock. It needs the start-point search that
-  `doc/interface.rst` specifies, which is not built.
+- `converge_d1`: at a differential delay of one symbol, half of the
+  decisions from a unity tap are wrong, so decision-directed adaptation does
+  not converge.
+- `converge_d1_train`: the start-point search is built, but this test does
+  not enable it yet, so the PRBS checker never locks. With `SEARCH.EN` set in
+  the test (`make test-long`, `converge_d1_train`, model with the search) the
+  checker locks on entry 5 of the reset table and the MSE ends 6.73 dB above
+  the Wiener MMSE. The Wiener figure assumes ideal DFE feedback, while the
+  measured slicer input carries the decided previous symbol. On a
+  2^16-symbol record of the same case, the least-squares 31-tap FFE and DFE
+  tap make 18% symbol errors with decided feedback, and their MSE is 4.2 dB
+  above the ideal-feedback figure (`dv/scripts/tme_start_points.py
+  --feedback-check 1`, not a make target), so the 1 dB limit looks out of
+  reach for a one-tap DFE on this record.
 - `atc_asym`: with strongly asymmetric noise the valley of the smoothed
   histogram sits nearer the level midpoint than the minimum-error threshold,
   so t_0 ends 4 bins from the ideal against a limit of 2.
-- Not built: the MLSE build, the start-point search of training, and the
-  monitors (SNR, histogram readback, pseudo-error counter).
+- Not built: the MLSE build and the monitors (SNR, histogram readback,
+  pseudo-error counter).
 - Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
   netlist simulation, and line and branch coverage.
 - The DFE proof takes each word's settings from the unit's own selection and
