@@ -22,6 +22,7 @@ module tme_slicer_train #(
     output logic [1:0] reference_previous,
     input logic [1:0] count_load,  // PRBS_ERRORS, PRBS_BITS
     input logic [31:0] count_value,
+    output logic locked_after,  // after the latest word before this cycle
     tme_train_if.source train
 );
 
@@ -410,6 +411,10 @@ module tme_slicer_train #(
       run_q           <= loss ? '0 : run;
     end
   end
+
+  // LOCK AFTER THE LATEST WORD
+  // The word in the second stage is the latest word before the one at the slicer.
+  assign locked_after = second_valid_q ? ((locked_before && !loss) || lock) : locked_q;
 
   // COUNTERS
   logic [31:0] prbs_errors_q;
