@@ -57,9 +57,9 @@ test-units:
 	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \
 	  > $(BUILD_DIR)/units/dfe_prefix.log 2>&1 || { tail -20 $(BUILD_DIR)/units/dfe_prefix.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/dfe_prefix.log
-	$(call SIM_UNIT,tb_tme_slicer_valley,rtl/tme_pkg.sv rtl/tme_slicer_valley.sv dv/tb/tb_tme_slicer_valley.sv) \
-	  > $(BUILD_DIR)/units/slicer_valley.log 2>&1 || { tail -20 $(BUILD_DIR)/units/slicer_valley.log; exit 1; }
-	@tail -1 $(BUILD_DIR)/units/slicer_valley.log
+	$(call SIM_UNIT,tb_tme_slicer_search,rtl/tme_pkg.sv rtl/tme_slicer_search.sv dv/tb/tb_tme_slicer_search.sv) \
+	  > $(BUILD_DIR)/units/slicer_search.log 2>&1 || { tail -20 $(BUILD_DIR)/units/slicer_search.log; exit 1; }
+	@tail -1 $(BUILD_DIR)/units/slicer_search.log
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants.tsv, each run on a copy of rtl/.

@@ -30,7 +30,8 @@ Structure
 
 Unit testbenches exist only where the top level reaches a corner poorly: the
 DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
-128) and the valley search (``tb_tme_slicer_valley``, edge bins and ties).
+128) and the error-count search of threshold control (``tb_tme_slicer_search``,
+allowed edges, margin and ties).
 
 Tests
 -----

@@ -39,6 +39,7 @@ package tme_csr_pkg;
   localparam logic [ADDR_W-1:0] TRAIN_OFFSET = 12'h06C;
   localparam logic [ADDR_W-1:0] PRBS_POLY_OFFSET = 12'h070;
   localparam logic [ADDR_W-1:0] RELOCK_OFFSET = 12'h074;
+  localparam logic [ADDR_W-1:0] ATC_MARGIN_OFFSET = 12'h09C;
   localparam logic [ADDR_W-1:0] COEF_INIT_BASE = 12'h100;
   localparam logic [ADDR_W-1:0] SNAP_OFFSET = 12'h200;
   localparam logic [ADDR_W-1:0] TAP_RB_OFFSET = 12'h204;
@@ -159,6 +160,10 @@ package tme_csr_pkg;
   localparam int ATC_WIN_MAX = 20;
   localparam int ATC_BIN_MAX = 4;
   localparam int ATC_STEP_MIN = 1;
+  localparam int ATC_LABEL_BIT = 24;
+  localparam int ATC_DD_BIT = 25;
+  localparam int ATC_MARGIN_LSB = 0;
+  localparam int ATC_MARGIN_W = 16;
 
   // TRAINING FIELDS
   localparam int TRAIN_EN_BIT = 0;

@@ -253,6 +253,12 @@ module tme_csr_regs
         register_value[ATC_BIN_LSB+:ATC_BIN_W] = shadow_q.atc_bin;
         register_value[ATC_SMOOTH_LSB+:ATC_SMOOTH_W] = shadow_q.atc_smooth;
         register_value[ATC_STEP_LSB+:ATC_STEP_W] = shadow_q.atc_step;
+        register_value[ATC_LABEL_BIT] = shadow_q.atc_label;
+        register_value[ATC_DD_BIT] = shadow_q.atc_dd;
+        shadow_register = 1'b1;
+      end
+      ATC_MARGIN_OFFSET: begin
+        register_value[ATC_MARGIN_LSB+:ATC_MARGIN_W] = shadow_q.atc_margin;
         shadow_register = 1'b1;
       end
       TRAIN_OFFSET: begin
@@ -492,6 +498,8 @@ module tme_csr_regs
           shadow_q.atc_bin <= merged[ATC_BIN_LSB+:ATC_BIN_W];
           shadow_q.atc_smooth <= merged[ATC_SMOOTH_LSB+:ATC_SMOOTH_W];
           shadow_q.atc_step <= merged[ATC_STEP_LSB+:ATC_STEP_W];
+          shadow_q.atc_label <= merged[ATC_LABEL_BIT];
+          shadow_q.atc_dd <= merged[ATC_DD_BIT];
         end
         TRAIN_OFFSET: begin
           shadow_q.train_en <= merged[TRAIN_EN_BIT];
@@ -504,6 +512,7 @@ module tme_csr_regs
           shadow_q.relock_win <= merged[RELOCK_WIN_LSB+:RELOCK_WIN_W];
           shadow_q.relock_limit <= merged[RELOCK_LIMIT_LSB+:RELOCK_LIMIT_W];
         end
+        ATC_MARGIN_OFFSET: shadow_q.atc_margin <= merged[ATC_MARGIN_LSB+:ATC_MARGIN_W];
         default: begin
           if (coef_init_hit) begin
             for (int tap = 0; tap < NTAPS; tap++) begin

@@ -82,6 +82,7 @@ module tme_edc #(
   ) coef_publish ();
   tme_level_if #(.Y_W(Y_W)) level_publish ();
   tme_thr_if #(.Y_W(Y_W)) thr_publish ();
+  tme_hist_if hist_readback ();
 
   // REGISTERS AND COMMIT
   tme_mon_csr #(
@@ -170,17 +171,24 @@ module tme_edc #(
       .P    (P),
       .ADC_W(ADC_W)
   ) u_slicer (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .in      (decision_word),
-      .level   (level_publish),
-      .err     (error_word),
-      .thr     (thr_publish),
-      .train   (train_status),
-      .rx_bits (rx_bits),
-      .rx_valid(rx_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .in         (decision_word),
+      .level      (level_publish),
+      .err        (error_word),
+      .thr        (thr_publish),
+      .train      (train_status),
+      .hist       (hist_readback),
+      .label_valid(1'b0),
+      .label      ('0),
+      .rx_bits    (rx_bits),
+      .rx_valid   (rx_valid)
   );
+
+  // The histogram readback is not mapped to registers yet, so nothing asks for a hold.
+  assign hist_readback.hold = 1'b0;
+  assign hist_readback.addr = '0;
 
   // ADAPTATION
   tme_adapt #(

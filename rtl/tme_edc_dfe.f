@@ -8,6 +8,7 @@ tme_coef_if.sv
 tme_level_if.sv
 tme_thr_if.sv
 tme_train_if.sv
+tme_hist_if.sv
 tme_ram_1r1w.sv
 tme_ingress.sv
 tme_ffe_tree.sv
@@ -16,7 +17,7 @@ tme_dfe_prefix.sv
 tme_dfe.sv
 tme_slicer_sum_tree.sv
 tme_slicer_histogram.sv
-tme_slicer_valley.sv
+tme_slicer_search.sv
 tme_slicer_atc.sv
 tme_slicer_prbs_first.sv
 tme_slicer_train.sv

@@ -84,6 +84,9 @@ package tme_pkg;
     logic [2:0] atc_bin;
     logic [1:0] atc_smooth;
     logic [7:0] atc_step;
+    logic atc_label;
+    logic atc_dd;
+    logic [15:0] atc_margin;
     logic [MAX_NTAPS-1:0][FIELD_W-1:0] coef_init;
     logic train_restart;  // this epoch restarts training
     logic train_en;
@@ -146,6 +149,8 @@ package tme_pkg;
     cfg.atc_bin = 3'd2;
     cfg.atc_smooth = 2'd1;
     cfg.atc_step = 8'd8;
+    cfg.atc_label = 1'b1;
+    cfg.atc_dd = 1'b1;
     cfg.coef_init[default_cursor(ntaps)] = FIELD_W'(1 << (coef_w - 2));
     cfg.train_hold = 1'b1;
     cfg.lock_run = 8'd64;

@@ -11,6 +11,9 @@ module tme_slicer #(
            tme_error_if.source            err,
            tme_thr_if.source              thr,
            tme_train_if.source            train,
+           tme_hist_if.slicer             hist,
+    input  logic                          label_valid,  // MLSE build only
+    input  logic                [2*P-1:0] label,
     output logic                [2*P-1:0] rx_bits,
     output logic                          rx_valid
 );
@@ -47,19 +50,25 @@ module tme_slicer #(
   logic               atc_en_q;
   logic [        4:0] atc_win_q;
   logic [        2:0] atc_bin_q;
-  logic [        1:0] atc_smooth_q;
   logic [        7:0] atc_step_q;
+  logic               atc_label_q;
+  logic               atc_dd_q;
+  logic [       15:0] atc_margin_q;
   logic [EPOCH_W-1:0] epoch_q;
 
   logic               pam4;
   logic               atc_en;
   logic [        4:0] atc_win;
   logic [        2:0] atc_bin;
+  logic               atc_label;
+  logic               atc_dd;
 
   assign pam4 = restart ? cfg.active.pam4 : pam4_q;
   assign atc_en = restart ? cfg.active.atc_en : atc_en_q;
   assign atc_win = restart ? cfg.active.atc_win : atc_win_q;
   assign atc_bin = restart ? cfg.active.atc_bin : atc_bin_q;
+  assign atc_label = restart ? cfg.active.atc_label : atc_label_q;
+  assign atc_dd = restart ? cfg.active.atc_dd : atc_dd_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,16 +76,20 @@ module tme_slicer #(
       atc_en_q     <= DEFAULTS.atc_en;
       atc_win_q    <= DEFAULTS.atc_win;
       atc_bin_q    <= DEFAULTS.atc_bin;
-      atc_smooth_q <= DEFAULTS.atc_smooth;
       atc_step_q   <= DEFAULTS.atc_step;
+      atc_label_q  <= DEFAULTS.atc_label;
+      atc_dd_q     <= DEFAULTS.atc_dd;
+      atc_margin_q <= DEFAULTS.atc_margin;
       epoch_q      <= '0;
     end else if (restart) begin
       pam4_q       <= cfg.active.pam4;
       atc_en_q     <= cfg.active.atc_en;
       atc_win_q    <= cfg.active.atc_win;
       atc_bin_q    <= cfg.active.atc_bin;
-      atc_smooth_q <= cfg.active.atc_smooth;
       atc_step_q   <= cfg.active.atc_step;
+      atc_label_q  <= cfg.active.atc_label;
+      atc_dd_q     <= cfg.active.atc_dd;
+      atc_margin_q <= cfg.active.atc_margin;
       epoch_q      <= in.tag.epoch;
     end
   end
@@ -139,20 +152,21 @@ module tme_slicer #(
   end
 
   // TRAINING
-  logic [    2*P-1:0]   gray_bits;
-  logic [      P-1:0]   nrz_bits;
-  logic                 train_restart;
-  logic [    2*P-1:0]   decided_bits;
-  logic                 train_word;
-  logic                 hold_word;
-  logic [P-1:0][1:0]    reference_symbols;
-  logic [      1:0]     reference_previous;
-  logic [    2*P-1:0]   decision_used;
-  logic [      1:0]     previous_used;
-  tag_t                 tag_used;
+  logic [2*P-1:0]      gray_bits;
+  logic [  P-1:0]      nrz_bits;
+  logic                train_restart;
+  logic [2*P-1:0]      decided_bits;
+  logic                train_word;
+  logic                hold_word;
+  logic [  P-1:0][1:0] reference_symbols;
+  logic                reference_valid;
+  logic [    1:0]      reference_previous;
+  logic [2*P-1:0]      decision_used;
+  logic [    1:0]      previous_used;
+  tag_t                tag_used;
 
   assign train_restart = restart && cfg.active.train_restart;
-  assign decided_bits = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
+  assign decided_bits  = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
 
   tme_slicer_train #(
       .P(P)
@@ -175,6 +189,7 @@ module tme_slicer #(
       .hold_word         (hold_word),
       .reference_symbols (reference_symbols),
       .reference_previous(reference_previous),
+      .reference_valid   (reference_valid),
       .train             (train)
   );
 
@@ -304,14 +319,21 @@ module tme_slicer #(
   assign rx_valid = rx_valid_q && rst_n;
 
   // THRESHOLD CONTROL
+  // Labels come from the PRBS reference first and from the label port otherwise. Words
+  // that training holds are not counted, as their decisions come from an unlocked eye.
   logic [        2:0][Y_W-1:0] reload_threshold;
   logic [        2:0][Y_W-1:0] threshold;
   logic                        publish;
   logic [EPOCH_W-1:0]          publish_epoch;
+  logic                        labelled;
+  logic [    2*P-1:0]          atc_label_symbols;
 
   for (genvar i = 0; i < 3; i++) begin : g_threshold
     assign reload_threshold[i] = cfg.active.thr[i][Y_W-1:0];
   end
+
+  assign labelled = atc_label && (reference_valid || label_valid);
+  assign atc_label_symbols = reference_valid ? reference_symbols : label;
 
   tme_slicer_atc #(
       .P(P),
@@ -326,21 +348,30 @@ module tme_slicer #(
       .word_valid      (in.valid),
       .restart         (restart),
       .reload          (reload),
-      .freeze          (in.tag.freeze),
+      .freeze          (in.tag.freeze || hold_word),
       .slicer_in       (in.slicer_in),
+      .decision        (in.decision),
+      .label           (atc_label_symbols),
+      .labelled        (labelled),
+      .level           (level_now),
       .pam4            (pam4),
       .enable          (atc_en),
+      .dd_enable       (atc_dd),
       .window          (atc_win),
       .bin_shift       (atc_bin),
       .held_pam4       (pam4_q),
       .held_bin_shift  (atc_bin_q),
-      .held_smooth     (atc_smooth_q),
       .held_step       (atc_step_q),
+      .held_margin     (atc_margin_q),
       .epoch           (epoch_q),
       .reload_threshold(reload_threshold),
       .threshold       (threshold),
       .publish         (publish),
-      .publish_epoch   (publish_epoch)
+      .publish_epoch   (publish_epoch),
+      .hist_hold       (hist.hold),
+      .hist_addr       (hist.addr),
+      .hist_held       (hist.held),
+      .hist_data       (hist.data)
   );
 
   assign thr.valid = publish && rst_n;

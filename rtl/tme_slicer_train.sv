@@ -20,6 +20,7 @@ module tme_slicer_train #(
     output logic                 hold_word,          // word goes to adaptation frozen
     output logic [P-1:0][1:0]    reference_symbols,
     output logic [        1:0]   reference_previous,
+    output logic                 reference_valid,    // word uses the reference
            tme_train_if.source   train
 );
 
@@ -240,6 +241,7 @@ module tme_slicer_train #(
   assign ended = restart ? 1'b0 : ended_q;
   assign trained = restart ? '0 : trained_q;
   assign train_word = use_reference && train_en && !ended;
+  assign reference_valid = use_reference;
   assign hold_word = word_valid && !use_reference && train_en && hold && !ended;
   assign count_end = train_word && (train_words != '0) && (trained + 1'b1 == train_words);
 

@@ -29,6 +29,12 @@ module tme_slicer_checker #(
     input logic hold,
     input logic [4:0] age,
     input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] histogram,
+    input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] histogram_above,
+    input logic [2:0] occupied,
+    input logic hist_held,
+    input logic hist_hold,
+    input logic counted,
+    input logic opening,
     input logic search_start,
     input logic [1:0] search_select,
     input logic search_done,
@@ -265,7 +271,30 @@ module tme_slicer_checker #(
   a_bins_still_under_search :
   assert property (disable iff (!rst_n) hold && age >= 5'd5 && age <= 5'd7 |-> histogram == $past(
       histogram
+  ) && histogram_above == $past(
+      histogram_above
   ));
+
+  // READBACK HOLD
+  a_held_bins_still :
+  assert property (disable iff (!rst_n) hist_held && $past(
+      hist_held
+  ) |-> histogram == $past(
+      histogram
+  ) && histogram_above == $past(
+      histogram_above
+  ) && occupied == $past(
+      occupied
+  ));
+
+  a_held_needs_hold :
+  assert property (disable iff (!rst_n) hist_held |-> $past(hist_hold));
+
+  a_no_opening_under_hold :
+  assert property (disable iff (!rst_n) hist_hold |-> !opening);
+
+  a_nothing_counted_when_held :
+  assert property (disable iff (!rst_n) hist_held && hist_hold |-> !counted);
 
   a_search_select :
   assert property (disable iff (!rst_n) search_start |-> search_select <= 2'd2);
@@ -309,9 +338,15 @@ bind tme_slicer tme_slicer_checker #(
     .thr_thr       (thr.thr),
     .closing       (u_atc.closing),
     .restart       (u_atc.restart),
-    .hold          (u_atc.hold_q),
+    .hold          (u_atc.skip_q),
     .age           (u_atc.age_q),
-    .histogram     (u_atc.histogram),
+    .histogram     (u_atc.below),
+    .histogram_above(u_atc.above),
+    .occupied      (u_atc.occupied),
+    .hist_held     (hist.held),
+    .hist_hold     (hist.hold),
+    .counted       (u_atc.counted),
+    .opening       (u_atc.opening),
     .search_start  (u_atc.search_start),
     .search_select (u_atc.search_select),
     .search_done   (u_atc.search_done),

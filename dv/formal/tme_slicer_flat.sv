@@ -36,7 +36,13 @@ module tme_slicer_flat #(
     output logic                                 train_lock_event,
     output logic                                 train_loss_event,
     output logic          [                31:0] train_prbs_errors,
-    output logic          [                31:0] train_prbs_bits
+    output logic          [                31:0] train_prbs_bits,
+    input  logic                                 hist_hold,
+    input  logic          [                 8:0] hist_addr,
+    output logic                                 hist_held,
+    output logic          [                31:0] hist_data,
+    input  logic                                 label_valid,
+    input  logic          [             2*P-1:0] label
 );
 
   tme_cfg_if cfg ();
@@ -51,6 +57,7 @@ module tme_slicer_flat #(
   ) error_word ();
   tme_thr_if #(.Y_W(ADC_W + 4)) thr_publish ();
   tme_train_if train_status ();
+  tme_hist_if hist_readback ();
 
   assign cfg.active = cfg_active;
   assign cfg.freeze = cfg_freeze;
@@ -82,21 +89,28 @@ module tme_slicer_flat #(
   assign train_loss_event = train_status.loss_event;
   assign train_prbs_errors = train_status.prbs_errors;
   assign train_prbs_bits = train_status.prbs_bits;
+  assign hist_readback.hold = hist_hold;
+  assign hist_readback.addr = hist_addr;
+  assign hist_held = hist_readback.held;
+  assign hist_data = hist_readback.data;
 
   tme_slicer #(
       .P    (P),
       .ADC_W(ADC_W)
   ) u_slicer (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .in      (decision_word),
-      .level   (level_publish),
-      .err     (error_word),
-      .thr     (thr_publish),
-      .train   (train_status),
-      .rx_bits (rx_bits),
-      .rx_valid(rx_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .in         (decision_word),
+      .level      (level_publish),
+      .err        (error_word),
+      .thr        (thr_publish),
+      .train      (train_status),
+      .hist       (hist_readback),
+      .label_valid(label_valid),
+      .label      (label),
+      .rx_bits    (rx_bits),
+      .rx_valid   (rx_valid)
   );
 
 endmodule

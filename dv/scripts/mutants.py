@@ -57,7 +57,7 @@ UNIT_TESTS = {
 
 # Unit testbenches a row may name as its test, with their sources in rtl/
 UNIT_BENCHES = {
-    "tb_tme_slicer_valley": ["tme_pkg.sv", "tme_slicer_valley.sv"],
+    "tb_tme_slicer_search": ["tme_pkg.sv", "tme_slicer_search.sv"],
     "tb_tme_dfe_prefix": ["tme_pkg.sv", "tme_dfe_prefix.sv"],
 }
 

@@ -1,0 +1,198 @@
+// Error-count minimum of one threshold's labelled or mirrored bins per cycle.
+module tme_slicer_search #(
+    parameter int EDGE_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic [1:0] select,  // threshold to search
+    input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] below,
+    input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] above,
+    input logic [2:0][EDGE_W-1:0] lowest_edge,  // signed, first allowed edge
+    input logic [2:0][EDGE_W-1:0] highest_edge,  // signed, last allowed edge
+    input logic [15:0] margin,
+    output logic done,
+    output logic [1:0] done_select,
+    output logic found,  // an allowed edge exists
+    output logic [$clog2(tme_pkg::HIST_BINS)-1:0] edge_index
+);
+
+  localparam int BINS = tme_pkg::HIST_BINS;
+  localparam int BIN_W = $clog2(BINS);
+  localparam int CENTRE = BINS / 2;
+  localparam int COUNT_W = tme_pkg::HIST_W;
+  localparam int SUM_W = COUNT_W + 2;  // a window holds fewer than 2**21 symbols
+  localparam int LEVELS = BIN_W;
+  localparam int LATENCY = 3 + LEVELS + 3;  // select, difference, prefix, leaves, tree
+
+  // Leaves are placed in tie order, centre first and then by distance with the lower edge
+  // ahead, so a compare that keeps the left child on a tie settles every tie rule.
+  function automatic int edge_of_rank(input int rank);
+    int distance;
+    distance = (rank + 1) / 2;
+    if (rank == 0) return CENTRE;
+    else if (rank % 2 == 1) return CENTRE - distance;
+    else return CENTRE + distance;
+  endfunction
+
+  // CONTROL PIPELINE
+  logic [LATENCY-1:0]      valid_q;
+  logic [LATENCY-1:0][1:0] select_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-2:0], start};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    select_q <= {select_q[LATENCY-2:0], select};
+  end
+
+  assign done = valid_q[LATENCY-1];
+  assign done_select = select_q[LATENCY-1];
+
+  // SELECT
+  // The chosen arrays are registered ahead of any adder, which keeps the select mux out
+  // of the difference stage.
+  logic [BINS-1:0][COUNT_W-1:0] below_q;
+  logic [BINS-1:0][COUNT_W-1:0] above_q;
+  logic signed [EDGE_W-1:0] lowest_q[LEVELS+2];
+  logic signed [EDGE_W-1:0] highest_q[LEVELS+2];
+
+  always_ff @(posedge clk) begin
+    case (select)
+      2'd0: begin
+        below_q <= below[0];
+        above_q <= above[0];
+        lowest_q[0] <= lowest_edge[0];
+        highest_q[0] <= highest_edge[0];
+      end
+      2'd1: begin
+        below_q <= below[1];
+        above_q <= above[1];
+        lowest_q[0] <= lowest_edge[1];
+        highest_q[0] <= highest_edge[1];
+      end
+      default: begin
+        below_q <= below[2];
+        above_q <= above[2];
+        lowest_q[0] <= lowest_edge[2];
+        highest_q[0] <= highest_edge[2];
+      end
+    endcase
+  end
+
+  for (genvar s = 1; s < LEVELS + 2; s++) begin : g_edge_pipe
+    always_ff @(posedge clk) begin
+      lowest_q[s]  <= lowest_q[s-1];
+      highest_q[s] <= highest_q[s-1];
+    end
+  end
+
+  // DIFFERENCE PER BIN
+  logic [BINS-1:0][SUM_W-1:0] prefix_q[LEVELS+1];
+
+  for (genvar b = 0; b < BINS; b++) begin : g_difference
+    always_ff @(posedge clk) begin
+      prefix_q[0][b] <= SUM_W'($signed({1'b0, above_q[b]}) - $signed({1'b0, below_q[b]}));
+    end
+  end
+
+  // PREFIX SUMS
+  // One Kogge-Stone level per stage. After the last level entry b holds the sum over bins
+  // 0 to b, which is the estimate at edge b + 1.
+  for (genvar level = 0; level < LEVELS; level++) begin : g_prefix
+    localparam int SPAN = 1 << level;
+    for (genvar b = 0; b < BINS; b++) begin : g_entry
+      if (b >= SPAN) begin : g_add
+        always_ff @(posedge clk) begin
+          prefix_q[level+1][b] <= prefix_q[level][b] + prefix_q[level][b-SPAN];
+        end
+      end else begin : g_keep
+        always_ff @(posedge clk) begin
+          prefix_q[level+1][b] <= prefix_q[level][b];
+        end
+      end
+    end
+  end
+
+  // LEAVES
+  localparam int ENTRY_W = 1 + SUM_W + BIN_W;
+
+  logic [BINS-1:0][ENTRY_W-1:0] leaf_q;
+  logic [15:0] margin_q;
+
+  always_ff @(posedge clk) begin
+    margin_q <= margin;
+  end
+
+  for (genvar rank = 0; rank < BINS; rank++) begin : g_leaf
+    localparam int E = edge_of_rank(rank);
+
+    logic signed [SUM_W-1:0] estimate;
+    logic signed [SUM_W-1:0] value;
+    logic                    allowed;
+
+    if (E == 0) begin : g_first
+      assign estimate = '0;
+    end else begin : g_later
+      assign estimate = prefix_q[LEVELS][E-1];
+    end
+
+    if (E == CENTRE) begin : g_margin
+      assign value = estimate - SUM_W'($signed({1'b0, margin_q}));
+    end else begin : g_plain
+      assign value = estimate;
+    end
+
+    assign allowed = (lowest_q[LEVELS+1] <= $signed(
+        EDGE_W'(E)
+    )) && (highest_q[LEVELS+1] >= $signed(
+        EDGE_W'(E)
+    ));
+
+    // The sign bit is flipped so that an unsigned compare orders the estimates.
+    always_ff @(posedge clk) begin
+      leaf_q[rank] <= {!allowed, ~value[SUM_W-1], value[SUM_W-2:0], BIN_W'(E)};
+    end
+  end
+
+  // COMPARE TREE
+  // Minimum of four per register stage, 64 to 16 to 4 to 1. Neighbours in rank order meet
+  // first and the right entry wins only when strictly smaller.
+  function automatic logic [ENTRY_W-1:0] lower(input logic [ENTRY_W-1:0] left,
+                                               input logic [ENTRY_W-1:0] right);
+    return (right[ENTRY_W-1:BIN_W] < left[ENTRY_W-1:BIN_W]) ? right : left;
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] lowest_of_four(input logic [3:0][ENTRY_W-1:0] entry);
+    return lower(lower(entry[0], entry[1]), lower(entry[2], entry[3]));
+  endfunction
+
+  logic [15:0][ENTRY_W-1:0] quarter_q;
+  logic [3:0][ENTRY_W-1:0] sixteenth_q;
+  logic [ENTRY_W-1:0] best_q;
+
+  for (genvar j = 0; j < 16; j++) begin : g_quarter
+    always_ff @(posedge clk) begin
+      quarter_q[j] <= lowest_of_four(leaf_q[4*j+:4]);
+    end
+  end
+
+  for (genvar j = 0; j < 4; j++) begin : g_sixteenth
+    always_ff @(posedge clk) begin
+      sixteenth_q[j] <= lowest_of_four(quarter_q[4*j+:4]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    best_q <= lowest_of_four(sixteenth_q);
+  end
+
+  assign found = !best_q[ENTRY_W-1];
+  assign edge_index = best_q[BIN_W-1:0];
+
+endmodule
