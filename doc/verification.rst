@@ -101,7 +101,7 @@ SVA in the DFE checker during every simulation.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds thirty deliberate test bugs, one line each, drawn
+``dv/mutants.tsv`` holds twenty-nine deliberate test bugs, one line each, drawn
 with ``shuf`` across the units (half in control logic) by
 ``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved

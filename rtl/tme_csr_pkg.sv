@@ -160,8 +160,8 @@ package tme_csr_pkg;
   localparam int ATC_WIN_MAX = 20;
   localparam int ATC_BIN_MAX = 4;
   localparam int ATC_STEP_MIN = 1;
-  localparam int ATC_LABEL_BIT = 24;
-  localparam int ATC_DD_BIT = 25;
+  localparam int ATC_NO_LABEL_BIT = 24;
+  localparam int ATC_LABEL_ONLY_BIT = 25;
   localparam int ATC_MARGIN_LSB = 0;
   localparam int ATC_MARGIN_W = 16;
 

@@ -253,8 +253,8 @@ module tme_csr_regs
         register_value[ATC_BIN_LSB+:ATC_BIN_W] = shadow_q.atc_bin;
         register_value[ATC_SMOOTH_LSB+:ATC_SMOOTH_W] = shadow_q.atc_smooth;
         register_value[ATC_STEP_LSB+:ATC_STEP_W] = shadow_q.atc_step;
-        register_value[ATC_LABEL_BIT] = shadow_q.atc_label;
-        register_value[ATC_DD_BIT] = shadow_q.atc_dd;
+        register_value[ATC_NO_LABEL_BIT] = shadow_q.atc_no_label;
+        register_value[ATC_LABEL_ONLY_BIT] = shadow_q.atc_label_only;
         shadow_register = 1'b1;
       end
       ATC_MARGIN_OFFSET: begin
@@ -498,8 +498,8 @@ module tme_csr_regs
           shadow_q.atc_bin <= merged[ATC_BIN_LSB+:ATC_BIN_W];
           shadow_q.atc_smooth <= merged[ATC_SMOOTH_LSB+:ATC_SMOOTH_W];
           shadow_q.atc_step <= merged[ATC_STEP_LSB+:ATC_STEP_W];
-          shadow_q.atc_label <= merged[ATC_LABEL_BIT];
-          shadow_q.atc_dd <= merged[ATC_DD_BIT];
+          shadow_q.atc_no_label <= merged[ATC_NO_LABEL_BIT];
+          shadow_q.atc_label_only <= merged[ATC_LABEL_ONLY_BIT];
         end
         TRAIN_OFFSET: begin
           shadow_q.train_en <= merged[TRAIN_EN_BIT];

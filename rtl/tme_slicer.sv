@@ -51,8 +51,8 @@ module tme_slicer #(
   logic [        4:0] atc_win_q;
   logic [        2:0] atc_bin_q;
   logic [        7:0] atc_step_q;
-  logic               atc_label_q;
-  logic               atc_dd_q;
+  logic               atc_no_label_q;
+  logic               atc_label_only_q;
   logic [       15:0] atc_margin_q;
   logic [EPOCH_W-1:0] epoch_q;
 
@@ -60,37 +60,37 @@ module tme_slicer #(
   logic               atc_en;
   logic [        4:0] atc_win;
   logic [        2:0] atc_bin;
-  logic               atc_label;
-  logic               atc_dd;
+  logic               atc_no_label;
+  logic               atc_label_only;
 
   assign pam4 = restart ? cfg.active.pam4 : pam4_q;
   assign atc_en = restart ? cfg.active.atc_en : atc_en_q;
   assign atc_win = restart ? cfg.active.atc_win : atc_win_q;
   assign atc_bin = restart ? cfg.active.atc_bin : atc_bin_q;
-  assign atc_label = restart ? cfg.active.atc_label : atc_label_q;
-  assign atc_dd = restart ? cfg.active.atc_dd : atc_dd_q;
+  assign atc_no_label = restart ? cfg.active.atc_no_label : atc_no_label_q;
+  assign atc_label_only = restart ? cfg.active.atc_label_only : atc_label_only_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pam4_q       <= DEFAULTS.pam4;
-      atc_en_q     <= DEFAULTS.atc_en;
-      atc_win_q    <= DEFAULTS.atc_win;
-      atc_bin_q    <= DEFAULTS.atc_bin;
-      atc_step_q   <= DEFAULTS.atc_step;
-      atc_label_q  <= DEFAULTS.atc_label;
-      atc_dd_q     <= DEFAULTS.atc_dd;
-      atc_margin_q <= DEFAULTS.atc_margin;
-      epoch_q      <= '0;
+      pam4_q           <= DEFAULTS.pam4;
+      atc_en_q         <= DEFAULTS.atc_en;
+      atc_win_q        <= DEFAULTS.atc_win;
+      atc_bin_q        <= DEFAULTS.atc_bin;
+      atc_step_q       <= DEFAULTS.atc_step;
+      atc_no_label_q   <= DEFAULTS.atc_no_label;
+      atc_label_only_q <= DEFAULTS.atc_label_only;
+      atc_margin_q     <= DEFAULTS.atc_margin;
+      epoch_q          <= '0;
     end else if (restart) begin
-      pam4_q       <= cfg.active.pam4;
-      atc_en_q     <= cfg.active.atc_en;
-      atc_win_q    <= cfg.active.atc_win;
-      atc_bin_q    <= cfg.active.atc_bin;
-      atc_step_q   <= cfg.active.atc_step;
-      atc_label_q  <= cfg.active.atc_label;
-      atc_dd_q     <= cfg.active.atc_dd;
-      atc_margin_q <= cfg.active.atc_margin;
-      epoch_q      <= in.tag.epoch;
+      pam4_q           <= cfg.active.pam4;
+      atc_en_q         <= cfg.active.atc_en;
+      atc_win_q        <= cfg.active.atc_win;
+      atc_bin_q        <= cfg.active.atc_bin;
+      atc_step_q       <= cfg.active.atc_step;
+      atc_no_label_q   <= cfg.active.atc_no_label;
+      atc_label_only_q <= cfg.active.atc_label_only;
+      atc_margin_q     <= cfg.active.atc_margin;
+      epoch_q          <= in.tag.epoch;
     end
   end
 
@@ -332,7 +332,7 @@ module tme_slicer #(
     assign reload_threshold[i] = cfg.active.thr[i][Y_W-1:0];
   end
 
-  assign labelled = atc_label && (reference_valid || label_valid);
+  assign labelled = !atc_no_label && (reference_valid || label_valid);
   assign atc_label_symbols = reference_valid ? reference_symbols : label;
 
   tme_slicer_atc #(
@@ -356,7 +356,7 @@ module tme_slicer #(
       .level           (level_now),
       .pam4            (pam4),
       .enable          (atc_en),
-      .dd_enable       (atc_dd),
+      .dd_enable       (!atc_label_only),
       .window          (atc_win),
       .bin_shift       (atc_bin),
       .held_pam4       (pam4_q),

@@ -23,17 +23,7 @@ module tme_slicer_search #(
   localparam int COUNT_W = tme_pkg::HIST_W;
   localparam int SUM_W = COUNT_W + 2;  // a window holds fewer than 2**21 symbols
   localparam int LEVELS = BIN_W;
-  localparam int LATENCY = 3 + LEVELS + 3;  // select, difference, prefix, leaves, tree
-
-  // Leaves are placed in tie order, centre first and then by distance with the lower edge
-  // ahead, so a compare that keeps the left child on a tie settles every tie rule.
-  function automatic int edge_of_rank(input int rank);
-    int distance;
-    distance = (rank + 1) / 2;
-    if (rank == 0) return CENTRE;
-    else if (rank % 2 == 1) return CENTRE - distance;
-    else return CENTRE + distance;
-  endfunction
+  localparam int LATENCY = 3 + LEVELS + 4;  // select, difference, prefix, leaves, tree, middle
 
   // CONTROL PIPELINE
   logic [LATENCY-1:0]      valid_q;
@@ -120,7 +110,10 @@ module tme_slicer_search #(
   end
 
   // LEAVES
-  localparam int ENTRY_W = 1 + SUM_W + BIN_W;
+  // An entry is the key (not allowed, then the estimate with its sign bit flipped so that
+  // an unsigned compare orders it) and the lowest and highest edge that reach it.
+  localparam int KEY_W = 1 + SUM_W;
+  localparam int ENTRY_W = KEY_W + 2 * BIN_W;
 
   logic [BINS-1:0][ENTRY_W-1:0] leaf_q;
   logic [15:0] margin_q;
@@ -129,43 +122,46 @@ module tme_slicer_search #(
     margin_q <= margin;
   end
 
-  for (genvar rank = 0; rank < BINS; rank++) begin : g_leaf
-    localparam int E = edge_of_rank(rank);
-
+  for (genvar e = 0; e < BINS; e++) begin : g_leaf
     logic signed [SUM_W-1:0] estimate;
     logic signed [SUM_W-1:0] value;
     logic                    allowed;
 
-    if (E == 0) begin : g_first
+    if (e == 0) begin : g_first
       assign estimate = '0;
     end else begin : g_later
-      assign estimate = prefix_q[LEVELS][E-1];
+      assign estimate = prefix_q[LEVELS][e-1];
     end
 
-    if (E == CENTRE) begin : g_margin
+    if (e == CENTRE) begin : g_margin
       assign value = estimate - SUM_W'($signed({1'b0, margin_q}));
     end else begin : g_plain
       assign value = estimate;
     end
 
     assign allowed = (lowest_q[LEVELS+1] <= $signed(
-        EDGE_W'(E)
+        EDGE_W'(e)
     )) && (highest_q[LEVELS+1] >= $signed(
-        EDGE_W'(E)
+        EDGE_W'(e)
     ));
 
-    // The sign bit is flipped so that an unsigned compare orders the estimates.
     always_ff @(posedge clk) begin
-      leaf_q[rank] <= {!allowed, ~value[SUM_W-1], value[SUM_W-2:0], BIN_W'(E)};
+      leaf_q[e] <= {!allowed, ~value[SUM_W-1], value[SUM_W-2:0], BIN_W'(e), BIN_W'(e)};
     end
   end
 
   // COMPARE TREE
-  // Minimum of four per register stage, 64 to 16 to 4 to 1. Neighbours in rank order meet
-  // first and the right entry wins only when strictly smaller.
+  // Entries meet in edge order, four per register stage, 64 to 16 to 4 to 1. Equal keys
+  // merge into one span, so the root holds the first and the last edge of the minimum.
   function automatic logic [ENTRY_W-1:0] lower(input logic [ENTRY_W-1:0] left,
                                                input logic [ENTRY_W-1:0] right);
-    return (right[ENTRY_W-1:BIN_W] < left[ENTRY_W-1:BIN_W]) ? right : left;
+    logic [KEY_W-1:0] left_key;
+    logic [KEY_W-1:0] right_key;
+    left_key  = left[ENTRY_W-1:2*BIN_W];
+    right_key = right[ENTRY_W-1:2*BIN_W];
+    if (right_key < left_key) return right;
+    else if (left_key < right_key) return left;
+    else return {left[ENTRY_W-1:BIN_W], right[BIN_W-1:0]};
   endfunction
 
   function automatic logic [ENTRY_W-1:0] lowest_of_four(input logic [3:0][ENTRY_W-1:0] entry);
@@ -192,7 +188,24 @@ module tme_slicer_search #(
     best_q <= lowest_of_four(sixteenth_q);
   end
 
-  assign found = !best_q[ENTRY_W-1];
-  assign edge_index = best_q[BIN_W-1:0];
+  // MIDDLE OF THE MINIMUM
+  // An odd span rounds toward the centre edge.
+  logic [BIN_W:0] span_sum;
+  logic [BIN_W-1:0] half_down;
+  logic [BIN_W-1:0] middle;
+  logic found_q;
+  logic [BIN_W-1:0] middle_q;
+
+  assign span_sum = (BIN_W + 1)'(best_q[2*BIN_W-1:BIN_W]) + (BIN_W + 1)'(best_q[BIN_W-1:0]);
+  assign half_down = span_sum[BIN_W:1];
+  assign middle = (span_sum[0] && (half_down < BIN_W'(CENTRE))) ? half_down + BIN_W'(1) : half_down;
+
+  always_ff @(posedge clk) begin
+    found_q  <= !best_q[ENTRY_W-1];
+    middle_q <= middle;
+  end
+
+  assign found = found_q;
+  assign edge_index = middle_q;
 
 endmodule

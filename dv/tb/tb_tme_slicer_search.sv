@@ -28,6 +28,7 @@ module tb_tme_slicer_search;
   int failed = 0;
   int not_found = 0;
   int off_centre = 0;
+  int wide_span = 0;
 
   tme_slicer_search #(
       .EDGE_W(EDGE_W)
@@ -51,28 +52,36 @@ module tb_tme_slicer_search;
 
   // REFERENCE
   // Errors at edge e are the above-labelled symbols left of it plus the below-labelled
-  // symbols right of it. The best allowed edge wins, then the one nearest the centre, then
-  // the lower one. Returns -1 when no edge is allowed.
+  // symbols right of it. Of the allowed edges with the fewest errors, the result is the
+  // middle of the first and the last, an odd span rounding toward the centre. Returns -1
+  // when no edge is allowed.
   function automatic int expected_edge(input bins_t low_side, input bins_t high_side,
                                        input int lowest, input int highest, input int slack);
-    longint best_errors = 0;
-    int best = -1;
+    longint errors[BINS];
+    longint fewest = 0;
+    int first = -1;
+    int last = -1;
     for (int e = 0; e < BINS; e++) begin
-      longint errors = 0;
-      int distance = (e > CENTRE) ? e - CENTRE : CENTRE - e;
-      int best_distance = (best > CENTRE) ? best - CENTRE : CENTRE - best;
+      errors[e] = 0;
+      for (int b = 0; b < e; b++) errors[e] += longint'(high_side[b]);
+      for (int b = e; b < BINS; b++) errors[e] += longint'(low_side[b]);
+      if (e == CENTRE) errors[e] -= slack;
+    end
+    for (int e = 0; e < BINS; e++) begin
       if (e < lowest || e > highest) continue;
-      for (int b = 0; b < e; b++) errors += longint'(high_side[b]);
-      for (int b = e; b < BINS; b++) errors += longint'(low_side[b]);
-      if (e == CENTRE) errors -= slack;
-      if (best < 0 || errors < best_errors ||
-          (errors == best_errors && (distance < best_distance ||
-                                     (distance == best_distance && e < best)))) begin
-        best_errors = errors;
-        best = e;
+      if (first < 0 || errors[e] < fewest) begin
+        fewest = errors[e];
+        first  = e;
       end
     end
-    return best;
+    if (first < 0) return -1;
+    for (int e = first; e < BINS; e++) begin
+      if (e >= lowest && e <= highest && errors[e] == fewest) last = e;
+    end
+    if (last != first) wide_span++;
+    if ((first + last) % 2 == 0) return (first + last) / 2;
+    else if ((first + last) / 2 >= CENTRE) return (first + last) / 2;
+    else return (first + last) / 2 + 1;
   endfunction
 
   // STIMULUS
@@ -207,11 +216,11 @@ module tb_tme_slicer_search;
         @(posedge clk);
       end
     end
-    $display("tb_tme_slicer_search: %0d cases with no allowed edge, %0d off the centre", not_found,
-             off_centre);
+    $display("tb_tme_slicer_search: %0d with no allowed edge, %0d off the centre, %0d tied spans",
+             not_found, off_centre, wide_span);
     $display("tb_tme_slicer_search: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tme_slicer_search: %0d searches differ", failed);
-    if (not_found == 0 || off_centre < CASES)
+    if (not_found == 0 || off_centre < CASES || wide_span < CASES / 4)
       $fatal(1, "tb_tme_slicer_search: corners not reached");
     $finish;
   end
