@@ -18,6 +18,7 @@ tme_dfe.sv
 tme_slicer_sum_tree.sv
 tme_slicer_histogram.sv
 tme_slicer_search.sv
+tme_slicer_centre.sv
 tme_slicer_atc.sv
 tme_slicer_prbs_first.sv
 tme_slicer_train.sv

@@ -354,6 +354,8 @@ module tme_slicer #(
       .label           (atc_label_symbols),
       .labelled        (labelled),
       .level           (level_now),
+      .level_error     (error_now),
+      .level_symbol    (decision_used),
       .pam4            (pam4),
       .enable          (atc_en),
       .dd_enable       (!atc_label_only),

@@ -16,6 +16,8 @@ module tme_slicer_atc #(
     input  logic [             2*P-1:0]          label,
     input  logic                                 labelled,
     input  logic [                 3:0][Y_W-1:0] level,             // targets of this word
+    input  logic [           P*Y_W-1:0]          level_error,       // errors sent to adaptation
+    input  logic [             2*P-1:0]          level_symbol,      // their symbols
     input  logic                                 pam4,
     input  logic                                 enable,
     input  logic                                 dd_enable,
@@ -128,6 +130,26 @@ module tme_slicer_atc #(
     end
   end
 
+  // LEVEL CENTRES
+  logic [3:0][Y_W-1:0] level_centre;
+
+  tme_slicer_centre #(
+      .P  (P),
+      .Y_W(Y_W)
+  ) u_centre (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .count (counted),
+      .first (opening),
+      .close (closing),
+      .pam4  (pam4),
+      .window(window),
+      .error (level_error),
+      .symbol(level_symbol),
+      .level (level),
+      .centre(level_centre)
+  );
+
   // HISTOGRAMS
   logic [2:0][BINS-1:0][COUNT_W-1:0] below;
   logic [2:0][BINS-1:0][COUNT_W-1:0] above;
@@ -146,12 +168,12 @@ module tme_slicer_atc #(
     assign lower_symbol = pam4 ? 2'(i) : 2'd0;
     assign upper_symbol = pam4 ? 2'(i + 1) : 2'd3;
     assign lower_mirror = ((Y_W + 2)'($signed(
-        level[lower_symbol]
+        level_centre[lower_symbol]
     )) <<< 1) - (Y_W + 2)'($signed(
         centre[i]
     ));
     assign upper_mirror = ((Y_W + 2)'($signed(
-        level[upper_symbol]
+        level_centre[upper_symbol]
     )) <<< 1) - (Y_W + 2)'($signed(
         centre[i]
     ));
@@ -277,7 +299,8 @@ module tme_slicer_atc #(
   logic                              moves;
   logic        [       2:0][Y_W-1:0] moved_q;
 
-  assign moves = found && occupied[done_select];
+  assign moves = found && ((done_select == 2'd0) ? occupied[0] :
+      (done_select == 2'd1) ? occupied[1] : occupied[2]);
   assign offset = moves ? MOVE_W'($signed(
       {~best_edge[BIN_W-1], best_edge[BIN_W-2:0]}
   )) <<< held_bin_shift : '0;
@@ -389,27 +412,37 @@ module tme_slicer_atc #(
   end
 
   // READBACK MUX
-  localparam int STATUS_INDEX = 384;
-
-  logic [5:0][BINS-1:0][COUNT_W-1:0] bank;
+  logic [BINS-1:0][COUNT_W-1:0] bank;
   logic [31:0] value;
   logic [31:0] data_q;
 
-  for (genvar i = 0; i < 3; i++) begin : g_bank
-    assign bank[2*i]   = below[i];
-    assign bank[2*i+1] = above[i];
+  always_comb begin
+    case (hist_addr[8:6])
+      3'd0: bank = below[0];
+      3'd1: bank = above[0];
+      3'd2: bank = below[1];
+      3'd3: bank = above[1];
+      3'd4: bank = below[2];
+      default: bank = above[2];
+    endcase
   end
 
   always_comb begin
     value = '0;
-    if (int'(hist_addr) < STATUS_INDEX) begin
-      value[COUNT_W-1:0] = bank[hist_addr[8:6]][hist_addr[5:0]];
-    end else if (int'(hist_addr) == STATUS_INDEX) begin
-      value[4:0] = {occupied, label_window_q, held_q};
-    end else if (int'(hist_addr) < STATUS_INDEX + 4) begin
-      value = 32'($signed(shown_threshold_q[2'(int'(hist_addr)-STATUS_INDEX-1)]));
-    end else if (int'(hist_addr) < STATUS_INDEX + 8) begin
-      value = 32'($signed(shown_level_q[2'(int'(hist_addr)-STATUS_INDEX-4)]));
+    if (hist_addr[8:7] != 2'd3) begin
+      value[COUNT_W-1:0] = bank[hist_addr[5:0]];
+    end else begin
+      case (hist_addr[6:0])
+        7'd0: value[4:0] = {occupied, label_window_q, held_q};
+        7'd1: value = 32'($signed(shown_threshold_q[0]));
+        7'd2: value = 32'($signed(shown_threshold_q[1]));
+        7'd3: value = 32'($signed(shown_threshold_q[2]));
+        7'd4: value = 32'($signed(shown_level_q[0]));
+        7'd5: value = 32'($signed(shown_level_q[1]));
+        7'd6: value = 32'($signed(shown_level_q[2]));
+        7'd7: value = 32'($signed(shown_level_q[3]));
+        default: ;
+      endcase
     end
   end
 
