@@ -40,11 +40,11 @@ Structure
 
 Unit testbenches exist only where the top level reaches a corner poorly: the
 DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
-128), the valley search (``tb_tme_slicer_valley``, edge bins and ties) and the
-SNR monitor (``tb_tme_mon_snr``, windows of 1 to 16 and of 256 words, zero
-sums and resets, against the integer rule and within 0.14 dB of the exact
-ratio). Its stimulus at P = 8 never reaches the clamps of the figure at
-±128 dB.
+128), the error-count search of threshold control (``tb_tme_slicer_search``,
+allowed edges, margin and ties) and the SNR monitor (``tb_tme_mon_snr``,
+windows of 1 to 16 and of 256 words, zero sums and resets, against the
+integer rule and within 0.14 dB of the exact ratio). Its stimulus at P = 8
+never reaches the clamps of the figure at ±128 dB.
 
 Tests
 -----
@@ -114,7 +114,7 @@ SVA in the DFE checker during every simulation.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds thirty deliberate test bugs, one line each, drawn
+``dv/mutants.tsv`` holds twenty-nine deliberate test bugs, one line each, drawn
 with ``shuf`` across the units (half in control logic) by
 ``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved

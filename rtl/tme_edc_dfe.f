@@ -18,12 +18,13 @@ tme_dfe_prefix.sv
 tme_dfe.sv
 tme_slicer_sum_tree.sv
 tme_slicer_histogram.sv
-tme_slicer_valley.sv
+tme_slicer_search.sv
+tme_slicer_centre.sv
 tme_slicer_atc.sv
 tme_slicer_prbs_first.sv
 tme_slicer_train.sv
 tme_slicer_pseudo.sv
-tme_slicer_search.sv
+tme_slicer_start.sv
 tme_slicer.sv
 tme_adapt_error.sv
 tme_adapt_regressor.sv

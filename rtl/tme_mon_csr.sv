@@ -39,7 +39,7 @@ module tme_mon_csr
     tme_train_if.sink train,
     tme_error_if.sink err,
     tme_mon_if.sink   mon,
-    tme_hist_if.sink  hist
+    tme_hist_if.monitor hist
 );
 
   localparam int Y_W = ADC_W + 4;

@@ -104,6 +104,9 @@ package tme_pkg;
     logic [2:0] atc_bin;
     logic [1:0] atc_smooth;
     logic [7:0] atc_step;
+    logic atc_no_label;
+    logic atc_label_only;
+    logic [15:0] atc_margin;
     logic [MAX_NTAPS-1:0][FIELD_W-1:0] coef_init;
     logic train_restart;  // this epoch restarts training
     logic train_en;

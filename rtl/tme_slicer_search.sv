@@ -1,210 +1,211 @@
-// Start-point search of training: point tracking, hold count and load requests.
+// Error-count minimum of one threshold's labelled or mirrored bins per cycle.
 module tme_slicer_search #(
-    parameter int LEVEL_DELAY = 14
+    parameter int EDGE_W = 8
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        word_valid,
-    input  logic        flag,               // flagged word at the slicer
-    input  logic        restart,            // flagged word that restarts training
-    input  logic        new_en,
-    input  logic [ 3:0] new_points,
-    input  logic [15:0] new_hold,
-    input  logic        hold_word,          // word reaches adaptation held
-    input  logic        locked_after,       // generator locked after the word before
-    input  logic        lock_event,         // lock decided by the word before, this cycle
-    input  logic        loss_event,
-    input  logic [ 2:0] publish_point,      // point of the level publish from adaptation
-    input  logic        arrival,            // level publish enters the pending set
-    input  logic        swap,               // pending levels taken at this block start
-    output logic        search_en,          // search enabled for the word at the slicer
-    output logic        load,
-    output logic [ 2:0] load_point,
-    output logic [ 2:0] status_point,
-    output logic [ 2:0] status_last,
-    output logic [ 7:0] status_tried,
-    output logic        status_search_word
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic [1:0] select,  // threshold to search
+    input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] below,
+    input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] above,
+    input logic [2:0][EDGE_W-1:0] lowest_edge,  // signed, first allowed edge
+    input logic [2:0][EDGE_W-1:0] highest_edge,  // signed, last allowed edge
+    input logic [15:0] margin,
+    output logic done,
+    output logic [1:0] done_select,
+    output logic found,  // an allowed edge exists
+    output logic [$clog2(tme_pkg::HIST_BINS)-1:0] edge_index
 );
 
-  // SETTINGS OF THE STREAM
-  logic        en_q;
-  logic [ 3:0] points_q;
-  logic [15:0] hold_q;
-  logic [ 3:0] points;
-  logic [15:0] hold;
+  localparam int BINS = tme_pkg::HIST_BINS;
+  localparam int BIN_W = $clog2(BINS);
+  localparam int CENTRE = BINS / 2;
+  localparam int COUNT_W = tme_pkg::HIST_W;
+  localparam int SUM_W = COUNT_W + 2;  // a window holds fewer than 2**21 symbols
+  localparam int LEVELS = BIN_W;
+  localparam int LATENCY = 3 + LEVELS + 4;  // select, difference, prefix, leaves, tree, middle
 
-  assign search_en = restart ? new_en : en_q;
-  assign points = restart ? new_points : points_q;
-  assign hold = restart ? new_hold : hold_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      en_q     <= 1'b0;
-      points_q <= 4'(tme_pkg::SEARCH_DEFAULT_POINTS);
-      hold_q   <= 16'(tme_pkg::SEARCH_DEFAULT_HOLD);
-    end else if (restart) begin
-      en_q     <= new_en;
-      points_q <= new_points;
-      hold_q   <= new_hold;
-    end
-  end
-
-  // POINT OF THE WORD
-  // The index follows the level publish through the same delay and block-start swap as
-  // the levels, so it names the point the word was decided with.
-  logic [LEVEL_DELAY-1:0][2:0] delayed_point_q;
-  logic [            2:0]      pending_point_q;
-  logic [            2:0]      point_q;
-  logic [            2:0]      point;
-
-  assign point = swap ? pending_point_q : point_q;
-
-  always_ff @(posedge clk) begin
-    delayed_point_q <= {delayed_point_q[LEVEL_DELAY-2:0], publish_point};
-    if (arrival) begin
-      pending_point_q <= delayed_point_q[LEVEL_DELAY-1];
-    end
-  end
+  // CONTROL PIPELINE
+  logic [LATENCY-1:0]      valid_q;
+  logic [LATENCY-1:0][1:0] select_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      point_q <= '0;
-    end else if (word_valid) begin
-      point_q <= point;
-    end
-  end
-
-  // LOCK AND LOSS OF THE WORD BEFORE
-  // Events of the word in the checker's second stage are kept until the next word.
-  logic       previous_search_q;  // the latest word was a search word
-  logic [2:0] previous_point_q;
-  logic       lock_pending_q;
-  logic [2:0] last_q;
-  logic [2:0] current_q;
-  logic       fresh_q;
-  logic       lock_now;
-  logic       lock_pending;
-  logic [2:0] last;
-  logic [2:0] current;
-  logic       fresh;
-
-  assign lock_now = lock_event && previous_search_q;
-  assign lock_pending = lock_now || lock_pending_q;
-  assign last = lock_now ? previous_point_q : last_q;
-  assign current = loss_event ? last : current_q;
-  assign fresh = fresh_q || loss_event || flag;
-
-  // SEARCH STEP
-  logic        search_word;
-  logic [15:0] count_q;
-  logic [ 7:0] tried_q;
-  logic [ 7:0] tried;
-  logic [ 2:0] next_point;
-  logic        step;
-
-  assign search_word = hold_word && search_en && (restart || !locked_after);
-  assign next_point = (4'(current) + 4'd1 >= points) ? 3'd0 : current + 3'd1;
-  assign step = search_word && (count_q + 16'd1 == hold);
-
-  // A lock load returns to a point already tried, so only the other loads count.
-  always_comb begin
-    if (restart) begin
-      tried = 8'(search_word);
-    end else if (load && !lock_pending && (tried_q != '1)) begin
-      tried = tried_q + 8'd1;
+      valid_q <= '0;
     end else begin
-      tried = tried_q;
+      valid_q <= {valid_q[LATENCY-2:0], start};
     end
   end
 
-  always_comb begin
-    load = 1'b0;
-    load_point = current;
-    if (word_valid) begin
-      if (restart) begin
-        load = search_word;
-        load_point = '0;
-      end else if (lock_pending) begin
-        load = 1'b1;
-        load_point = last;
-      end else if (search_word && fresh) begin
-        load = 1'b1;
-      end else if (step) begin
-        load = 1'b1;
-        load_point = next_point;
+  always_ff @(posedge clk) begin
+    select_q <= {select_q[LATENCY-2:0], select};
+  end
+
+  assign done = valid_q[LATENCY-1];
+  assign done_select = select_q[LATENCY-1];
+
+  // SELECT
+  // The chosen arrays are registered ahead of any adder, which keeps the select mux out
+  // of the difference stage.
+  logic [BINS-1:0][COUNT_W-1:0] below_q;
+  logic [BINS-1:0][COUNT_W-1:0] above_q;
+  logic signed [EDGE_W-1:0] lowest_q[LEVELS+2];
+  logic signed [EDGE_W-1:0] highest_q[LEVELS+2];
+
+  always_ff @(posedge clk) begin
+    case (select)
+      2'd0: begin
+        below_q <= below[0];
+        above_q <= above[0];
+        lowest_q[0] <= lowest_edge[0];
+        highest_q[0] <= highest_edge[0];
+      end
+      2'd1: begin
+        below_q <= below[1];
+        above_q <= above[1];
+        lowest_q[0] <= lowest_edge[1];
+        highest_q[0] <= highest_edge[1];
+      end
+      default: begin
+        below_q <= below[2];
+        above_q <= above[2];
+        lowest_q[0] <= lowest_edge[2];
+        highest_q[0] <= highest_edge[2];
+      end
+    endcase
+  end
+
+  for (genvar s = 1; s < LEVELS + 2; s++) begin : g_edge_pipe
+    always_ff @(posedge clk) begin
+      lowest_q[s]  <= lowest_q[s-1];
+      highest_q[s] <= highest_q[s-1];
+    end
+  end
+
+  // DIFFERENCE PER BIN
+  logic [BINS-1:0][SUM_W-1:0] prefix_q[LEVELS+1];
+
+  for (genvar b = 0; b < BINS; b++) begin : g_difference
+    always_ff @(posedge clk) begin
+      prefix_q[0][b] <= SUM_W'($signed({1'b0, above_q[b]}) - $signed({1'b0, below_q[b]}));
+    end
+  end
+
+  // PREFIX SUMS
+  // One Kogge-Stone level per stage. After the last level entry b holds the sum over bins
+  // 0 to b, which is the estimate at edge b + 1.
+  for (genvar level = 0; level < LEVELS; level++) begin : g_prefix
+    localparam int SPAN = 1 << level;
+    for (genvar b = 0; b < BINS; b++) begin : g_entry
+      if (b >= SPAN) begin : g_add
+        always_ff @(posedge clk) begin
+          prefix_q[level+1][b] <= prefix_q[level][b] + prefix_q[level][b-SPAN];
+        end
+      end else begin : g_keep
+        always_ff @(posedge clk) begin
+          prefix_q[level+1][b] <= prefix_q[level][b];
+        end
       end
     end
   end
 
+  // LEAVES
+  // An entry is the key (not allowed, then the estimate with its sign bit flipped so that
+  // an unsigned compare orders it) and the lowest and highest edge that reach it.
+  localparam int KEY_W = 1 + SUM_W;
+  localparam int ENTRY_W = KEY_W + 2 * BIN_W;
+
+  logic [BINS-1:0][ENTRY_W-1:0] leaf_q;
+  logic [15:0] margin_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      previous_search_q <= 1'b0;
-      previous_point_q  <= '0;
-      lock_pending_q    <= 1'b0;
-      last_q            <= '0;
-      current_q         <= '0;
-      fresh_q           <= 1'b1;
-      count_q           <= '0;
-      tried_q           <= '0;
-    end else if (word_valid && restart) begin
-      previous_search_q <= search_word;
-      previous_point_q  <= point;
-      lock_pending_q    <= 1'b0;
-      last_q            <= '0;
-      current_q         <= '0;
-      fresh_q           <= !search_word;
-      count_q           <= '0;
-      tried_q           <= tried;
-    end else if (word_valid) begin
-      previous_search_q <= search_word;
-      previous_point_q  <= point;
-      lock_pending_q    <= 1'b0;
-      last_q            <= last;
-      current_q         <= load ? load_point : current;
-      fresh_q           <= fresh && !(load && !lock_pending);
-      tried_q           <= tried;
-      if (load && !lock_pending) begin
-        count_q <= '0;
-      end else if (search_word) begin
-        count_q <= count_q + 16'd1;
-      end
-    end else begin
-      lock_pending_q <= lock_pending;
-      last_q         <= last;
-      current_q      <= current;
-      fresh_q        <= fresh_q || loss_event;
+    margin_q <= margin;
+  end
+
+  for (genvar e = 0; e < BINS; e++) begin : g_leaf
+    logic signed [SUM_W-1:0] estimate;
+    logic signed [SUM_W-1:0] value;
+    logic                    allowed;
+
+    if (e == 0) begin : g_first
+      assign estimate = '0;
+    end else begin : g_later
+      assign estimate = prefix_q[LEVELS][e-1];
+    end
+
+    if (e == CENTRE) begin : g_margin
+      assign value = estimate - SUM_W'($signed({1'b0, margin_q}));
+    end else begin : g_plain
+      assign value = estimate;
+    end
+
+    assign allowed = (lowest_q[LEVELS+1] <= $signed(
+        EDGE_W'(e)
+    )) && (highest_q[LEVELS+1] >= $signed(
+        EDGE_W'(e)
+    ));
+
+    always_ff @(posedge clk) begin
+      leaf_q[e] <= {!allowed, ~value[SUM_W-1], value[SUM_W-2:0], BIN_W'(e), BIN_W'(e)};
     end
   end
 
-  // STATUS
-  // Two stages, so the state after word m shows from t_m + 19 as the lock does.
-  logic [2:0] status_point_q;
-  logic [2:0] status_last_q;
-  logic [7:0] status_tried_q;
-  logic       status_search_q;
+  // COMPARE TREE
+  // Entries meet in edge order, four per register stage, 64 to 16 to 4 to 1. Equal keys
+  // merge into one span, so the root holds the first and the last edge of the minimum.
+  function automatic logic [ENTRY_W-1:0] lower(input logic [ENTRY_W-1:0] left,
+                                               input logic [ENTRY_W-1:0] right);
+    logic [KEY_W-1:0] left_key;
+    logic [KEY_W-1:0] right_key;
+    left_key  = left[ENTRY_W-1:2*BIN_W];
+    right_key = right[ENTRY_W-1:2*BIN_W];
+    if (right_key < left_key) return right;
+    else if (left_key < right_key) return left;
+    else return {left[ENTRY_W-1:BIN_W], right[BIN_W-1:0]};
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      status_point_q     <= '0;
-      status_last_q      <= '0;
-      status_tried_q     <= '0;
-      status_search_q    <= 1'b0;
-      status_point       <= '0;
-      status_last        <= '0;
-      status_tried       <= '0;
-      status_search_word <= 1'b0;
-    end else begin
-      if (word_valid) begin
-        status_point_q  <= point;
-        status_last_q   <= restart ? 3'd0 : last;
-        status_tried_q  <= tried;
-        status_search_q <= search_word;
-      end
-      status_point       <= status_point_q;
-      status_last        <= status_last_q;
-      status_tried       <= status_tried_q;
-      status_search_word <= status_search_q;
+  function automatic logic [ENTRY_W-1:0] lowest_of_four(input logic [3:0][ENTRY_W-1:0] entry);
+    return lower(lower(entry[0], entry[1]), lower(entry[2], entry[3]));
+  endfunction
+
+  logic [15:0][ENTRY_W-1:0] quarter_q;
+  logic [3:0][ENTRY_W-1:0] sixteenth_q;
+  logic [ENTRY_W-1:0] best_q;
+
+  for (genvar j = 0; j < 16; j++) begin : g_quarter
+    always_ff @(posedge clk) begin
+      quarter_q[j] <= lowest_of_four(leaf_q[4*j+:4]);
     end
   end
+
+  for (genvar j = 0; j < 4; j++) begin : g_sixteenth
+    always_ff @(posedge clk) begin
+      sixteenth_q[j] <= lowest_of_four(quarter_q[4*j+:4]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    best_q <= lowest_of_four(sixteenth_q);
+  end
+
+  // MIDDLE OF THE MINIMUM
+  // An odd span rounds toward the centre edge.
+  logic [BIN_W:0] span_sum;
+  logic [BIN_W-1:0] half_down;
+  logic [BIN_W-1:0] middle;
+  logic found_q;
+  logic [BIN_W-1:0] middle_q;
+
+  assign span_sum = (BIN_W + 1)'(best_q[2*BIN_W-1:BIN_W]) + (BIN_W + 1)'(best_q[BIN_W-1:0]);
+  assign half_down = span_sum[BIN_W:1];
+  assign middle = (span_sum[0] && (half_down < BIN_W'(CENTRE))) ? half_down + BIN_W'(1) : half_down;
+
+  always_ff @(posedge clk) begin
+    found_q  <= !best_q[ENTRY_W-1];
+    middle_q <= middle;
+  end
+
+  assign found = found_q;
+  assign edge_index = middle_q;
 
 endmodule
