@@ -660,15 +660,25 @@ package tme_tb_tests_pkg;
       if (!hit) sb.fail("the forced symbol was decided correctly, no wrong decision was made");
     endtask
 
-    // Step change while the FFE is still converging.
+    // Step changes while the FFE is still converging. After the second change the
+    // MSE over the last quarter of 2^18 symbols must come within 1 dB of the
+    // Wiener MMSE of the record, the convergence limit from a unity centre tap.
     task step_change();
+      longint total_words;
       longint count;
+      longint second_symbol;
       real mse_before;
+      real mse_middle;
       real mse_after;
+      real mmse;
+      real coef[31];
+      real tap;
+      real gap_db;
       int unsigned status;
       use_source("pam4");
+      total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
       fork
-        play_words(words_or(1200));
+        play_words(total_words);
         begin
           wait_words(sb.words + 300);
           model_mse(0, mse_before, count);
@@ -677,14 +687,28 @@ package tme_tb_tests_pkg;
           env.read(REG_STATUS, status);
           if (((status >> 4) & 3) != 1) sb.fail($sformatf("epoch %0d after the first commit", (status >> 4) & 3));
           wait_words(sb.words + 300);
+          model_mse(0, mse_middle, count);
           env.write_ok(REG_STEP, step_value(8, 9, 11, 0));
           env.commit();
+          second_symbol = sb.words * prm.p;
         end
       join
       env.drain();
-      model_mse(sb.words * prm.p / 2, mse_after, count);
-      $display("%s: model MSE %g before the first step change, %g over the second half", name,
-               mse_before, mse_after);
+      model_mse(sb.words * prm.p * 3 / 4, mse_after, count);
+      mmse = env.wiener(coef, tap);
+      if (count <= 0 || mmse <= 0.0 || mse_after <= 0.0) begin
+        sb.fail($sformatf("model gave no MSE (count %0d, MSE %g, MMSE %g)", count, mse_after, mmse));
+        return;
+      end
+      if (second_symbol > sb.words * prm.p * 3 / 4) begin
+        sb.fail($sformatf("the second change at symbol %0d falls inside the measured quarter", second_symbol));
+      end
+      gap_db = 10.0 * $log10(mse_after / mmse);
+      $display("%s: model MSE %g before the first step change, %g before the second, %g over the last quarter",
+               name, mse_before, mse_middle, mse_after);
+      $display("%s: Wiener MMSE %g, gap %.2f dB after the second change (limit 1 dB)", name, mmse, gap_db);
+      if (gap_db > 1.0) sb.fail($sformatf("MSE after the second change is %.2f dB above the Wiener MMSE, limit 1 dB",
+                                          gap_db));
     endtask
 
     // THRESHOLD CONTROL
