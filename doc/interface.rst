@@ -399,7 +399,7 @@ recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
   word that does not use the reference reaches adaptation with its freeze tag
   set.
 - Restart. ``rst_n`` and a flagged word whose commit changed ``TRAIN``,
-  ``PRBS_POLY``, ``RELOCK`` or the modulation restart training: unlocked,
+  ``PRBS_POLY``, ``RELOCK``, ``SEARCH`` or the modulation restart training: unlocked,
   history and run cleared, training not ended. ``t_r`` is the first cycle
   after ``rst_n`` or ``t_f`` of the flagged word, which is then the first
   word of the new stream. ``rst_n`` clears the counters.
@@ -412,6 +412,153 @@ recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
 - Windows. Relock windows are consecutive groups of ``RELOCK.WIN`` words that
   use the reference, counted from the lock. When ``DD_NOW`` and a restart reach
   the slicer in the same cycle, training ends.
+
+Start-point search
+^^^^^^^^^^^^^^^^^^
+
+At a large differential delay the unity centre tap leaves the eye closed, so
+the checker never sees a run long enough to lock. With ``SEARCH.EN`` set,
+training therefore steps the FFE taps around the cursor and the DFE tap
+through a table of start points while the checker is out of lock, and then
+trains from the point whose decisions locked. The table has 8 entries, of
+which the first ``SEARCH.POINTS`` are used. Entry Q holds five coefficients
+``sp_Q(d)`` for the taps ``j = c + d``, d from -2 to 2, and a DFE tap
+``spb_Q``.
+
+A point is applied by a load, which is carried by one word through
+adaptation. A word that carries a load of point Q reaches adaptation with its
+freeze tag set, and adaptation, after any reload of its own flagged word,
+sets::
+
+    w_j = sp_Q(j - c) << AF     for c-2 <= j <= c+2 and j < NACT
+    w_j = 0                      for every other j
+    wb  = spb_Q << AF
+
+with the cursor ``c``, ``NACT`` and the table of that word's epoch. The
+levels and thresholds are not changed. The result is published after that
+word like any other update, so it reaches the datapath at a block start
+under the rules above. Every publish carries the point index of the latest
+load (0 after ``rst_n``), and every word carries the index of the publish
+whose levels it uses. A flagged word keeps the index of the word before it.
+This index is written ``point(m)`` for word m below.
+
+The search state is kept at the slicer and is updated with every valid word
+m, in the cycle ``t_m + 17``. It holds the current point ``cur``, a count of
+held words ``count``, the number of loads ``tried`` (saturating at 255), the
+point that last locked ``last``, a flag ``fresh`` and a pending lock load.
+``rst_n`` sets ``fresh`` and clears the rest. The search settings
+(``SEARCH.EN``, ``POINTS``, ``HOLD``) are those of the training stream and
+change only at a restart.
+
+Word m is a search word when ``SEARCH.EN`` and ``TRAIN_EN`` and ``HOLD`` are
+set, training has not ended, word m does not use the reference, and the
+generator is not locked after word m-1 (it is never locked at a restart
+word). So a search word is a held word that follows no lock. The rules are
+taken in this order for word m:
+
+1. A restart word sets ``cur``, ``count``, ``tried`` and ``last`` to 0,
+   drops a pending lock load and sets ``fresh``. Any other flagged word sets
+   ``fresh``.
+2. Unless word m restarts training, a lock decided by word m-1 when m-1 was
+   a search word makes a lock load pending with ``last = point(m-1)``, and a
+   loss of lock decided by word m-1 sets ``cur = last`` and sets ``fresh``.
+3. When a lock load is pending, word m carries a load of ``last``,
+   ``cur = last``, and the pending load is cleared. Word m is never a
+   search word in this case.
+4. Otherwise, a search word with ``fresh`` set carries a load of ``cur``,
+   clears ``fresh``, sets ``count = 0`` and adds 1 to ``tried``.
+5. Otherwise, a search word with ``count + 1 = HOLD`` sets
+   ``cur = (cur + 1) mod POINTS``, carries a load of the new ``cur``, sets
+   ``count = 0`` and adds 1 to ``tried``.
+6. Otherwise, a search word adds 1 to ``count``.
+
+So after its load each point is held for ``HOLD`` search words, the search
+wraps from the last used entry to entry 0, a relock after a loss starts from
+the point that last locked, and a point's decisions that lock stop the search
+on that point even when later points have already been loaded.
+
+Threshold control is frozen during the search and kept between the levels:
+
+- A word that reaches adaptation held (see Hold) while ``SEARCH.EN`` is set
+  in its epoch is not counted by threshold control, as if it carried the
+  freeze tag.
+- When the ``SEARCH.EN`` held by the slicer in cycle ``t_j + 39`` is set, each
+  threshold that a window moves is clamped to ``[L_i + 1, L_(i+1) - 1]``
+  (``t_1`` to ``[L_0 + 1, L_3 - 1]`` in NRZ) after the move and the
+  saturation, as ``min(max(t_i, L_i + 1), L_(i+1) - 1)`` without overflow.
+  The levels are those of the latest word that reached the slicer at or
+  before cycle ``t_j + 38``, or the reset levels if none did since ``rst_n``. The order check in PAM4 is made on the thresholds before
+  the clamp. The ``SEARCH.EN`` held by the slicer is that of the latest
+  flagged word to reach it.
+
+The hold must cover the loop delay of a point, which is 25 words at one word
+per cycle, and the lock run, so ``HOLD`` must be at least
+``HOLD_MIN = 26 + ceil(LOCK_RUN / P)``. A write of ``SEARCH`` whose ``HOLD``
+is below ``HOLD_MIN`` of the shadow ``LOCK_RUN``, and a write of ``TRAIN``
+whose ``LOCK_RUN`` puts the shadow ``HOLD`` below ``HOLD_MIN``, are refused
+with ``PSLVERR``.
+
+``SEARCH_STATUS`` shows the search after word m from cycle ``t_m + 19``:
+``point(m)``, ``last``, ``tried``, whether m was a search word, and the lock
+state after word m (``STATUS`` bit 6). It reads zero until the first word
+after ``rst_n``. The lock and loss interrupts are those of the checker.
+
+Resets and commits in the middle of a search:
+
+- A commit whose flagged word restarts training starts the search again from
+  entry 0 with ``tried`` at 1 when that word is a search word. A change of
+  ``SEARCH`` restarts training.
+- A commit that does not restart training keeps ``cur``, ``tried`` and
+  ``last``, and its flagged word, when it is a search word, loads ``cur``
+  again from the new epoch's table with ``count = 0``. So a table, cursor or
+  ``NACT`` change takes effect at once, and a reload of the FFE by the commit
+  is overwritten by the point.
+- ``rst_n`` returns the search state to its reset values and the active
+  configuration to its defaults, in which ``SEARCH.EN`` is clear.
+- ``presetn`` alone resets ``SEARCH`` and the table in the shadow registers
+  only. The search runs on with its active settings and state.
+
+The reset values of the table (``COEF_W = 12``) are the least-squares
+equalizers of the channel model at gamma 0.5 for the differential delays in
+the table, for one sample per symbol. A coefficient's reset value is
+``V >>> (12 - COEF_W)``, and entries 6 and 7 repeat entry 0. The table is
+generated by ``dv/scripts/tme_start_points.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - delay (symbols)
+     - ``sp(-2)`` to ``sp(2)``, V
+     - ``spb``
+   * - 0
+     - 0
+     - 0, 0, 1024, 0, 0
+     - 0
+   * - 1
+     - 0.5
+     - 8, -87, 1009, 94, -9
+     - 95
+   * - 2
+     - 0.625
+     - 19, -146, 1083, 149, -22
+     - 144
+   * - 3
+     - 0.75
+     - 46, -250, 1210, 242, -52
+     - 212
+   * - 4
+     - 0.875
+     - 105, -431, 1397, 390, -118
+     - 300
+   * - 5
+     - 1
+     - -57, -166, 1719, 71, -30
+     - 432
+   * - 6, 7
+     - 0
+     - 0, 0, 1024, 0, 0
+     - 0
 
 Configuration, commit and epochs
 --------------------------------
@@ -633,6 +780,11 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - RW
      - [15:0] WIN in words, 1 to 65535, reset 16. [31:16] LIMIT in bits,
        reset 400
+   * - 0x078
+     - ``SEARCH`` S
+     - RW
+     - [0] EN, reset 0. [11:8] POINTS, 1 to 8, reset 6. [31:16] HOLD in words,
+       at least ``HOLD_MIN``, reset 64
    * - 0x100 + 4j
      - ``COEF_INIT_j`` S
      - RW
@@ -674,9 +826,30 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``PRBS_BITS``
      - RO
      - [31:0] bits compared against the PRBS reference, saturating
+   * - 0x308
+     - ``SEARCH_STATUS``
+     - RO
+     - [2:0] point in use, [6:4] point that last locked, [15:8] points
+       tried, [16] search word, [17] PRBS locked
+   * - 0x400 + 16q
+     - ``SP_q_A`` S
+     - RW
+     - start point q below 8: [15:0] ``sp_q(-2)``, [31:16] ``sp_q(-1)``,
+       signed ``COEF_W`` bits sign-extended
+   * - 0x404 + 16q
+     - ``SP_q_B`` S
+     - RW
+     - [15:0] ``sp_q(0)``, [31:16] ``sp_q(1)``, likewise
+   * - 0x408 + 16q
+     - ``SP_q_C`` S
+     - RW
+     - [15:0] ``sp_q(2)``, likewise. [31:16] ``spb_q``, signed ``B_W`` bits
+       sign-extended
 
 Every signed field is sign-extended on read. A value outside a field's range
-is illegal. The registers at 0x200 and above are datapath windows. A snapshot
+is illegal. The registers from 0x200 to 0x3FC are datapath windows. The
+start-point table at 0x400 is a shadow array, and 0x40C + 16q and 0x480 to
+0x4FC are unmapped. A snapshot
 requested by a write completing at ``t_w`` holds, for the coefficients, the
 tap and the levels, the latest publish made at a cycle up to ``t_w + 1``, or
 the reset values if there was none since ``rst_n``. Before the first snapshot
@@ -696,16 +869,9 @@ bits, one cycle after them.
 Rules for parts not built yet
 -----------------------------
 
-The start-point search of training and the MLSE build are not in this
-release. The rules below
+The MLSE build is not in this release. The rules below
 are fixed now so that they are built and tested as stated.
 
-- Training start points. Before the self-synchronizing checker locks,
-  adaptation is held, and the tap, levels and thresholds step through a small
-  table of starting points (for example tap 0 with nominal levels, then tap 0.5 with halved
-  levels) until the checker locks. Training then starts from the unity
-  cursor tap. A record with a differential delay of one symbol and a split of
-  0.5 must lock and train within the convergence budget of 2^18 symbols.
 - MLSE gain reference. The current-symbol swing ``T[0][3] - T[0][0]`` is held at
   its register value and those two entries move together. Every other entry
   adapts, ``T[3][3]`` included. Holding ``T[0][0]`` and ``T[3][3]`` alone lets
