@@ -10,7 +10,7 @@
 #define MAX_P 128
 #define MAX_NS 256
 #define MAX_POS 8
-#define REG_WORDS (0x180 / 4)
+#define REG_WORDS (0x480 / 4)
 #define HISTORY 1024  /* ingress samples kept for the FFE, power of two */
 #define AF 20
 #define B_W 10
@@ -36,6 +36,26 @@
 #define REGRESSOR_BACK 64   /* samples before a word that its gradient may read */
 #define DEFERRED_MAX 64
 #define RUN_CAP 0xFFFFu
+
+/* START-POINT SEARCH REGISTERS */
+#ifndef TME_EDC_SEARCH_OFFSET
+#define TME_EDC_SEARCH_OFFSET            0x078u
+#define TME_EDC_SEARCH_EN_MASK           0x00000001u
+#define TME_EDC_SEARCH_EN_SHIFT          0
+#define TME_EDC_SEARCH_POINTS_MASK       0x00000F00u
+#define TME_EDC_SEARCH_POINTS_SHIFT      8
+#define TME_EDC_SEARCH_HOLD_MASK         0xFFFF0000u
+#define TME_EDC_SEARCH_HOLD_SHIFT        16
+#define TME_EDC_SEARCH_STATUS_OFFSET     0x308u
+#define TME_EDC_SP_OFFSET(q, k)          (0x400u + 16u * (unsigned)(q) + 4u * (unsigned)(k))
+#endif
+#define SEARCH_ENTRIES 8
+#define SEARCH_SPAN 5       /* taps c-2 to c+2 */
+#define SEARCH_HOLD_LOOP 26 /* loop delay of a point in words, plus one */
+#define AT_SEARCH_STATUS 19
+#define ATC_LEVEL_LAG 21    /* latest word whose levels a window clamp uses, after the closing word */
+#define ATC_CLAMP_READY 22  /* cycles after the closing word when those words have all arrived */
+#define LEVEL_HISTORY 64
 
 #define FIELD(value, NAME) (((uint32_t)(value) & NAME##_MASK) >> NAME##_SHIFT)
 #define PLACE(value, NAME) (((uint32_t)(value) << NAME##_SHIFT) & NAME##_MASK)
@@ -196,12 +216,16 @@ struct config {
     int train_en, hold, lock_run, train_words;
     uint32_t poly;
     int relock_win, relock_limit;
+    int search_en, search_points, search_hold;
+    int sp[SEARCH_ENTRIES][SEARCH_SPAN];
+    int spb[SEARCH_ENTRIES];
 };
 
 struct adaptive {
     int coef[MAX_TAPS];
     int tap;
     int level[4];
+    int point;  /* start point of the latest load */
 };
 
 struct publish {
@@ -243,9 +267,11 @@ struct pending_word {
     long long n;
     long long generation;
     struct config cfg;
-    int flagged, reload_ffe, reload_lvl, restart;
+    int flagged, reload_ffe, reload_lvl, restart, restart_seen;
     int freeze;
     int uses_ref;
+    int point, locked_before, locked_after, lock_event, loss_event;
+    int atc_held;  /* held for threshold control as judged at arrival */
     int previous, ref_previous;
     int decision[MAX_P];
     int ref_symbol[MAX_P];
@@ -268,6 +294,17 @@ struct visible {
     int training;
     uint32_t prbs_errors;
     uint32_t prbs_bits;
+    uint32_t search_status;
+};
+
+struct search_change {
+    long long cycle;
+    uint32_t value;
+};
+
+struct level_mark {
+    long long cycle;
+    int level[4];
 };
 
 struct staged_write {
@@ -359,6 +396,23 @@ static struct {
     struct pending_word deferred[DEFERRED_MAX];
     int deferred_head, deferred_count;
 
+    /* start-point search, in word order at the slicer */
+    int search_cur, search_count, search_tried, search_last, search_fresh, search_pending;
+    int prev_lock, prev_loss, prev_search, prev_point;
+    int owner_point;
+    long long search_loads;
+    long long search_conflicts;  /* held status at arrival differed from the one at the slicer */
+    int lock_event, loss_event;
+    long long arrival_trained;
+    int arrival_ended;
+    long long arrival_restart_slicer;
+
+    /* levels at the slicer for the threshold clamp */
+    struct level_mark level_marks[LEVEL_HISTORY];
+    int level_mark_count;
+    int atc_result_clamp;
+    int atc_result_old[3];
+
     /* queues */
     struct vector consumer_queue;  /* struct publish, by word cycle */
     struct vector publish_queue;   /* struct publish, by publish cycle */
@@ -366,11 +420,13 @@ static struct {
     struct vector los_queue;       /* struct los_change */
     struct vector block_queue;     /* struct block */
     struct vector train_queue;     /* struct train_change */
+    struct vector search_queue;    /* struct search_change */
 
     /* measurements */
     struct vector errors;      /* int16_t per decided symbol */
     struct vector decisions;   /* int8_t per decided symbol */
     struct vector true_errors; /* int32_t per decided symbol against the transmitted symbol */
+    struct vector gain_scale;  /* float per decided symbol, nominal over used outer level swing */
     struct vector inputs;      /* int16_t slicer input per decided symbol */
     struct vector transmitted; /* int8_t per transmitted symbol */
 } m;
@@ -427,6 +483,29 @@ static void build_reset_image(void)
         PLACE(4096, TME_EDC_TRAIN_WORDS);
     img[reg_index(TME_EDC_PRBS_POLY_OFFSET)] = TME_EDC_PRBS_POLY_PRBS31;
     img[reg_index(TME_EDC_RELOCK_OFFSET)] = PLACE(16, TME_EDC_RELOCK_WIN) | PLACE(400, TME_EDC_RELOCK_LIMIT);
+
+    /* start points */
+    img[reg_index(TME_EDC_SEARCH_OFFSET)] = PLACE(6, TME_EDC_SEARCH_POINTS) | PLACE(64, TME_EDC_SEARCH_HOLD);
+    for (int q = 0; q < SEARCH_ENTRIES; q++) {
+        static const int table[6][SEARCH_SPAN + 1] = {
+            {0, 0, 1024, 0, 0, 0},
+            {8, -87, 1009, 94, -9, 95},
+            {19, -146, 1083, 149, -22, 144},
+            {46, -250, 1210, 242, -52, 212},
+            {105, -431, 1397, 390, -118, 300},
+            {-57, -166, 1719, 71, -30, 432},
+        };
+        const int *entry = table[q < 6 ? q : 0];
+        int value[SEARCH_SPAN];
+        for (int d = 0; d < SEARCH_SPAN; d++)
+            value[d] = (int)floor_shift(entry[d], 12 - m.coef_w);
+        img[reg_index(TME_EDC_SP_OFFSET(q, 0))] = place_signed(value[0], TME_EDC_HALF_MASK(0), 0) |
+            place_signed(value[1], TME_EDC_HALF_MASK(1), 16);
+        img[reg_index(TME_EDC_SP_OFFSET(q, 1))] = place_signed(value[2], TME_EDC_HALF_MASK(0), 0) |
+            place_signed(value[3], TME_EDC_HALF_MASK(1), 16);
+        img[reg_index(TME_EDC_SP_OFFSET(q, 2))] = place_signed(value[4], TME_EDC_HALF_MASK(0), 0) |
+            place_signed(entry[SEARCH_SPAN], TME_EDC_HALF_MASK(1), 16);
+    }
 }
 
 static void decode_config(const uint32_t *img, struct config *cfg)
@@ -486,6 +565,16 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     cfg->poly = FIELD(img[reg_index(TME_EDC_PRBS_POLY_OFFSET)], TME_EDC_PRBS_POLY_TAPS);
     cfg->relock_win = FIELD(relock, TME_EDC_RELOCK_WIN);
     cfg->relock_limit = FIELD(relock, TME_EDC_RELOCK_LIMIT);
+
+    cfg->search_en = FIELD(img[reg_index(TME_EDC_SEARCH_OFFSET)], TME_EDC_SEARCH_EN);
+    cfg->search_points = FIELD(img[reg_index(TME_EDC_SEARCH_OFFSET)], TME_EDC_SEARCH_POINTS);
+    cfg->search_hold = FIELD(img[reg_index(TME_EDC_SEARCH_OFFSET)], TME_EDC_SEARCH_HOLD);
+    for (int q = 0; q < SEARCH_ENTRIES; q++) {
+        for (int d = 0; d < SEARCH_SPAN; d++)
+            cfg->sp[q][d] = (int)field_signed(img[reg_index(TME_EDC_SP_OFFSET(q, d / 2))], TME_EDC_HALF_MASK(d),
+                TME_EDC_HALF_SHIFT(d));
+        cfg->spb[q] = (int)field_signed(img[reg_index(TME_EDC_SP_OFFSET(q, 2))], TME_EDC_HALF_MASK(1), 16);
+    }
 }
 
 /* ADDRESS MAP */
@@ -529,9 +618,11 @@ static enum kind classify(unsigned addr)
     case TME_EDC_TRAIN_OFFSET:
     case TME_EDC_PRBS_POLY_OFFSET:
     case TME_EDC_RELOCK_OFFSET:
+    case TME_EDC_SEARCH_OFFSET:
         return SHADOW;
     case TME_EDC_PRBS_ERRORS_OFFSET:
     case TME_EDC_PRBS_BITS_OFFSET:
+    case TME_EDC_SEARCH_STATUS_OFFSET:
         return COUNTER;
     case TME_EDC_SNAP_OFFSET:
         return SNAP;
@@ -548,6 +639,8 @@ static enum kind classify(unsigned addr)
         return SHADOW;
     if (addr >= TME_EDC_COEF_RB_OFFSET(0) && addr < TME_EDC_COEF_RB_OFFSET(m.ntaps))
         return READBACK;
+    if (addr >= TME_EDC_SP_OFFSET(0, 0) && addr < TME_EDC_SP_OFFSET(SEARCH_ENTRIES, 0) && (addr & 0xFu) != 0xCu)
+        return SHADOW;
     return UNMAPPED;
 }
 
@@ -600,7 +693,11 @@ static uint32_t defined_bits(unsigned addr)
         return TME_EDC_PRBS_POLY_TAPS_MASK;
     case TME_EDC_RELOCK_OFFSET:
         return TME_EDC_RELOCK_WIN_MASK | TME_EDC_RELOCK_LIMIT_MASK;
+    case TME_EDC_SEARCH_OFFSET:
+        return TME_EDC_SEARCH_EN_MASK | TME_EDC_SEARCH_POINTS_MASK | TME_EDC_SEARCH_HOLD_MASK;
     default:
+        if (addr >= TME_EDC_SP_OFFSET(0, 0))
+            return TME_EDC_HALF_MASK(0) | TME_EDC_HALF_MASK(1);
         return TME_EDC_COEF_INIT_VALUE_MASK;
     }
 }
@@ -608,6 +705,11 @@ static uint32_t defined_bits(unsigned addr)
 static int step_legal(uint32_t value)
 {
     return value >= TME_EDC_STEP_MIN && value <= TME_EDC_STEP_MAX;
+}
+
+static int hold_min(uint32_t lock_run)
+{
+    return SEARCH_HOLD_LOOP + (int)((lock_run + (uint32_t)m.p - 1u) / (uint32_t)m.p);
 }
 
 static int shadow_legal(unsigned addr, uint32_t value)
@@ -664,12 +766,23 @@ static int shadow_legal(unsigned addr, uint32_t value)
             FIELD(value, TME_EDC_ATC_STEP) >= TME_EDC_ATC_STEP_MIN;
     case TME_EDC_TRAIN_OFFSET:
         return FIELD(value, TME_EDC_TRAIN_LOCK_RUN) >= TME_EDC_LOCK_RUN_MIN &&
-            FIELD(value, TME_EDC_TRAIN_LOCK_RUN) <= TME_EDC_LOCK_RUN_MAX;
+            FIELD(value, TME_EDC_TRAIN_LOCK_RUN) <= TME_EDC_LOCK_RUN_MAX &&
+            (int)FIELD(reg[reg_index(TME_EDC_SEARCH_OFFSET)], TME_EDC_SEARCH_HOLD) >=
+                hold_min(FIELD(value, TME_EDC_TRAIN_LOCK_RUN));
+    case TME_EDC_SEARCH_OFFSET:
+        return FIELD(value, TME_EDC_SEARCH_POINTS) >= 1 && FIELD(value, TME_EDC_SEARCH_POINTS) <= SEARCH_ENTRIES &&
+            (int)FIELD(value, TME_EDC_SEARCH_HOLD) >= hold_min(FIELD(reg[reg_index(TME_EDC_TRAIN_OFFSET)],
+                TME_EDC_TRAIN_LOCK_RUN));
     case TME_EDC_PRBS_POLY_OFFSET:
         return FIELD(value, TME_EDC_PRBS_POLY_TAPS) != 0;
     case TME_EDC_RELOCK_OFFSET:
         return FIELD(value, TME_EDC_RELOCK_WIN) >= TME_EDC_RELOCK_WIN_MIN;
     default:
+        if (addr >= TME_EDC_SP_OFFSET(0, 0)) {
+            int tap_half = (addr & 0xFu) == 0x8u;
+            return signed_field_legal(value, TME_EDC_HALF_MASK(0), 0, m.coef_w) &&
+                signed_field_legal(value, TME_EDC_HALF_MASK(1), 16, tap_half ? B_W : m.coef_w);
+        }
         return signed_field_legal(value, TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT, m.coef_w);
     }
 }
@@ -682,6 +795,7 @@ static void state_from_owner(struct adaptive *state)
     state->tap = (int)floor_shift(m.wb, AF);
     for (int l = 0; l < 4; l++)
         state->level[l] = (int)floor_shift(m.wl[l], AF);
+    state->point = m.owner_point;
 }
 
 static void load_ffe(const struct config *cfg)
@@ -721,6 +835,21 @@ static void checker_restart(long long t)
     m.window_words = 0;
     m.window_errors = 0;
     m.restart_cycle = t;
+}
+
+/* START-POINT SEARCH RESTART */
+static void search_reset(void)
+{
+    m.search_cur = 0;
+    m.search_count = 0;
+    m.search_tried = 0;
+    m.search_last = 0;
+    m.search_fresh = 1;
+    m.search_pending = 0;
+    m.prev_lock = 0;
+    m.prev_loss = 0;
+    m.prev_search = 0;
+    m.prev_point = 0;
 }
 
 /* DATAPATH RESET */
@@ -764,6 +893,14 @@ static void datapath_reset(void)
     m.restart_slicer = m.now + 1;
     m.deferred_head = 0;
     m.deferred_count = 0;
+    search_reset();
+    m.owner_point = 0;
+    m.arrival_trained = 0;
+    m.arrival_ended = 0;
+    m.arrival_restart_slicer = m.now + 1;
+    m.level_mark_count = 0;
+    m.atc_result_clamp = 0;
+    vector_clear(&m.gain_scale);
 }
 
 /* Registers at their presetn values. */
@@ -781,10 +918,11 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 {
     struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
                                &m.block_queue, &m.errors, &m.decisions, &m.transmitted,
-                               &m.true_errors, &m.inputs, &m.train_queue};
+                               &m.true_errors, &m.inputs, &m.train_queue, &m.search_queue, &m.gain_scale};
     size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
                       sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
-                      sizeof(int8_t), sizeof(int32_t), sizeof(int16_t), sizeof(struct train_change)};
+                      sizeof(int8_t), sizeof(int32_t), sizeof(int16_t), sizeof(struct train_change),
+                      sizeof(struct search_change), sizeof(float)};
 
     for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
         vector_init(queues[i], sizes[i]);
@@ -822,6 +960,8 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.dd_now_cycle = NONE;
     m.locks = m.losses = 0;
     m.total_errors = m.total_bits = 0;
+    m.search_loads = 0;
+    m.search_conflicts = 0;
     datapath_reset();
     initial_state(&m.reset_cfg, &m.latest);
     memset(&m.cur.snap, 0, sizeof m.cur.snap);
@@ -832,6 +972,7 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 }
 
 static void resolve_words(long long now);
+static void atc_finalize(long long now);
 
 /* CYCLE SEQUENCING */
 static void thr_queue_push(long long cycle, const int *thr, int window)
@@ -925,6 +1066,7 @@ static void finish_cycle(void)
         m.cur.training = 0;
         m.cur.prbs_errors = 0;
         m.cur.prbs_bits = 0;
+        m.cur.search_status = 0;
     }
     m.irq_line = irq_next;
 
@@ -949,6 +1091,7 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         drop_from(&m.publish_queue, c);
         drop_from(&m.thr_queue, c);
         drop_from(&m.train_queue, c);
+        drop_from(&m.search_queue, c);
         drop_from(&m.los_queue, c + 1);
         change = vector_push(&m.los_queue);
         change->cycle = c + 1;
@@ -995,6 +1138,14 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         m.events |= change->irq;
         vector_pop_front(&m.train_queue);
     }
+    while (m.search_queue.count > 0) {
+        struct search_change *change = vector_at(&m.search_queue, 0);
+        if (change->cycle > c)
+            break;
+        m.cur.search_status = change->value;
+        vector_pop_front(&m.search_queue);
+    }
+    atc_finalize(c);
 
     m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.take_cycle + IN_FLIGHT_END;
 }
@@ -1091,8 +1242,47 @@ static void atc_count(long long t, const int64_t *x, int freeze)
         m.atc_result_generation = m.generation;
         m.atc_open = 0;
         m.atc_wait = t + THR_LAG;
-        thr_queue_push(t + AT_THR_PUBLISH, m.atc_result_thr, 1);
+        if (m.cfg.search_en) {
+            m.atc_result_clamp = 1;
+            memcpy(m.atc_result_old, m.atc_thr, sizeof m.atc_result_old);
+        } else {
+            thr_queue_push(t + AT_THR_PUBLISH, m.atc_result_thr, 1);
+        }
     }
+}
+
+/* A window closed with SEARCH.EN set keeps each moved threshold between its two
+   levels, as the slicer held them some cycles after the close. */
+static void atc_finalize(long long now)
+{
+    const int *level = m.reset_cfg.level;
+    int first = m.level_mark_count > LEVEL_HISTORY ? m.level_mark_count - LEVEL_HISTORY : 0;
+
+    if (!m.atc_result_clamp || now < m.atc_result_cycle + ATC_CLAMP_READY)
+        return;
+    m.atc_result_clamp = 0;
+    if (!m.atc_result_slicer)
+        return;
+    for (int k = m.level_mark_count - 1; k >= first; k--) {
+        const struct level_mark *mark = &m.level_marks[k % LEVEL_HISTORY];
+        if (mark->cycle <= m.atc_result_cycle + ATC_LEVEL_LAG) {
+            level = mark->level;
+            break;
+        }
+    }
+    for (int i = 0; i < 3; i++) {
+        int low = m.cfg.pam4 ? level[i] + 1 : level[0] + 1;
+        int high = m.cfg.pam4 ? level[i + 1] - 1 : level[3] - 1;
+        int value = m.atc_result_thr[i];
+        if (!active_threshold(i) || value == m.atc_result_old[i])
+            continue;
+        if (value < low)
+            value = low;
+        if (value > high)
+            value = high;
+        m.atc_result_thr[i] = value;
+    }
+    thr_queue_push(m.atc_result_cycle + AT_THR_PUBLISH, m.atc_result_thr, 1);
 }
 
 /* WORD PROCESSING */
@@ -1117,7 +1307,9 @@ static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_
     *reload_lvl = m.reload_lvl || *mod_change;
     *train_restart = *mod_change || cfg->train_en != old.train_en || cfg->hold != old.hold ||
         cfg->lock_run != old.lock_run || cfg->train_words != old.train_words || cfg->poly != old.poly ||
-        cfg->relock_win != old.relock_win || cfg->relock_limit != old.relock_limit;
+        cfg->relock_win != old.relock_win || cfg->relock_limit != old.relock_limit ||
+        cfg->search_en != old.search_en || cfg->search_points != old.search_points ||
+        cfg->search_hold != old.search_hold;
 }
 
 /* Reload, tap mask and epoch start of every unit at a flagged word. */
@@ -1126,6 +1318,7 @@ static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_cha
     struct adaptive initial;
 
     initial_state(&m.cfg, &initial);
+    initial.point = m.consumer.point;
     if (reload_ffe)
         memcpy(m.consumer.coef, initial.coef, sizeof initial.coef);
     for (int j = m.cfg.nact; j < MAX_TAPS; j++)
@@ -1277,6 +1470,9 @@ static int prbs_word(long long t, long long n, const int *decision, int *ref_sym
     uint8_t bits[2 * MAX_P], ref[2 * MAX_P];
     struct train_change change = no_change(t + AT_TRAIN_STATUS);
 
+    m.lock_event = 0;
+    m.loss_event = 0;
+
     /* decided bits in rx_bits order */
     for (int p = 0; p < m.p; p++) {
         if (cfg->pam4) {
@@ -1336,6 +1532,7 @@ static int prbs_word(long long t, long long n, const int *decision, int *ref_sym
         m.ref_last = n + 1;
         m.check_run = 0;
         m.losses++;
+        m.loss_event = 1;
         change.locked = 0;
         change.irq = TME_EDC_IRQ_LOCK_LOST_MASK;
     }
@@ -1351,6 +1548,7 @@ static int prbs_word(long long t, long long n, const int *decision, int *ref_sym
         m.window_words = 0;
         m.window_errors = 0;
         m.locks++;
+        m.lock_event = 1;
         change.locked = 1;
         change.irq = TME_EDC_IRQ_LOCK_MASK;
     }
@@ -1390,18 +1588,74 @@ static void resolve_words(long long now)
         const int *decision = w->decision;
         int previous = w->previous;
         int freeze = w->freeze;
-        int ended, training;
+        int ended, training, restart_word;
+        int search, load = -1;
 
+        restart_word = w->restart || w->restart_seen;
         if (w->restart) {
             m.trained_words = 0;
             m.count_ended = 0;
             m.restart_slicer = w->cycle + AT_SLICER;
             w->restart = 0;
+            w->restart_seen = 1;
         }
         ended = m.count_ended || (m.dd_now_cycle != NONE && m.dd_now_cycle + AT_DD_NOW >= m.restart_slicer);
         training = cfg->train_en && !ended;
         if (training && now < w->cycle + DD_NOW_LAG)
             break;
+
+        /* start-point search */
+        if (restart_word) {
+            m.search_cur = 0;
+            m.search_count = 0;
+            m.search_tried = 0;
+            m.search_last = 0;
+            m.search_pending = 0;
+            m.search_fresh = 1;
+        } else if (w->flagged) {
+            m.search_fresh = 1;
+        }
+        if (!restart_word) {
+            if (m.prev_lock && m.prev_search) {
+                m.search_pending = 1;
+                m.search_last = m.prev_point;
+            }
+            if (m.prev_loss) {
+                m.search_cur = m.search_last;
+                m.search_fresh = 1;
+            }
+        }
+        search = cfg->search_en && training && cfg->hold && !w->uses_ref && !w->locked_before;
+        if (m.search_pending) {
+            load = m.search_last;
+            m.search_cur = m.search_last;
+            m.search_pending = 0;
+            search = 0;
+        } else if (search && m.search_fresh) {
+            load = m.search_cur;
+            m.search_fresh = 0;
+            m.search_count = 0;
+        } else if (search && m.search_count + 1 >= cfg->search_hold) {
+            m.search_cur = (m.search_cur + 1) % cfg->search_points;
+            load = m.search_cur;
+            m.search_count = 0;
+        } else if (search) {
+            m.search_count++;
+        }
+        if (search && load >= 0 && m.search_tried < 255)
+            m.search_tried++;
+        m.prev_lock = w->lock_event;
+        m.prev_loss = w->loss_event;
+        m.prev_search = search;
+        m.prev_point = w->point;
+        {
+            struct search_change *change = vector_push(&m.search_queue);
+            change->cycle = w->cycle + AT_SEARCH_STATUS;
+            change->value = (uint32_t)(w->point & 7) | (uint32_t)(m.search_last & 7) << 4 |
+                (uint32_t)m.search_tried << 8 | (uint32_t)search << 16 | (uint32_t)w->locked_after << 17;
+        }
+        if (cfg->atc_en && w->atc_held != (training && cfg->hold && !w->uses_ref && cfg->search_en))
+            m.search_conflicts++;
 
         if (w->flagged)
             owner_epoch_start(cfg, w->reload_ffe, w->reload_lvl);
@@ -1419,8 +1673,19 @@ static void resolve_words(long long now)
         } else if (training && cfg->hold) {
             freeze = 1;
         }
+        if (load >= 0)
+            freeze = 1;
         if (!freeze)
             adapt(cfg, w->regressor, error, decision, previous);
+        if (load >= 0) {
+            for (int j = 0; j < MAX_TAPS; j++) {
+                int d = j - cfg->cursor;
+                m.w[j] = d >= -2 && d <= 2 && j < cfg->nact ? shift_left(cfg->sp[load][d + 2], AF) : 0;
+            }
+            m.wb = shift_left(cfg->spb[load], AF);
+            m.owner_point = load;
+            m.search_loads++;
+        }
 
         /* publish */
         {
@@ -1585,8 +1850,38 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         change.locked = 0;
         change.training = cfg->train_en;
         train_push(&change);
+        m.arrival_trained = 0;
+        m.arrival_ended = 0;
+        m.arrival_restart_slicer = t + AT_SLICER;
     }
+    pending->point = m.consumer.point;
+    pending->locked_before = m.check_locked;
     pending->uses_ref = prbs_word(t, n, decision, pending->ref_symbol, &pending->ref_previous);
+    pending->locked_after = m.check_locked;
+    pending->lock_event = m.lock_event;
+    pending->loss_event = m.loss_event;
+    pending->restart_seen = 0;
+
+    /* held as far as known now, for threshold control */
+    {
+        int ended = m.arrival_ended ||
+            (m.dd_now_cycle != NONE && m.dd_now_cycle + AT_DD_NOW >= m.arrival_restart_slicer);
+        int training = cfg->train_en && !ended;
+        pending->atc_held = training && cfg->hold && !pending->uses_ref && cfg->search_en;
+        if (training && pending->uses_ref) {
+            m.arrival_trained++;
+            if (cfg->train_words != 0 && m.arrival_trained >= cfg->train_words)
+                m.arrival_ended = 1;
+        }
+    }
+
+    /* levels at the slicer */
+    {
+        struct level_mark *mark = &m.level_marks[m.level_mark_count % LEVEL_HISTORY];
+        mark->cycle = t;
+        memcpy(mark->level, m.consumer.level, sizeof mark->level);
+        m.level_mark_count++;
+    }
     for (int p = 0; p < m.p; p++) {
         pending->ref_error[p] = pending->uses_ref ? saturate(m.consumer.level[pending->ref_symbol[p]] - x[p], m.y_w)
                                                   : 0;
@@ -1624,11 +1919,16 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         *dec = (int8_t)decision[p];
         *input = (int16_t)x[p];
         *true_error = sent >= 0 ? (int32_t)(m.consumer.level[sent] - x[p]) : INT32_MIN;
+        {
+            float *scale = vector_push(&m.gain_scale);
+            int swing = m.consumer.level[3] - m.consumer.level[0];
+            *scale = swing != 0 ? (float)(cfg->level[3] - cfg->level[0]) / (float)swing : 1.0f;
+        }
     }
     tme_wiener_word(u_word, symbols);
 
     /* threshold control */
-    atc_count(t, x, freeze);
+    atc_count(t, x, freeze || pending->atc_held);
 
     /* adaptation and publish */
     pending->cycle = t;
@@ -1772,6 +2072,9 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     case TME_EDC_PRBS_BITS_OFFSET:
         *rdata = v->prbs_bits;
         return 0;
+    case TME_EDC_SEARCH_STATUS_OFFSET:
+        *rdata = v->search_status;
+        return 0;
     case TME_EDC_SNAP_OFFSET:
         *rdata = PLACE(v->snap_done, TME_EDC_SNAP_DONE);
         return 0;
@@ -1865,10 +2168,11 @@ void tme_model_stats(long long from_symbol, double *mse, long long *symbol_error
     for (long long k = from_symbol; k < (long long)m.errors.count; k++) {
         int32_t e = *(int32_t *)vector_at(&m.true_errors, (size_t)k);
         int8_t d = *(int8_t *)vector_at(&m.decisions, (size_t)k);
+        double scale = *(float *)vector_at(&m.gain_scale, (size_t)k);
         long long q = k - m.dsym;
         if (e == INT32_MIN)
             continue;
-        square += (double)e * (double)e;
+        square += (double)e * (double)e * scale * scale;
         counted++;
         if (q >= 0 && q < (long long)m.transmitted.count) {
             int8_t s = *(int8_t *)vector_at(&m.transmitted, (size_t)q);
@@ -1988,4 +2292,13 @@ void tme_model_train_state(int *locked, int *training, long long *locks, long lo
     *trained_words = m.trained_words;
     *errors = m.total_errors;
     *bits = m.total_bits;
+}
+
+void tme_model_search_state(int *point, int *last, int *tried, long long *loads, long long *conflicts)
+{
+    *point = m.consumer.point;
+    *last = m.search_last;
+    *tried = m.search_tried;
+    *loads = m.search_loads;
+    *conflicts = m.search_conflicts;
 }

@@ -29,6 +29,8 @@ package tme_tb_pkg;
                                                      output longint locks, output longint losses,
                                                      output longint trained_words,
                                                      output longint errors, output longint bits);
+  import "DPI-C" function void tme_model_search_state(output int point, output int last, output int tried,
+                                                      output longint loads, output longint conflicts);
 
   // BUILD PARAMETERS
   class tme_tb_params;
@@ -894,6 +896,11 @@ package tme_tb_pkg;
       tme_model_train_state(locked_now, training_now, locks, losses, trained_words, errors, bits);
       locked = locked_now != 0;
       training = training_now != 0;
+    endfunction
+
+    function void search_state(output int point, output int last, output int tried, output longint loads,
+                               output longint conflicts);
+      tme_model_search_state(point, last, tried, loads, conflicts);
     endfunction
 
     // Latest window close and commit take as cycles, -1 when there was none.

@@ -43,6 +43,10 @@ package tme_tb_regs_pkg;
   localparam int REG_COEF_RB      = 'h280;  // plus 4j
   localparam int REG_PRBS_ERRORS  = 'h300;
   localparam int REG_PRBS_BITS    = 'h304;
+  localparam int REG_SEARCH        = 'h078;
+  localparam int REG_SEARCH_STATUS = 'h308;
+  localparam int REG_SP            = 'h400;  // plus 16q + 4k, k below 3
+  localparam int SEARCH_ENTRIES    = 8;
 
   // FIELDS
   localparam int unsigned COMMIT_GO         = 32'h1;
@@ -99,6 +103,36 @@ package tme_tb_regs_pkg;
     return int'(enable) | (int'(hold) << 1) | (lock_run << 8) | (words << 16);
   endfunction
 
+  function automatic int unsigned search_value(bit enable, int points, int hold);
+    return int'(enable) | (points << 8) | (hold << 16);
+  endfunction
+
+  function automatic int hold_min(int lock_run, int p);
+    return 26 + (lock_run + p - 1) / p;
+  endfunction
+
+  // Start point q as V at COEF_W = 12, taps c-2 to c+2 and then the DFE tap.
+  function automatic void start_point_reset(int q, int coef_w, output int coef[5], output int tap);
+    int table_values[6][6] = '{
+        '{0, 0, 1024, 0, 0, 0},
+        '{8, -87, 1009, 94, -9, 95},
+        '{19, -146, 1083, 149, -22, 144},
+        '{46, -250, 1210, 242, -52, 212},
+        '{105, -431, 1397, 390, -118, 300},
+        '{-57, -166, 1719, 71, -30, 432}};
+    int entry;
+    entry = (q < 6) ? q : 0;
+    for (int d = 0; d < 5; d++) coef[d] = table_values[entry][d] >>> (12 - coef_w);
+    tap = table_values[entry][5];
+  endfunction
+
+  // The three words of start point q: sp(-2) sp(-1), sp(0) sp(1), sp(2) spb.
+  function automatic void start_point_words(int coef[5], int tap, output int unsigned words[3]);
+    words[0] = (coef[0] & 'hFFFF) | ((coef[1] & 'hFFFF) << 16);
+    words[1] = (coef[2] & 'hFFFF) | ((coef[3] & 'hFFFF) << 16);
+    words[2] = (coef[4] & 'hFFFF) | ((tap & 'hFFFF) << 16);
+  endfunction
+
   function automatic int unsigned relock_value(int window, int limit);
     return window | (limit << 16);
   endfunction
@@ -139,6 +173,14 @@ package tme_tb_regs_pkg;
                                               int sps, int max_pos, output bit known);
     int unsigned pos_word;
     known = 1'b1;
+    if (addr >= REG_SP && addr < REG_SP + 16 * SEARCH_ENTRIES && (addr & 'hF) != 'hC) begin
+      int coef[5];
+      int tap;
+      int unsigned words[3];
+      start_point_reset((addr - REG_SP) / 16, coef_w, coef, tap);
+      start_point_words(coef, tap, words);
+      return words[(addr & 'hF) / 4];
+    end
     if (addr >= REG_COEF_INIT && addr < REG_COEF_INIT + 4 * ntaps) begin
       return ((addr - REG_COEF_INIT) / 4 == (ntaps - 1) / 2) ? (1 << (coef_w - 2)) : 0;
     end
@@ -180,6 +222,8 @@ package tme_tb_regs_pkg;
       REG_RELOCK:       return relock_value(16, 400);
       REG_PRBS_ERRORS:  return 0;
       REG_PRBS_BITS:    return 0;
+      REG_SEARCH:       return search_value(0, 6, 64);
+      REG_SEARCH_STATUS: return 0;
       default: begin
         known = 1'b0;
         return 0;
@@ -206,10 +250,16 @@ package tme_tb_regs_pkg;
     for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_RB + 4 * j);
     list.push_back(REG_PRBS_ERRORS);
     list.push_back(REG_PRBS_BITS);
+    list.push_back(REG_SEARCH);
+    list.push_back(REG_SEARCH_STATUS);
+    for (int q = 0; q < SEARCH_ENTRIES; q++) begin
+      for (int k = 0; k < 3; k++) list.push_back(REG_SP + 16 * q + 4 * k);
+    end
   endfunction
 
   function automatic bit is_shadow(int addr);
-    return (addr >= REG_MODE && addr <= REG_RELOCK) || (addr >= REG_COEF_INIT && addr < REG_SNAP);
+    return (addr >= REG_MODE && addr <= REG_SEARCH) || (addr >= REG_COEF_INIT && addr < REG_SNAP) ||
+           (addr >= REG_SP && addr < REG_SP + 16 * SEARCH_ENTRIES && (addr & 'hF) != 'hC);
   endfunction
 
 endpackage

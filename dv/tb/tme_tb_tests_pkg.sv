@@ -1183,7 +1183,15 @@ package tme_tb_tests_pkg;
         REG_TRAIN: return train_value(rng.range(0, 1), rng.range(0, 1), rng.range(8, 255), rng.range(0, 65535));
         REG_PRBS_POLY: return rng.range(1, 'h7FFF_FFFF);
         REG_RELOCK: return relock_value(rng.range(1, 65535), rng.range(0, 65535));
-        default: return 0;
+        REG_SEARCH: return search_value(rng.range(0, 1), rng.range(1, 8), rng.range(hold_min(255, prm.p), 65535));
+        default: begin
+          if (addr >= REG_SP && addr < REG_SP + 16 * SEARCH_ENTRIES) begin
+            int coef_half = 1 << (prm.coef_w - 1);
+            return pair_value(rng.range(-coef_half, coef_half - 1),
+                              ((addr & 'hF) == 8) ? rng.range(-512, 511) : rng.range(-coef_half, coef_half - 1));
+          end
+          return 0;
+        end
       endcase
     endfunction
 
@@ -1195,6 +1203,10 @@ package tme_tb_tests_pkg;
       list.delete();
       foreach (fixed[i]) list.push_back(fixed[i]);
       for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
+      list.push_back(REG_SEARCH);
+      for (int q = 0; q < SEARCH_ENTRIES; q++) begin
+        for (int k = 0; k < 3; k++) list.push_back(REG_SP + 16 * q + 4 * k);
+      end
     endfunction
 
     task regs_write_one_legal();
@@ -1309,7 +1321,7 @@ package tme_tb_tests_pkg;
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h078, 'h0FC, 'h17C, 'h218, 'h27C, 'h308, 'h7F0, 'hFFC};
+      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h218, 'h27C, 'h4FC, 'h7F0, 'hFFC};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
         list.push_back(REG_COEF_RB + 4 * prm.ntaps);
