@@ -4,7 +4,7 @@
 TEST_BUILD ?= build/tests
 TEST_JOBS ?= 8
 TEST_RUNNER = python3 dv/scripts/run_tests.py --build $(TEST_BUILD) -j $(TEST_JOBS)
-RECORD_CASES = short_pam4 clean_pam4 clean_nrz pmd_g05_d0 pmd_g05_d05 pmd_g05_d1 asym_pam4 asym_nrz
+RECORD_CASES = short_pam4 clean_pam4 clean_nrz pmd_g05_d0 pmd_g05_d05 pmd_g05_d1 asym_pam4 asym_nrz pmd_g05_d075 pmd_g05_d1_b asym_pam4_long_a asym_pam4_long_b asym_pam4_long_c
 
 .PHONY: test test-long test-verilator records
 

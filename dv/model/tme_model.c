@@ -401,6 +401,7 @@ static struct {
     int prev_lock, prev_loss, prev_search, prev_point;
     int owner_point;
     long long search_loads;
+    int lock_load_cur;  /* current point just before the latest lock load */
     long long search_conflicts;  /* held status at arrival differed from the one at the slicer */
     int lock_event, loss_event;
     long long arrival_trained;
@@ -894,6 +895,7 @@ static void datapath_reset(void)
     m.deferred_head = 0;
     m.deferred_count = 0;
     search_reset();
+    m.lock_load_cur = -1;
     m.owner_point = 0;
     m.arrival_trained = 0;
     m.arrival_ended = 0;
@@ -1627,6 +1629,7 @@ static void resolve_words(long long now)
         }
         search = cfg->search_en && training && cfg->hold && !w->uses_ref && !w->locked_before;
         if (m.search_pending) {
+            m.lock_load_cur = m.search_cur;
             load = m.search_last;
             m.search_cur = m.search_last;
             m.search_pending = 0;
@@ -2294,9 +2297,12 @@ void tme_model_train_state(int *locked, int *training, long long *locks, long lo
     *bits = m.total_bits;
 }
 
-void tme_model_search_state(int *point, int *last, int *tried, long long *loads, long long *conflicts)
+void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cur_at_lock, long long *loads,
+                            long long *conflicts)
 {
     *point = m.consumer.point;
+    *cur = m.search_cur;
+    *cur_at_lock = m.lock_load_cur;
     *last = m.search_last;
     *tried = m.search_tried;
     *loads = m.search_loads;

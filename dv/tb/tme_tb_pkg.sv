@@ -29,7 +29,8 @@ package tme_tb_pkg;
                                                      output longint locks, output longint losses,
                                                      output longint trained_words,
                                                      output longint errors, output longint bits);
-  import "DPI-C" function void tme_model_search_state(output int point, output int last, output int tried,
+  import "DPI-C" function void tme_model_search_state(output int point, output int cur, output int last,
+                                                      output int tried, output int cur_at_lock,
                                                       output longint loads, output longint conflicts);
 
   // BUILD PARAMETERS
@@ -898,9 +899,9 @@ package tme_tb_pkg;
       training = training_now != 0;
     endfunction
 
-    function void search_state(output int point, output int last, output int tried, output longint loads,
-                               output longint conflicts);
-      tme_model_search_state(point, last, tried, loads, conflicts);
+    function void search_state(output int point, output int cur, output int last, output int tried,
+                               output int cur_at_lock, output longint loads, output longint conflicts);
+      tme_model_search_state(point, cur, last, tried, cur_at_lock, loads, conflicts);
     endfunction
 
     // Latest window close and commit take as cycles, -1 when there was none.

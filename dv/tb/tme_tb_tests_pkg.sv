@@ -69,6 +69,15 @@ package tme_tb_tests_pkg;
         "train_restart": train_restart();
         "train_regs": train_regs();
         "converge_train": converge_train();
+        "search_last_point": search_last_point();
+        "search_none": search_none();
+        "search_short_hold": search_short_hold();
+        "search_relock": search_relock();
+        "search_commit": search_commit();
+        "search_reset_datapath": search_reset_datapath();
+        "search_reset_register": search_reset_register();
+        "search_thresholds": search_thresholds();
+        "search_regs": search_regs();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -1802,8 +1811,9 @@ package tme_tb_tests_pkg;
       read_all_documented();
     endtask
 
-    // Convergence on a record with training. The MSE over the last quarter
-    // against the Wiener MMSE, and whether the checker locked.
+    // Convergence on a record with training and the start-point search from the
+    // reset table (+search=0 leaves the search off). The MSE over the last
+    // quarter against the Wiener MMSE, whether the checker locked and where.
     task converge_train();
       longint total_words;
       longint total;
@@ -1814,16 +1824,33 @@ package tme_tb_tests_pkg;
       real tap;
       real gap_db;
       int train_words = 1500;
+      int search = 1;
+      int unsigned status;
+      longint lock_symbol = -1;
       void'($value$plusargs("train_words=%d", train_words));
+      void'($value$plusargs("search=%d", search));
       use_source("pam4");
       total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
       total = total_words * prm.p;
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, train_words));
+      if (search != 0) env.write_ok(REG_SEARCH, search_value(1, 6, 64));
       env.write_ok(REG_COMMIT, COMMIT_GO);
-      play_words(total_words);
+      fork
+        play_words(total_words);
+        begin
+          wait_locked(total_words);
+          if (train_locked) lock_symbol = sb.words * prm.p;
+          while (!traffic_done) begin
+            env.read(REG_SEARCH_STATUS, status);
+            env.cycles(rng.range(50, 200));
+          end
+        end
+      join
       env.drain();
       train_report();
+      search_report(status);
+      $display("%s: first lock seen by symbol %0d of %0d", name, lock_symbol, total);
       model_mse(total * 3 / 4, mse_last, count);
       mmse = env.wiener(coef, tap);
       print_decisions();
@@ -1832,10 +1859,579 @@ package tme_tb_tests_pkg;
         return;
       end
       gap_db = 10.0 * $log10(mse_last / mmse);
-      $display("%s: %0s, MSE last quarter %g over %0d symbols, Wiener MMSE %g, gap %.2f dB (limit 1 dB)", name,
-               (train_locks > 0) ? "locked" : "never locked", mse_last, count, mmse, gap_db);
+      $display("%s: %0s at start point %0d, MSE last quarter %g over %0d symbols, Wiener MMSE %g, gap %.2f dB (limit 1 dB)",
+               name, (train_locks > 0) ? "locked" : "never locked", (status >> 4) & 7, mse_last, count, mmse,
+               gap_db);
       if (train_locks == 0) sb.fail("the PRBS checker never locked");
       if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
+    endtask
+    // START-POINT SEARCH
+    // The scoreboard checks every SEARCH_STATUS read against the model. The
+    // tests below add checks on the fields of the design's own reads.
+    int search_point;
+    int search_cur;
+    int search_last;
+    int search_tried;
+    int search_cur_at_lock;
+    longint search_loads;
+    longint search_conflicts;
+
+    function void search_update();
+      env.search_state(search_point, search_cur, search_last, search_tried, search_cur_at_lock, search_loads,
+                       search_conflicts);
+    endfunction
+
+    // Closing line of the search, and a model limit that must not be hit.
+    function void search_report(int unsigned status);
+      search_update();
+      $display("%s: SEARCH_STATUS 0x%05h: point %0d, last locked %0d, %0d tried, search word %0d, locked %0d", name,
+               status, status & 7, (status >> 4) & 7, (status >> 8) & 'hFF, (status >> 16) & 1, (status >> 17) & 1);
+      $display("%s: model point %0d, current %0d, last locked %0d, %0d tried, %0d loads", name, search_point,
+               search_cur, search_last, search_tried, search_loads);
+      if (search_conflicts != 0) begin
+        sb.fail($sformatf("%0d words changed their held state after arrival, which the model does not follow",
+                          search_conflicts));
+      end
+    endfunction
+
+    // Entry q of the table from five coefficients and a DFE tap.
+    task write_point(int q, int coef[5], int tap);
+      int unsigned words[3];
+      start_point_words(coef, tap, words);
+      for (int k = 0; k < 3; k++) env.write_ok(REG_SP + 16 * q + 4 * k, words[k]);
+    endtask
+
+    // A unity point or a point of zero taps, which decides every symbol as 2 and
+    // never locks a PRBS checker.
+    task write_simple_point(int q, bit unity, int tap = 0);
+      int coef[5] = '{0, 0, 0, 0, 0};
+      if (unity) coef[2] = 1 << (prm.coef_w - 2);
+      write_point(q, coef, tap);
+    endtask
+
+    task search_setup(bit pam4, int points, int hold, int lock_run, int train_words = 0,
+                      int unsigned relock = relock_value(16, 400));
+      train_setup(pam4, train_value(1, 1, lock_run, train_words), relock);
+      env.write_ok(REG_SEARCH, search_value(1, points, hold));
+    endtask
+
+    task read_search(output int unsigned status);
+      env.read(REG_SEARCH_STATUS, status);
+    endtask
+
+    // Plays words until the model locks or the limit, reading SEARCH_STATUS now
+    // and then. The model takes the search rules of a word by the time it
+    // reaches the slicer, so the state is read 20 cycles after the lock. It
+    // returns the point that locked and the current point just before the
+    // lock load, or -1 for a lock that loaded no point.
+    task search_until_locked(longint limit_words, output bit locked, output int cur_at_lock,
+                             output int last_at_lock);
+      int unsigned status;
+      longint start = sb.words;
+      longint locks_before;
+      train_update();
+      locks_before = train_locks;
+      locked = 1'b0;
+      cur_at_lock = -1;
+      last_at_lock = -1;
+      while (!traffic_done && sb.words < start + limit_words) begin
+        env.cycles(1);
+        train_update();
+        if (train_locks > locks_before) begin
+          env.cycles(20);
+          search_update();
+          locked = 1'b1;
+          cur_at_lock = search_cur_at_lock;
+          last_at_lock = search_last;
+          return;
+        end
+        if (rng.chance(3)) read_search(status);
+      end
+    endtask
+
+    // Only the last of four points locks. The search steps through the three
+    // before it, wrapping as often as the 512 cycles after the restart take.
+    task search_last_point();
+      int unsigned status;
+      int unsigned values[$];
+      bit locked;
+      int cur_at_lock;
+      int last_at_lock;
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      search_setup(1'b1, 4, 40, 64);
+      for (int q = 0; q < 3; q++) write_simple_point(q, 1'b0, 10 * q);
+      write_simple_point(3, 1'b1);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(1200));
+        begin
+          env.wait_not_pending();
+          search_until_locked(1100, locked, cur_at_lock, last_at_lock);
+          poll_status(4);
+          checkpoint(values);
+          train_traffic();
+        end
+      join
+      env.drain();
+      read_search(status);
+      train_report();
+      search_report(status);
+      if (!locked) sb.fail("no lock within the run");
+      if (last_at_lock != 3) sb.fail($sformatf("the lock took point %0d, only point 3 can lock", last_at_lock));
+      if (train_locks != 1 || train_losses != 0) sb.fail($sformatf("%0d locks and %0d losses, one lock expected",
+                                                                   train_locks, train_losses));
+      if (((status >> 4) & 7) != 3) sb.fail($sformatf("SEARCH_STATUS shows point %0d as locked", (status >> 4) & 7));
+      if (((status >> 8) & 'hFF) < 4) sb.fail($sformatf("%0d points tried, at least four", (status >> 8) & 'hFF));
+      if ((status & (1 << 17)) == 0) sb.fail("SEARCH_STATUS does not show the lock");
+    endtask
+
+    // No point locks: the search wraps, adaptation stays held and threshold
+    // control opens no window. Every snapshot shows a table entry and the
+    // level registers.
+    task search_none();
+      int unsigned status;
+      int unsigned values[$];
+      int unsigned irq;
+      int points_seen[8];
+      int wraps = 0;
+      int previous_point = -1;
+      int tap;
+      use_source("pam4");
+      search_setup(1'b1, 3, 30, 64);
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
+      env.write_ok(REG_ATC, atc_value(12, 2, 1, 8));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW | IRQ_LOCK);
+      for (int q = 0; q < 3; q++) write_simple_point(q, 1'b0, 40 * q - 40);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(1500));
+        begin
+          env.wait_not_pending();
+          while (!traffic_done) begin
+            env.cycles(rng.range(5, 40));
+            read_search(status);
+            if (int'(status & 7) != previous_point) begin
+              if (previous_point >= 0 && int'(status & 7) < previous_point) wraps++;
+              previous_point = status & 7;
+            end
+            if (rng.chance(25)) begin
+              checkpoint(values);
+              tap = int'(signed'(values[0][15:0]));
+              if (tap != -40 && tap != 0 && tap != 40) sb.fail($sformatf("DFE tap %0d is no table entry", tap));
+              if (values[1] != reset_field(REG_LEVEL01) || values[2] != reset_field(REG_LEVEL23)) begin
+                sb.fail($sformatf("levels 0x%08h 0x%08h moved while held", values[1], values[2]));
+              end
+              if (values[3] != reset_field(REG_THR01) || values[4] != reset_field(REG_THR2)) begin
+                sb.fail($sformatf("thresholds 0x%08h 0x%08h moved while held", values[3], values[4]));
+              end
+              for (int j = 0; j < prm.ntaps; j++) begin
+                if (values[5 + j] != 0 && sb.words > 40) sb.fail($sformatf("COEF_RB_%0d 0x%08h, every entry is zero", j,
+                                                                            values[5 + j]));
+              end
+            end
+          end
+        end
+      join
+      env.drain();
+      read_search(status);
+      env.read(REG_IRQ_STATUS, irq);
+      train_report();
+      search_report(status);
+      $display("%s: the point in use wrapped %0d times in the reads", name, wraps);
+      if (train_locks != 0) sb.fail("a checker lock on points of zero taps");
+      if ((irq & (IRQ_WINDOW | IRQ_LOCK)) != 0) sb.fail($sformatf("IRQ_STATUS 0x%02h shows a window or a lock", irq));
+      if (wraps == 0) sb.fail("the search never wrapped");
+      if (((status >> 8) & 'hFF) <= 3) sb.fail($sformatf("%0d points tried, the search did not wrap",
+                                                         (status >> 8) & 'hFF));
+      if ((status & (1 << 16)) == 0) sb.fail("the last word was no search word");
+    endtask
+
+    // The shortest legal hold in NRZ at P = 8 with the longest lock run, where
+    // the lock run ends after the next point has been loaded. The lock must
+    // load the point whose decisions locked, and the equalizer then trains
+    // from it.
+    task search_short_hold();
+      int unsigned status;
+      int unsigned values[$];
+      bit locked;
+      int cur_at_lock;
+      int last_at_lock;
+      int hold;
+      int centre;
+      hold = hold_min(255, prm.p);
+      use_source("nrz");
+      sb.count_errors = 1'b1;
+      sb.pam4 = 1'b0;
+      search_setup(1'b0, 3, hold, 255);
+      write_simple_point(0, 1'b0);
+      write_simple_point(1, 1'b1);
+      write_simple_point(2, 1'b0);
+      $display("%s: HOLD %0d words, LOCK_RUN 255, P %0d", name, hold, prm.p);
+      env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_LVL);
+      fork
+        play_words(words_or(2500));
+        begin
+          env.wait_not_pending();
+          search_until_locked(2400, locked, cur_at_lock, last_at_lock);
+          $display("%s: lock with point %0d locked and point %0d current", name, last_at_lock, cur_at_lock);
+          wait_words(sb.words + 60);
+          checkpoint(values);
+          train_traffic();
+        end
+      join
+      env.drain();
+      read_search(status);
+      train_report();
+      search_report(status);
+      if (!locked) begin
+        sb.fail("no lock within the run");
+        return;
+      end
+      if (last_at_lock != 1) sb.fail($sformatf("the lock took point %0d, only point 1 can lock", last_at_lock));
+      if (cur_at_lock == last_at_lock) sb.fail("the lock came before the next point was loaded, the case was not reached");
+      centre = (prm.ntaps - 1) / 2;
+      if (int'(signed'(values[5 + centre][15:0])) < (1 << (prm.coef_w - 3))) begin
+        sb.fail($sformatf("cursor tap 0x%08h after the lock, point 1 is unity", values[5 + centre]));
+      end
+    endtask
+
+    // A burst loses the lock, and the search then loads the point that last
+    // locked before any other.
+    task search_relock();
+      int unsigned status;
+      bit locked;
+      int cur_at_lock;
+      int last_at_lock;
+      int tried_at_loss;
+      longint losses_before;
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      search_setup(1'b1, 4, 40, 32, 0, relock_value(4, 50));
+      write_simple_point(0, 1'b0);
+      write_simple_point(1, 1'b0, 30);
+      write_simple_point(2, 1'b1);
+      write_simple_point(3, 1'b0, -30);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(1400));
+        begin
+          env.wait_not_pending();
+          search_until_locked(1000, locked, cur_at_lock, last_at_lock);
+          if (!locked || last_at_lock != 2) sb.fail($sformatf("first lock %0d at point %0d, point 2 expected", locked,
+                                                              last_at_lock));
+          wait_words(sb.words + rng.range(2, 20));
+          train_update();
+          losses_before = train_losses;
+          env.words.corrupt_symbol = rng.range(0, prm.p - 1);
+          env.words.corrupt_count = rng.range(8 * prm.p, 10 * prm.p);
+          env.words.corrupt_word = env.words.words_driven + 2;
+          $display("%s: %0d samples forced from symbol %0d of word %0d", name, env.words.corrupt_count,
+                   env.words.corrupt_symbol, env.words.corrupt_word);
+          while (train_losses == losses_before && !traffic_done) begin
+            env.cycles(1);
+            train_update();
+          end
+          search_update();
+          tried_at_loss = search_tried;
+          search_until_locked(1000, locked, cur_at_lock, last_at_lock);
+          $display("%s: %0d points tried at the loss, %0d at the relock", name, tried_at_loss, search_tried);
+          if (!locked) sb.fail("no relock after the loss");
+          else begin
+            if (last_at_lock != 2) sb.fail($sformatf("relock at point %0d, point 2 last locked", last_at_lock));
+            if (search_tried != tried_at_loss + 1) begin
+              sb.fail($sformatf("%0d loads between the loss and the relock, the first must be point 2",
+                                search_tried - tried_at_loss));
+            end
+          end
+          train_traffic();
+        end
+      join
+      env.drain();
+      read_search(status);
+      train_report();
+      search_report(status);
+      if (train_losses == 0) sb.fail("the burst did not lose the lock");
+      if (((status >> 4) & 7) != 2) sb.fail($sformatf("SEARCH_STATUS shows point %0d as locked", (status >> 4) & 7));
+    endtask
+
+    // Commits in the middle of a search. One changes the table and reloads
+    // the FFE, which the point overwrites, and keeps the search. The next
+    // changes SEARCH, which starts it again from entry 0.
+    task search_commit();
+      int unsigned status;
+      int unsigned values[$];
+      bit locked;
+      int cur_at_lock;
+      int last_at_lock;
+      int tried_before;
+      int cur_before;
+      int coef[5] = '{0, 0, 0, 0, 0};
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      search_setup(1'b1, 5, 40, 64);
+      for (int q = 0; q < 4; q++) write_simple_point(q, 1'b0, 8 * q);
+      write_simple_point(4, 1'b1);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(2200));
+        begin
+          env.wait_not_pending();
+          wait_words(sb.words + rng.range(90, 130));
+          search_update();
+          tried_before = search_tried;
+          cur_before = search_cur;
+          coef[0] = 3;
+          for (int q = 0; q < 4; q++) write_point(q, coef, -8 * q);
+          env.commit(COMMIT_RELOAD_FFE);
+          poll_status(2);
+          read_search(status);
+          wait_words(sb.words + 30);
+          checkpoint(values);
+          search_update();
+          $display("%s: table commit with %0d tried and point %0d current, now %0d tried and point %0d", name,
+                   tried_before, cur_before, search_tried, search_cur);
+          if (search_tried < tried_before) sb.fail("a commit of the table alone restarted the search");
+          if (values[5 + (prm.ntaps - 1) / 2] == (1 << (prm.coef_w - 2)) && search_cur != 4) begin
+            sb.fail("the FFE reload of the commit was not overwritten by the point");
+          end
+
+          wait_words(sb.words + rng.range(20, 60));
+          env.write_ok(REG_SEARCH, search_value(1, 5, 41));
+          env.commit();
+          env.cycles(20);
+          read_search(status);
+          search_update();
+          $display("%s: after the SEARCH commit %0d tried, point %0d current", name, search_tried, search_cur);
+          if (search_tried > 1 || search_cur != 0) sb.fail("a commit of SEARCH did not restart the search at entry 0");
+          search_until_locked(1800, locked, cur_at_lock, last_at_lock);
+          if (!locked || last_at_lock != 4) sb.fail($sformatf("lock %0d at point %0d, point 4 expected", locked,
+                                                              last_at_lock));
+          train_traffic();
+        end
+      join
+      env.drain();
+      read_search(status);
+      train_report();
+      search_report(status);
+    endtask
+
+    // An access in the first cycle after a reset, to the search registers.
+    task search_access(int idle);
+      int unsigned data;
+      bit err;
+      case (rng.range(0, 3))
+        0: env.bus.transfer(1'b0, REG_SEARCH_STATUS, 0, 0, data, err, idle);
+        1: env.bus.transfer(1'b0, REG_SEARCH, 0, 0, data, err, idle);
+        2: env.bus.transfer(1'b0, REG_SP + 16 * rng.range(0, 7) + 4 * rng.range(0, 2), 0, 0, data, err, idle);
+        default: env.bus.transfer(1'b0, REG_STATUS, 0, 0, data, err, idle);
+      endcase
+    endtask
+
+    // One reset in the middle of a search, with the access phase of a transfer
+    // in the first cycle after it ends.
+    task search_reset_pulse(bit datapath);
+      longint start;
+      int length;
+      int unsigned data;
+      bit err;
+      start = sb.cycle;
+      length = rng.range(2, 12);
+      env.words.force_cycle = start + length;
+      if (datapath) env.adc.rst_n = 1'b0;
+      else env.apb.presetn = 1'b0;
+      if (datapath) begin
+        env.bus.transfer(1'b0, REG_SEARCH_STATUS, 0, 0, data, err, 0);
+        if (!err || data != 0) sb.fail("SEARCH_STATUS read during rst_n was not refused with zero");
+      end
+      while (sb.cycle < start + length - 1) env.cycles(1);
+      if (rng.chance(50)) begin
+        fork
+          search_access(0);
+          begin
+            env.cycles(1);
+            env.adc.rst_n = 1'b1;
+            env.apb.presetn = 1'b1;
+          end
+        join
+      end else begin
+        env.cycles(1);
+        env.adc.rst_n = 1'b1;
+        env.apb.presetn = 1'b1;
+        search_access(0);
+      end
+    endtask
+
+    // rst_n or presetn alone in the middle of a search. After rst_n the active
+    // configuration is the default, so no search runs until a commit restores
+    // the shadow registers. After presetn the shadow registers are at their
+    // reset values and the search runs on with its active table.
+    task search_reset(bit datapath);
+      int unsigned status;
+      int unsigned data;
+      bit locked;
+      int cur_at_lock;
+      int last_at_lock;
+      int tried_before;
+      use_source("pam4");
+      sb.count_errors = 1'b0;
+      search_setup(1'b1, 4, 40, 64);
+      for (int q = 0; q < 3; q++) write_simple_point(q, 1'b0, 5 * q);
+      write_simple_point(3, 1'b1);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(2000));
+        begin
+          env.wait_not_pending();
+          wait_words(sb.words + rng.range(60, 200));
+          search_update();
+          tried_before = search_tried;
+          search_reset_pulse(datapath);
+          wait_words(sb.words + 40);
+          read_search(status);
+          env.read(REG_SEARCH, data);
+          search_update();
+          $display("%s: %0d tried before the reset, %0d after, SEARCH reads 0x%08h", name, tried_before,
+                   search_tried, data);
+          if (datapath) begin
+            if (data != search_value(1, 4, 40)) sb.fail("rst_n changed the SEARCH shadow register");
+            if ((status & (1 << 16)) != 0 || search_tried != 0) sb.fail("a search ran after rst_n without a commit");
+            env.commit();
+          end else begin
+            if (data != search_value(0, 6, 64)) sb.fail("presetn left the SEARCH shadow register");
+            env.read(REG_SP + 16 * 3 + 4, data);
+            if (data != reset_field(REG_SP + 16 * 3 + 4)) sb.fail("presetn left the start-point table");
+            if (search_tried < tried_before) sb.fail("presetn restarted the search");
+          end
+          search_until_locked(1700, locked, cur_at_lock, last_at_lock);
+          if (!locked || last_at_lock != 3) sb.fail($sformatf("lock %0d at point %0d, point 3 expected", locked,
+                                                              last_at_lock));
+          train_traffic();
+        end
+      join
+      env.drain();
+      read_search(status);
+      train_report();
+      search_report(status);
+      $display("%s: %0d words and %0d register accesses in the first cycle after a reset", name,
+               sb.words_after_reset, sb.accesses_after_reset);
+      if (sb.accesses_after_reset == 0) sb.fail("no register access in the first cycle after the reset");
+      if (datapath && sb.words_after_reset == 0) sb.fail("no word in the first cycle after rst_n");
+    endtask
+
+    task search_reset_datapath();
+      search_reset(1'b1);
+    endtask
+
+    task search_reset_register();
+      search_reset(1'b0);
+    endtask
+
+    // Threshold control during and after a search from the reset table on a
+    // record that locks only at a later point. Every window result read must
+    // keep the thresholds ordered, at least one bin apart and strictly between
+    // the level targets of the same snapshot.
+    task search_thresholds();
+      int unsigned values[$];
+      int unsigned status;
+      int thr[3];
+      int level[4];
+      int checked = 0;
+      int unsigned irq;
+      bit locked;
+      int cur_at_lock;
+      int last_at_lock;
+      use_source("pam4");
+      search_setup(1'b1, 6, 64, 64, 1500);
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
+      env.write_ok(REG_ATC, atc_value(12, 2, 1, 8));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW | IRQ_LOCK);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(2600));
+        begin
+          env.wait_not_pending();
+          search_until_locked(2000, locked, cur_at_lock, last_at_lock);
+          while (!traffic_done) begin
+            env.cycles(rng.range(20, 120));
+            checkpoint(values);
+            level[0] = low_field(values[1]);
+            level[1] = high_field(values[1]);
+            level[2] = low_field(values[2]);
+            level[3] = high_field(values[2]);
+            split_thresholds(values[3], values[4], thr);
+            checked++;
+            for (int i = 0; i < 3; i++) begin
+              if (thr[i] <= level[i] || thr[i] >= level[i + 1]) begin
+                sb.fail($sformatf("t_%0d %0d outside its levels %0d and %0d", i, thr[i], level[i], level[i + 1]));
+              end
+            end
+            if (thr[1] - thr[0] < 4 || thr[2] - thr[1] < 4) begin
+              sb.fail($sformatf("thresholds %0d %0d %0d closer than one bin", thr[0], thr[1], thr[2]));
+            end
+          end
+        end
+      join
+      env.drain();
+      env.read(REG_IRQ_STATUS, irq);
+      read_search(status);
+      train_report();
+      search_report(status);
+      $display("%s: lock at point %0d, %0d snapshots checked, IRQ_STATUS 0x%02h", name, last_at_lock, checked, irq);
+      if (!locked) sb.fail("no lock within the run");
+      if ((irq & IRQ_WINDOW) == 0) sb.fail("no threshold window closed");
+    endtask
+
+    // Field ranges of the search registers and the cross check of HOLD and LOCK_RUN.
+    task search_regs();
+      int unsigned data;
+      bit err;
+      int minimum;
+      int unmapped_table[] = '{'h40C, 'h47C, 'h480, 'h4FC};
+      read_all_documented();
+      minimum = hold_min(64, prm.p);
+      illegal(REG_SEARCH, search_value(1, 0, 64));
+      illegal(REG_SEARCH, search_value(1, 9, 64));
+      illegal(REG_SEARCH, search_value(1, 6, minimum - 1));
+      env.write_ok(REG_SEARCH, search_value(1, 8, minimum) | 'hF0FE);
+      env.read(REG_SEARCH, data);
+      if (data != search_value(1, 8, minimum)) sb.fail($sformatf("SEARCH reads 0x%08h, reserved bits kept", data));
+      illegal(REG_TRAIN, train_value(1, 1, 64 + prm.p, 100));
+      env.write_ok(REG_TRAIN, train_value(1, 1, 64 - prm.p + 1 > 8 ? 64 - prm.p + 1 : 8, 100));
+      env.write_ok(REG_SEARCH, search_value(0, 1, 65535));
+      env.write_ok(REG_TRAIN, train_value(1, 1, 255, 100));
+      illegal(REG_SEARCH, search_value(0, 1, hold_min(255, prm.p) - 1));
+
+      // table fields
+      illegal(REG_SP, pair_value(1 << (prm.coef_w - 1), 0));
+      illegal(REG_SP + 4, pair_value(0, -(1 << (prm.coef_w - 1)) - 1));
+      illegal(REG_SP + 8, pair_value(0, 512));
+      env.write_ok(REG_SP + 16 * 7 + 8, pair_value(-(1 << (prm.coef_w - 1)), -512));
+      env.write_err(REG_SP + 8, 'h0200_0000, 'h8, err);
+      if (!err) sb.fail("a DFE tap of 512 through byte lane 3 was accepted");
+      illegal(REG_SEARCH_STATUS, 0);
+      foreach (unmapped_table[i]) begin
+        env.read_err(unmapped_table[i], data, err);
+        if (!err) sb.fail($sformatf("read of unmapped 0x%03h completed", unmapped_table[i]));
+      end
+
+      // pending commit refuses the table
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      env.write_err(REG_SP + 16 * 2, 0, 'hF, err);
+      if (!err) sb.fail("a table write while a commit is pending was accepted");
+      env.write_err(REG_SEARCH, search_value(1, 3, 100), 'hF, err);
+      if (!err) sb.fail("a SEARCH write while a commit is pending was accepted");
+      env.wait_not_pending();
+
+      env.adc.rst_n = 1'b0;
+      env.cycles(4);
+      env.read_err(REG_SEARCH_STATUS, data, err);
+      if (!err || data != 0) sb.fail("SEARCH_STATUS read during rst_n was not refused with zero");
+      env.read_err(REG_SP, data, err);
+      if (err) sb.fail("a table read during rst_n was refused, the table is a shadow array");
+      env.adc.rst_n = 1'b1;
+      env.register_reset(3);
+      read_all_documented();
     endtask
   endclass
 
