@@ -49,6 +49,18 @@
 #define TME_EDC_SEARCH_STATUS_OFFSET     0x308u
 #define TME_EDC_SP_OFFSET(q, k)          (0x400u + 16u * (unsigned)(q) + 4u * (unsigned)(k))
 #endif
+#ifndef TME_EDC_HIST_CTRL_OFFSET
+#define TME_EDC_HIST_CTRL_OFFSET         0x218u
+#define TME_EDC_HIST_CTRL_HOLD_MASK      0x00000001u
+#define TME_EDC_HIST_CTRL_HELD_MASK      0x00000002u
+#define TME_EDC_HIST_OFFSET(i)           (0x800u + 4u * (unsigned)(i))
+#endif
+#ifndef TME_EDC_STATUS_HIST_HELD_MASK
+#define TME_EDC_STATUS_HIST_HELD_MASK    0x00000400u
+#endif
+#define HIST_INDEXES 512
+#define AT_HIST_LAND 4      /* readback change after the word reaches the slicer */
+#define ATC_QUEUE 64
 #define SEARCH_ENTRIES 8
 #define SEARCH_SPAN 5       /* taps c-2 to c+2 */
 #define SEARCH_HOLD_LOOP 26 /* loop delay of a point in words, plus one */
@@ -212,6 +224,7 @@ struct config {
     int los_mag, los_win;
     int64_t los_assert, los_deassert;
     int atc_win, atc_bin, atc_smooth, atc_step;
+    int atc_label, atc_dd, atc_margin;
     int coef_init[MAX_TAPS];
     int train_en, hold, lock_run, train_words;
     uint32_t poly;
@@ -271,7 +284,7 @@ struct pending_word {
     int freeze;
     int uses_ref;
     int point, locked_before, locked_after, lock_event, loss_event;
-    int atc_held;  /* held for threshold control as judged at arrival */
+    int atc_slot;
     int previous, ref_previous;
     int decision[MAX_P];
     int ref_symbol[MAX_P];
@@ -295,6 +308,7 @@ struct visible {
     uint32_t prbs_errors;
     uint32_t prbs_bits;
     uint32_t search_status;
+    int hist_held;
 };
 
 struct search_change {
@@ -305,6 +319,25 @@ struct search_change {
 struct level_mark {
     long long cycle;
     int level[4];
+};
+
+/* A word on its way to threshold control at the slicer */
+struct atc_word {
+    long long cycle;
+    long long generation;
+    struct config cfg;
+    int flagged, reload_thr, freeze;
+    int held, resolved;
+    int labelled;
+    int level[4];
+    int64_t x[MAX_P];
+    int8_t d[MAX_P];
+    int8_t label[MAX_P];
+};
+
+struct hist_image {
+    long long cycle;
+    uint32_t word[HIST_INDEXES];
 };
 
 struct staged_write {
@@ -363,11 +396,22 @@ static struct {
     uint32_t block_bits[8];
 
     /* threshold control */
-    int atc_thr[3];
-    int atc_open;
-    long long atc_wait;
+    int atc_open, atc_open_before, atc_kind, atc_opened_labelled;
     int64_t atc_symbols;
-    uint32_t hist[3][BIN_COUNT];
+    uint32_t below[3][BIN_COUNT], above[3][BIN_COUNT];
+    int occupied[3];
+    long long atc_last_close, atc_busy_from, atc_busy_until, atc_last_counted;
+    long long atc_closes;
+    long long last_flag_arrival;
+    int atc_close_valid, atc_close_thr[3], atc_close_level[4];
+    struct atc_word atc_queue[ATC_QUEUE];
+    int atc_queue_head, atc_queue_count;
+    uint32_t hist_live[HIST_INDEXES];
+    struct hist_image hist_version[4];    /* latest contents by first cycle, for reads two cycles back */
+    int hist_versions;
+    int held_next;
+    long long held_cycle[4];
+    int held_value[4];
     int atc_result;        /* not yet taken by a block */
     int atc_result_slicer; /* not yet taken by the slicer */
     long long atc_result_cycle;
@@ -402,17 +446,14 @@ static struct {
     int owner_point;
     long long search_loads;
     int lock_load_cur;  /* current point just before the latest lock load */
-    long long search_conflicts;  /* held status at arrival differed from the one at the slicer */
     int lock_event, loss_event;
-    long long arrival_trained;
-    int arrival_ended;
-    long long arrival_restart_slicer;
 
     /* levels at the slicer for the threshold clamp */
     struct level_mark level_marks[LEVEL_HISTORY];
     int level_mark_count;
     int atc_result_clamp;
     int atc_result_old[3];
+    int atc_result_pam4;
 
     /* queues */
     struct vector consumer_queue;  /* struct publish, by word cycle */
@@ -422,6 +463,7 @@ static struct {
     struct vector block_queue;     /* struct block */
     struct vector train_queue;     /* struct train_change */
     struct vector search_queue;    /* struct search_change */
+    struct vector hist_queue;      /* struct hist_image */
 
     /* measurements */
     struct vector errors;      /* int16_t per decided symbol */
@@ -477,7 +519,8 @@ static void build_reset_image(void)
     img[reg_index(TME_EDC_LOS_ASSERT_OFFSET)] = PLACE(16, TME_EDC_LOS_ASSERT_COUNT);
     img[reg_index(TME_EDC_LOS_DEASSERT_OFFSET)] = PLACE(64, TME_EDC_LOS_DEASSERT_COUNT);
     img[reg_index(TME_EDC_ATC_OFFSET)] = PLACE(16, TME_EDC_ATC_WIN) | PLACE(2, TME_EDC_ATC_BIN) |
-        PLACE(1, TME_EDC_ATC_SMOOTH) | PLACE(8, TME_EDC_ATC_STEP);
+        PLACE(1, TME_EDC_ATC_SMOOTH) | PLACE(8, TME_EDC_ATC_STEP) | PLACE(1, TME_EDC_ATC_LABEL) |
+        PLACE(1, TME_EDC_ATC_DD);
     img[reg_index(TME_EDC_COEF_INIT_OFFSET(cursor))] = place_signed(1 << m.cf, TME_EDC_COEF_INIT_VALUE_MASK,
         TME_EDC_COEF_INIT_VALUE_SHIFT);
     img[reg_index(TME_EDC_TRAIN_OFFSET)] = PLACE(1, TME_EDC_TRAIN_HOLD) | PLACE(64, TME_EDC_TRAIN_LOCK_RUN) |
@@ -556,6 +599,9 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     cfg->atc_bin = FIELD(atc, TME_EDC_ATC_BIN);
     cfg->atc_smooth = FIELD(atc, TME_EDC_ATC_SMOOTH);
     cfg->atc_step = FIELD(atc, TME_EDC_ATC_STEP);
+    cfg->atc_label = FIELD(atc, TME_EDC_ATC_LABEL);
+    cfg->atc_dd = FIELD(atc, TME_EDC_ATC_DD);
+    cfg->atc_margin = FIELD(img[reg_index(TME_EDC_ATC_MARGIN_OFFSET)], TME_EDC_ATC_MARGIN);
     for (int j = 0; j < m.ntaps; j++)
         cfg->coef_init[j] = (int)field_signed(img[reg_index(TME_EDC_COEF_INIT_OFFSET(j))],
             TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT);
@@ -579,7 +625,7 @@ static void decode_config(const uint32_t *img, struct config *cfg)
 }
 
 /* ADDRESS MAP */
-enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER };
+enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER, HIST_CTRL };
 
 static enum kind classify(unsigned addr)
 {
@@ -620,7 +666,10 @@ static enum kind classify(unsigned addr)
     case TME_EDC_PRBS_POLY_OFFSET:
     case TME_EDC_RELOCK_OFFSET:
     case TME_EDC_SEARCH_OFFSET:
+    case TME_EDC_ATC_MARGIN_OFFSET:
         return SHADOW;
+    case TME_EDC_HIST_CTRL_OFFSET:
+        return HIST_CTRL;
     case TME_EDC_PRBS_ERRORS_OFFSET:
     case TME_EDC_PRBS_BITS_OFFSET:
     case TME_EDC_SEARCH_STATUS_OFFSET:
@@ -642,6 +691,8 @@ static enum kind classify(unsigned addr)
         return READBACK;
     if (addr >= TME_EDC_SP_OFFSET(0, 0) && addr < TME_EDC_SP_OFFSET(SEARCH_ENTRIES, 0) && (addr & 0xFu) != 0xCu)
         return SHADOW;
+    if (addr >= TME_EDC_HIST_OFFSET(0) && addr <= TME_EDC_HIST_OFFSET(HIST_INDEXES - 1))
+        return COUNTER;
     return UNMAPPED;
 }
 
@@ -686,7 +737,10 @@ static uint32_t defined_bits(unsigned addr)
     case TME_EDC_LOS_DEASSERT_OFFSET:
         return TME_EDC_LOS_DEASSERT_COUNT_MASK;
     case TME_EDC_ATC_OFFSET:
-        return TME_EDC_ATC_WIN_MASK | TME_EDC_ATC_BIN_MASK | TME_EDC_ATC_SMOOTH_MASK | TME_EDC_ATC_STEP_MASK;
+        return TME_EDC_ATC_WIN_MASK | TME_EDC_ATC_BIN_MASK | TME_EDC_ATC_SMOOTH_MASK | TME_EDC_ATC_STEP_MASK |
+            TME_EDC_ATC_LABEL_MASK | TME_EDC_ATC_DD_MASK;
+    case TME_EDC_ATC_MARGIN_OFFSET:
+        return TME_EDC_ATC_MARGIN_MASK;
     case TME_EDC_TRAIN_OFFSET:
         return TME_EDC_TRAIN_EN_MASK | TME_EDC_TRAIN_HOLD_MASK | TME_EDC_TRAIN_LOCK_RUN_MASK |
             TME_EDC_TRAIN_WORDS_MASK;
@@ -722,6 +776,7 @@ static int shadow_legal(unsigned addr, uint32_t value)
     case TME_EDC_MODE_OFFSET:
     case TME_EDC_GAIN_OFFSET:
     case TME_EDC_LOS_DEASSERT_OFFSET:
+    case TME_EDC_ATC_MARGIN_OFFSET:
         return 1;
     case TME_EDC_STEP_OFFSET:
         leak = FIELD(value, TME_EDC_STEP_LEAK);
@@ -872,12 +927,28 @@ static void datapath_reset(void)
     initial_state(&m.cfg, &m.consumer);
     memcpy(m.block_thr, m.cfg.thr, sizeof m.block_thr);
     memset(m.block_bits, 0, sizeof m.block_bits);
-    memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
     memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
     m.atc_open = 0;
-    m.atc_wait = NONE;
+    m.atc_open_before = 0;
+    m.atc_kind = 0;
+    m.atc_opened_labelled = 0;
     m.atc_symbols = 0;
-    memset(m.hist, 0, sizeof m.hist);
+    memset(m.below, 0, sizeof m.below);
+    memset(m.above, 0, sizeof m.above);
+    memset(m.occupied, 0, sizeof m.occupied);
+    m.atc_last_close = NONE;
+    m.atc_busy_from = NONE;
+    m.atc_busy_until = NONE;
+    m.atc_last_counted = NONE;
+    m.last_flag_arrival = NONE;
+    m.atc_close_valid = 0;
+    m.atc_queue_head = 0;
+    m.atc_queue_count = 0;
+    memset(m.hist_live, 0, sizeof m.hist_live);
+    vector_clear(&m.hist_queue);
+    m.hist_versions = 0;
+    memset(m.held_cycle, 0xFF, sizeof m.held_cycle);
+    m.held_next = 0;
     m.atc_result = 0;
     m.atc_result_slicer = 0;
     m.atc_result_cycle = NONE;
@@ -897,9 +968,6 @@ static void datapath_reset(void)
     search_reset();
     m.lock_load_cur = -1;
     m.owner_point = 0;
-    m.arrival_trained = 0;
-    m.arrival_ended = 0;
-    m.arrival_restart_slicer = m.now + 1;
     m.level_mark_count = 0;
     m.atc_result_clamp = 0;
     vector_clear(&m.gain_scale);
@@ -920,11 +988,11 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 {
     struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
                                &m.block_queue, &m.errors, &m.decisions, &m.transmitted,
-                               &m.true_errors, &m.inputs, &m.train_queue, &m.search_queue, &m.gain_scale};
+                               &m.true_errors, &m.inputs, &m.train_queue, &m.search_queue, &m.gain_scale, &m.hist_queue};
     size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
                       sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
                       sizeof(int8_t), sizeof(int32_t), sizeof(int16_t), sizeof(struct train_change),
-                      sizeof(struct search_change), sizeof(float)};
+                      sizeof(struct search_change), sizeof(float), sizeof(struct hist_image)};
 
     for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
         vector_init(queues[i], sizes[i]);
@@ -963,7 +1031,6 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.locks = m.losses = 0;
     m.total_errors = m.total_bits = 0;
     m.search_loads = 0;
-    m.search_conflicts = 0;
     datapath_reset();
     initial_state(&m.reset_cfg, &m.latest);
     memset(&m.cur.snap, 0, sizeof m.cur.snap);
@@ -975,6 +1042,8 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 
 static void resolve_words(long long now);
 static void atc_finalize(long long now);
+static void atc_slicer(long long c);
+static void held_record(long long c, int value);
 
 /* CYCLE SEQUENCING */
 static void thr_queue_push(long long cycle, const int *thr, int window)
@@ -1147,6 +1216,8 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         m.cur.search_status = change->value;
         vector_pop_front(&m.search_queue);
     }
+    held_record(c, m.rst_n && m.held_next);
+    atc_slicer(c);
     atc_finalize(c);
 
     m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.take_cycle + IN_FLIGHT_END;
@@ -1177,80 +1248,256 @@ static int active_threshold(int i)
     return m.cfg.pam4 || i == 1;
 }
 
-static void valley_search(int *result)
+static int word_active(const struct config *cfg, int i)
 {
-    int width = m.cfg.atc_smooth;
-    int bin = m.cfg.atc_bin;
+    return cfg->pam4 || i == 1;
+}
 
+static int hist_hold(void)
+{
+    return (m.cur.reg[reg_index(TME_EDC_HIST_CTRL_OFFSET)] & TME_EDC_HIST_CTRL_HOLD_MASK) != 0;
+}
+
+/* Bins, flags and the last close, as the readback shows them once the words counted so far have landed. */
+static void hist_content(uint32_t *word)
+{
+    memset(word, 0, sizeof(uint32_t) * HIST_INDEXES);
     for (int i = 0; i < 3; i++) {
-        int64_t best_sum = 0;
-        int best = -1;
-        int64_t move;
-
-        result[i] = m.atc_thr[i];
-        if (!active_threshold(i))
-            continue;
-        for (int b = width; b <= BIN_COUNT - 1 - width; b++) {
-            int64_t sum = 0;
-            int distance, best_distance;
-            for (int k = -width; k <= width; k++)
-                sum += m.hist[i][b + k];
-            distance = abs(b - BIN_COUNT / 2);
-            best_distance = abs(best - BIN_COUNT / 2);
-            if (best < 0 || sum < best_sum || (sum == best_sum && distance < best_distance)) {
-                best = b;
-                best_sum = sum;
-            }
+        for (int b = 0; b < BIN_COUNT; b++) {
+            word[TME_EDC_HIST_BELOW_INDEX(i, b)] = m.below[i][b];
+            word[TME_EDC_HIST_ABOVE_INDEX(i, b)] = m.above[i][b];
         }
-        move = shift_left(best - BIN_COUNT / 2, bin);
-        if (move > m.cfg.atc_step)
-            move = m.cfg.atc_step;
-        if (move < -m.cfg.atc_step)
-            move = -m.cfg.atc_step;
-        result[i] = (int)saturate(m.atc_thr[i] + move, m.y_w);
+        if (m.occupied[i])
+            word[TME_EDC_HIST_STATUS_INDEX] |= 1u << (TME_EDC_HIST_OCCUPIED_SHIFT + i);
     }
-
-    if (m.cfg.pam4) {
-        int spacing = 1 << bin;
-        if (result[1] - result[0] < spacing || result[2] - result[1] < spacing)
-            memcpy(result, m.atc_thr, 3 * sizeof(int));
+    if (m.atc_opened_labelled)
+        word[TME_EDC_HIST_STATUS_INDEX] |= TME_EDC_HIST_LABELLED_MASK;
+    if (m.atc_close_valid) {
+        for (int i = 0; i < 3; i++)
+            word[TME_EDC_HIST_THR_INDEX(i)] = (uint32_t)m.atc_close_thr[i];
+        for (int l = 0; l < 4; l++)
+            word[TME_EDC_HIST_LEVEL_INDEX(l)] = (uint32_t)m.atc_close_level[l];
     }
 }
 
-static void atc_count(long long t, const int64_t *x, int freeze)
+static void hist_publish(long long cycle)
 {
-    if (!m.cfg.atc_en || freeze || t < m.atc_wait)
-        return;
-    if (!m.atc_open) {
-        memset(m.hist, 0, sizeof m.hist);
-        m.atc_symbols = 0;
-        m.atc_open = 1;
+    struct hist_image *image = vector_push(&m.hist_queue);
+    image->cycle = cycle;
+    hist_content(image->word);
+}
+
+/* Error-count search of one threshold over the edges strictly between its levels. */
+static int edge_search(const struct config *cfg, int i, const int *thr, const int *level)
+{
+    int lo = cfg->pam4 ? i : 0;
+    int hi = cfg->pam4 ? i + 1 : 3;
+    int width = 1 << cfg->atc_bin;
+    int64_t estimate = 0, best_value = 0;
+    int best = -1;
+    int64_t move;
+
+    if (!m.occupied[i])
+        return thr[i];
+    for (int e = 0; e < BIN_COUNT; e++) {
+        int64_t value = estimate;
+        int64_t edge = (int64_t)thr[i] + (int64_t)(e - BIN_COUNT / 2) * width;
+        if (e == BIN_COUNT / 2)
+            value -= cfg->atc_margin;
+        if (edge > level[lo] && edge < level[hi]) {
+            int distance = abs(e - BIN_COUNT / 2);
+            int best_distance = abs(best - BIN_COUNT / 2);
+            if (best < 0 || value < best_value || (value == best_value && distance < best_distance)) {
+                best = e;
+                best_value = value;
+            }
+        }
+        estimate += (int64_t)m.above[i][e] - (int64_t)m.below[i][e];
     }
+    if (best < 0)
+        return thr[i];
+    move = (int64_t)(best - BIN_COUNT / 2) * width;
+    if (move > cfg->atc_step)
+        move = cfg->atc_step;
+    if (move < -cfg->atc_step)
+        move = -cfg->atc_step;
+    return (int)saturate(thr[i] + move, m.y_w);
+}
+
+static void atc_close(const struct atc_word *w, const int *thr, long long c)
+{
+    const struct config *cfg = &w->cfg;
+    int result[3];
+
+    memcpy(m.atc_close_thr, thr, sizeof m.atc_close_thr);
+    memcpy(m.atc_close_level, w->level, sizeof m.atc_close_level);
+    m.atc_close_valid = 1;
+    for (int i = 0; i < 3; i++)
+        result[i] = word_active(cfg, i) ? edge_search(cfg, i, thr, w->level) : thr[i];
+    if (cfg->pam4 && (result[1] - result[0] < (1 << cfg->atc_bin) || result[2] - result[1] < (1 << cfg->atc_bin)))
+        memcpy(result, thr, sizeof result);
+
+    m.atc_open = 0;
+    m.atc_last_close = w->cycle;
+    m.atc_busy_from = c + 1;
+    m.atc_busy_until = w->cycle + AT_THR_PUBLISH;
+    m.atc_result_cycle = w->cycle;
+    m.atc_result_generation = w->generation;
+    m.atc_result_pam4 = cfg->pam4;
+    memcpy(m.atc_result_thr, result, sizeof result);
+    memcpy(m.atc_result_old, thr, sizeof m.atc_result_old);
+    m.atc_closes++;
+
+    /* a flagged word that arrived since the close drops the search */
+    if (m.last_flag_arrival != NONE && m.last_flag_arrival > w->cycle) {
+        m.atc_result = 0;
+        m.atc_result_slicer = 0;
+        m.atc_result_clamp = 0;
+        return;
+    }
+    m.atc_result = 1;
+    m.atc_result_slicer = 1;
+    if (cfg->search_en)
+        m.atc_result_clamp = 1;
+    else
+        thr_queue_push(w->cycle + AT_THR_PUBLISH, result, 1);
+}
+
+/* One word at the slicer, in cycle c = t_n + 17. */
+static void atc_slicer_word(struct atc_word *w, long long c)
+{
+    const struct config *cfg = &w->cfg;
+    const int *thr = w->flagged && w->reload_thr ? cfg->thr : m.slicer_thr;
+    int bin = cfg->atc_bin;
+    int eligible, counted = 0;
+
+    if (!w->resolved)
+        abort();
+    m.atc_open_before = m.atc_open;
+    if (w->flagged) {
+        m.atc_open = 0;
+        m.atc_last_close = NONE;
+    }
+    eligible = cfg->atc_en && !w->freeze && !w->held && (w->labelled || cfg->atc_dd) &&
+        (w->flagged || m.atc_last_close == NONE || w->cycle >= m.atc_last_close + THR_LAG);
+    if (eligible) {
+        if (!hist_hold() && (!m.atc_open || w->flagged || w->labelled != m.atc_kind)) {
+            for (int i = 0; i < 3; i++) {
+                if (!word_active(cfg, i))
+                    continue;
+                memset(m.below[i], 0, sizeof m.below[i]);
+                memset(m.above[i], 0, sizeof m.above[i]);
+                m.occupied[i] = 0;
+            }
+            m.atc_symbols = 0;
+            m.atc_open = 1;
+            m.atc_kind = w->labelled;
+            m.atc_opened_labelled = w->labelled;
+            counted = 1;
+        } else if (m.atc_open && w->labelled == m.atc_kind) {
+            counted = 1;
+        }
+    }
+    if (!counted)
+        return;
+
     for (int i = 0; i < 3; i++) {
-        if (!active_threshold(i))
+        int lo = cfg->pam4 ? i : 0;
+        int hi = cfg->pam4 ? i + 1 : 3;
+        if (!word_active(cfg, i))
             continue;
         for (int k = 0; k < m.p; k++) {
-            int64_t bin = floor_shift(x[k] - m.atc_thr[i], m.cfg.atc_bin) + BIN_COUNT / 2;
-            if (bin >= 0 && bin < BIN_COUNT && m.hist[i][bin] < (1u << HIST_W) - 1u)
-                m.hist[i][bin]++;
+            int64_t x = w->x[k];
+            int64_t offset;
+            uint32_t *array;
+            int64_t b = floor_shift(x - thr[i], bin) + BIN_COUNT / 2;
+            if (b >= 0 && b < BIN_COUNT)
+                m.occupied[i] = 1;
+            if (w->labelled) {
+                offset = x - thr[i];
+                array = w->label[k] > i ? m.above[i] : m.below[i];
+            } else if (w->d[k] == lo) {
+                offset = 2 * (int64_t)w->level[lo] - thr[i] - x;
+                array = m.below[i];
+            } else if (w->d[k] == hi) {
+                offset = 2 * (int64_t)w->level[hi] - thr[i] - x;
+                array = m.above[i];
+            } else {
+                continue;
+            }
+            b = floor_shift(offset, bin) + BIN_COUNT / 2;
+            if (b >= 0 && b < BIN_COUNT && array[b] < (1u << HIST_W) - 1u)
+                array[b]++;
         }
     }
     m.atc_symbols += m.p;
-    if (m.atc_symbols >= (INT64_C(1) << m.cfg.atc_win)) {
-        valley_search(m.atc_result_thr);
-        m.atc_result = 1;
-        m.atc_result_slicer = 1;
-        m.atc_result_cycle = t;
-        m.atc_result_generation = m.generation;
-        m.atc_open = 0;
-        m.atc_wait = t + THR_LAG;
-        if (m.cfg.search_en) {
-            m.atc_result_clamp = 1;
-            memcpy(m.atc_result_old, m.atc_thr, sizeof m.atc_result_old);
-        } else {
-            thr_queue_push(t + AT_THR_PUBLISH, m.atc_result_thr, 1);
+    m.atc_last_counted = c;
+    if (m.atc_symbols >= (INT64_C(1) << cfg->atc_win))
+        atc_close(w, thr, c);
+    hist_publish(c + AT_HIST_LAND);
+}
+
+static void atc_slicer(long long c)
+{
+    int open_at_c;
+
+    m.atc_open_before = m.atc_open;
+    while (m.atc_queue_count > 0) {
+        struct atc_word *w = &m.atc_queue[m.atc_queue_head];
+        if (w->cycle + AT_SLICER > c)
+            break;
+        atc_slicer_word(w, c);
+        m.atc_queue_head = (m.atc_queue_head + 1) % ATC_QUEUE;
+        m.atc_queue_count--;
+    }
+    open_at_c = m.atc_open_before;
+
+    /* held in the next cycle */
+    m.held_next = hist_hold() && !open_at_c && !(c >= m.atc_busy_from && c <= m.atc_busy_until) &&
+        !(m.atc_last_counted != NONE && m.atc_last_counted >= c - 2);
+
+    while (m.hist_queue.count > 0) {
+        struct hist_image *image = vector_at(&m.hist_queue, 0);
+        if (image->cycle > c)
+            break;
+        memcpy(m.hist_live, image->word, sizeof m.hist_live);
+        m.hist_version[m.hist_versions % 4] = *image;
+        m.hist_versions++;
+        vector_pop_front(&m.hist_queue);
+    }
+}
+
+static void held_record(long long c, int value)
+{
+    m.cur.hist_held = value;
+    m.held_cycle[c & 3] = c;
+    m.held_value[c & 3] = value;
+}
+
+/* Readback index as it stood in cycle c. */
+static uint32_t hist_word(long long c, unsigned index)
+{
+    uint32_t value = 0;
+    for (int k = m.hist_versions - 1; k >= 0 && k >= m.hist_versions - 4; k--) {
+        if (m.hist_version[k % 4].cycle <= c) {
+            value = m.hist_version[k % 4].word[index];
+            break;
         }
     }
+    if (index == TME_EDC_HIST_STATUS_INDEX) {
+        value &= ~TME_EDC_HIST_HELD_MASK;
+        if (m.held_cycle[c & 3] == c && m.held_value[c & 3])
+            value |= TME_EDC_HIST_HELD_MASK;
+    }
+    return value;
+}
+
+static struct atc_word *atc_enqueue(void)
+{
+    if (m.atc_queue_count == ATC_QUEUE)
+        abort();
+    m.atc_queue_count++;
+    return &m.atc_queue[(m.atc_queue_head + m.atc_queue_count - 1) % ATC_QUEUE];
 }
 
 /* A window closed with SEARCH.EN set keeps each moved threshold between its two
@@ -1273,10 +1520,10 @@ static void atc_finalize(long long now)
         }
     }
     for (int i = 0; i < 3; i++) {
-        int low = m.cfg.pam4 ? level[i] + 1 : level[0] + 1;
-        int high = m.cfg.pam4 ? level[i + 1] - 1 : level[3] - 1;
+        int low = m.atc_result_pam4 ? level[i] + 1 : level[0] + 1;
+        int high = m.atc_result_pam4 ? level[i + 1] - 1 : level[3] - 1;
         int value = m.atc_result_thr[i];
-        if (!active_threshold(i) || value == m.atc_result_old[i])
+        if (!(m.atc_result_pam4 || i == 1) || value == m.atc_result_old[i])
             continue;
         if (value < low)
             value = low;
@@ -1328,15 +1575,13 @@ static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_cha
     if (reload_lvl) {
         m.consumer.tap = initial.tap;
         memcpy(m.consumer.level, initial.level, sizeof initial.level);
-        memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
         memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
         thr_queue_push(t + AT_THR_RELOAD, m.cfg.thr, 0);
     }
     vector_clear(&m.consumer_queue);
     m.los_count = 0;
     m.los_words = 0;
-    m.atc_open = 0;
-    m.atc_wait = NONE;
+    m.last_flag_arrival = t;
     if (mod_change)
         m.carry = 0;
 }
@@ -1657,8 +1902,8 @@ static void resolve_words(long long now)
             change->value = (uint32_t)(w->point & 7) | (uint32_t)(m.search_last & 7) << 4 |
                 (uint32_t)m.search_tried << 8 | (uint32_t)search << 16 | (uint32_t)w->locked_after << 17;
         }
-        if (cfg->atc_en && w->atc_held != (training && cfg->hold && !w->uses_ref && cfg->search_en))
-            m.search_conflicts++;
+        m.atc_queue[w->atc_slot].held = training && cfg->hold && !w->uses_ref;
+        m.atc_queue[w->atc_slot].resolved = 1;
 
         if (w->flagged)
             owner_epoch_start(cfg, w->reload_ffe, w->reload_lvl);
@@ -1753,11 +1998,10 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         thr_queue_remove_window(m.atc_result_cycle + AT_THR_PUBLISH);
         m.atc_result_slicer = 0;
         m.atc_result = 0;
+        m.atc_result_clamp = 0;
     }
-    if (m.atc_result_slicer && t + AT_SLICER >= m.atc_result_cycle + AT_THR_PUBLISH) {
-        memcpy(m.atc_thr, m.atc_result_thr, sizeof m.atc_thr);
+    if (m.atc_result_slicer && t + AT_SLICER >= m.atc_result_cycle + AT_THR_PUBLISH)
         m.atc_result_slicer = 0;
-    }
     if (m.atc_result && block_start && t >= m.atc_result_cycle + THR_LAG) {
         if (m.atc_result_generation == m.generation)
             memcpy(m.decision_thr, m.atc_result_thr, sizeof m.decision_thr);
@@ -1853,9 +2097,6 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         change.locked = 0;
         change.training = cfg->train_en;
         train_push(&change);
-        m.arrival_trained = 0;
-        m.arrival_ended = 0;
-        m.arrival_restart_slicer = t + AT_SLICER;
     }
     pending->point = m.consumer.point;
     pending->locked_before = m.check_locked;
@@ -1864,19 +2105,6 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     pending->lock_event = m.lock_event;
     pending->loss_event = m.loss_event;
     pending->restart_seen = 0;
-
-    /* held as far as known now, for threshold control */
-    {
-        int ended = m.arrival_ended ||
-            (m.dd_now_cycle != NONE && m.dd_now_cycle + AT_DD_NOW >= m.arrival_restart_slicer);
-        int training = cfg->train_en && !ended;
-        pending->atc_held = training && cfg->hold && !pending->uses_ref && cfg->search_en;
-        if (training && pending->uses_ref) {
-            m.arrival_trained++;
-            if (cfg->train_words != 0 && m.arrival_trained >= cfg->train_words)
-                m.arrival_ended = 1;
-        }
-    }
 
     /* levels at the slicer */
     {
@@ -1931,7 +2159,25 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     tme_wiener_word(u_word, symbols);
 
     /* threshold control */
-    atc_count(t, x, freeze || pending->atc_held);
+    {
+        struct atc_word *slot = atc_enqueue();
+        slot->cycle = t;
+        slot->generation = m.generation;
+        slot->cfg = *cfg;
+        slot->flagged = flagged;
+        slot->reload_thr = reload_lvl;
+        slot->freeze = freeze;
+        slot->held = 0;
+        slot->resolved = 0;
+        slot->labelled = cfg->atc_label && pending->uses_ref;
+        memcpy(slot->level, m.consumer.level, sizeof slot->level);
+        for (int p = 0; p < m.p; p++) {
+            slot->x[p] = x[p];
+            slot->d[p] = (int8_t)decision[p];
+            slot->label[p] = (int8_t)(slot->labelled ? pending->ref_symbol[p] : 0);
+        }
+        pending->atc_slot = (int)(slot - m.atc_queue);
+    }
 
     /* adaptation and publish */
     pending->cycle = t;
@@ -2007,6 +2253,12 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
             m.staged_go_lvl = FIELD(merged, TME_EDC_COMMIT_RELOAD_LVL);
         }
         return 0;
+    case HIST_CTRL:
+        if (m.view.rst_low)
+            return 1;
+        old = m.cur.reg[reg_index(addr)];
+        stage_write(addr, ((old & ~mask) | (wdata & mask)) & TME_EDC_HIST_CTRL_HOLD_MASK);
+        return 0;
     case SNAP:
         if (m.view.rst_low)
             return 1;
@@ -2050,8 +2302,17 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     *rdata = 0;
     if (kind == UNMAPPED)
         return 1;
-    if ((kind == SNAP || kind == READBACK || kind == COUNTER) && v->rst_low)
+    if ((kind == SNAP || kind == READBACK || kind == COUNTER || kind == HIST_CTRL) && v->rst_low)
         return 1;
+    if (addr >= TME_EDC_HIST_OFFSET(0)) {
+        *rdata = hist_word(m.now - 2, (addr - TME_EDC_HIST_OFFSET(0)) / 4u);
+        return 0;
+    }
+    if (kind == HIST_CTRL) {
+        *rdata = (v->reg[reg_index(addr)] & TME_EDC_HIST_CTRL_HOLD_MASK) |
+            (v->hist_held ? TME_EDC_HIST_CTRL_HELD_MASK : 0u);
+        return 0;
+    }
 
     switch (addr) {
     case TME_EDC_ID_OFFSET:
@@ -2067,7 +2328,7 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         *rdata = PLACE(v->pending, TME_EDC_STATUS_PENDING) | PLACE(v->in_flight, TME_EDC_STATUS_IN_FLIGHT) |
             PLACE(v->los, TME_EDC_STATUS_LOS) | PLACE(v->rst_low, TME_EDC_STATUS_RESET) |
             PLACE(v->epoch, TME_EDC_STATUS_EPOCH) | PLACE(v->locked, TME_EDC_STATUS_LOCKED) |
-            PLACE(v->training, TME_EDC_STATUS_TRAINING);
+            PLACE(v->training, TME_EDC_STATUS_TRAINING) | (v->hist_held ? TME_EDC_STATUS_HIST_HELD_MASK : 0u);
         return 0;
     case TME_EDC_PRBS_ERRORS_OFFSET:
         *rdata = v->prbs_errors;
@@ -2281,7 +2542,7 @@ void tme_model_state(int *coef, int *tap, int *levels, int *thresholds)
     for (int l = 0; l < 4; l++)
         levels[l] = state.level[l];
     for (int i = 0; i < 3; i++)
-        thresholds[i] = m.atc_result_slicer ? m.atc_result_thr[i] : m.atc_thr[i];
+        thresholds[i] = m.slicer_thr[i];
 }
 
 void tme_model_train_state(int *locked, int *training, long long *locks, long long *losses, long long *trained_words,
@@ -2297,8 +2558,7 @@ void tme_model_train_state(int *locked, int *training, long long *locks, long lo
     *bits = m.total_bits;
 }
 
-void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cur_at_lock, long long *loads,
-                            long long *conflicts)
+void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cur_at_lock, long long *loads)
 {
     *point = m.consumer.point;
     *cur = m.search_cur;
@@ -2306,5 +2566,4 @@ void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cu
     *last = m.search_last;
     *tried = m.search_tried;
     *loads = m.search_loads;
-    *conflicts = m.search_conflicts;
 }

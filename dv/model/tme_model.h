@@ -26,11 +26,8 @@ void tme_model_train_state(int *locked, int *training, long long *locks, long lo
                            long long *errors, long long *bits);
 /* Start point in use by the datapath, the current point of the search, the
    point that last locked, points tried since the restart, the current point
-   just before the latest lock load, loads since tme_model_init, and words
-   whose held state for threshold control the model could not know at their
-   arrival. */
-void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cur_at_lock, long long *loads,
-                            long long *conflicts);
+   just before the latest lock load and loads since tme_model_init. */
+void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cur_at_lock, long long *loads);
 
 /* WIENER PATH */
 /* Used by the model only. The record restarts with every rst_n. */

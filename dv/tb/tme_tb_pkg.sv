@@ -31,7 +31,7 @@ package tme_tb_pkg;
                                                      output longint errors, output longint bits);
   import "DPI-C" function void tme_model_search_state(output int point, output int cur, output int last,
                                                       output int tried, output int cur_at_lock,
-                                                      output longint loads, output longint conflicts);
+                                                      output longint loads);
 
   // BUILD PARAMETERS
   class tme_tb_params;
@@ -900,8 +900,8 @@ package tme_tb_pkg;
     endfunction
 
     function void search_state(output int point, output int cur, output int last, output int tried,
-                               output int cur_at_lock, output longint loads, output longint conflicts);
-      tme_model_search_state(point, cur, last, tried, cur_at_lock, loads, conflicts);
+                               output int cur_at_lock, output longint loads);
+      tme_model_search_state(point, cur, last, tried, cur_at_lock, loads);
     endfunction
 
     // Latest window close and commit take as cycles, -1 when there was none.
