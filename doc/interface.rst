@@ -681,17 +681,20 @@ on that point even when later points have already been loaded.
 
 Threshold control is frozen during the search and kept between the levels:
 
-- A word that reaches adaptation held (see Hold) while ``SEARCH.EN`` is set
-  in its epoch is not counted by threshold control, as if it carried the
-  freeze tag.
-- When the ``SEARCH.EN`` held by the slicer in cycle ``t_j + 39`` is set, each
-  threshold that a window moves is clamped to ``[L_i + 1, L_(i+1) - 1]``
-  (``t_1`` to ``[L_0 + 1, L_3 - 1]`` in NRZ) after the move and the
-  saturation, as ``min(max(t_i, L_i + 1), L_(i+1) - 1)`` without overflow.
-  The levels are those of the latest word that reached the slicer at or
-  before cycle ``t_j + 38``, or the reset levels if none did since ``rst_n``. The order check in PAM4 is made on the thresholds before
-  the clamp. The ``SEARCH.EN`` held by the slicer is that of the latest
-  flagged word to reach it.
+- A word that reaches adaptation held (see Hold) is not counted by threshold
+  control, as if it carried the freeze tag. This holds with or without
+  ``SEARCH.EN``.
+- When the ``SEARCH.EN`` held by the slicer in cycle ``t_j + 39`` is set, every
+  active threshold of a window's result is clamped to ``[L_i + 1, L_(i+1) - 1]``
+  (``t_1`` to ``[L_0 + 1, L_3 - 1]`` in NRZ), as
+  ``min(max(t_i, L_i + 1), L_(i+1) - 1)`` without overflow, whether or not the
+  window moved it. The clamp comes after the move, the saturation and the PAM4
+  order check, which is made on the unclamped values. So a PAM4 window whose
+  order check fails publishes its old thresholds, clamped. The levels are
+  those of the latest word that reached the slicer at or before cycle
+  ``t_j + 38``, or the reset levels if none did since ``rst_n``. The
+  ``SEARCH.EN`` held by the slicer is that of the latest flagged word to reach
+  it.
 
 The hold must cover the loop delay of a point, which is 25 words at one word
 per cycle, and the lock run, so ``HOLD`` must be at least
