@@ -452,7 +452,6 @@ static struct {
     struct level_mark level_marks[LEVEL_HISTORY];
     int level_mark_count;
     int atc_result_clamp;
-    int atc_result_old[3];
     int atc_result_pam4;
 
     /* queues */
@@ -1345,7 +1344,6 @@ static void atc_close(const struct atc_word *w, const int *thr, long long c)
     m.atc_result_generation = w->generation;
     m.atc_result_pam4 = cfg->pam4;
     memcpy(m.atc_result_thr, result, sizeof result);
-    memcpy(m.atc_result_old, thr, sizeof m.atc_result_old);
     m.atc_closes++;
 
     /* a flagged word that arrived since the close drops the search */
@@ -1500,8 +1498,8 @@ static struct atc_word *atc_enqueue(void)
     return &m.atc_queue[(m.atc_queue_head + m.atc_queue_count - 1) % ATC_QUEUE];
 }
 
-/* A window closed with SEARCH.EN set keeps each moved threshold between its two
-   levels, as the slicer held them some cycles after the close. */
+/* A window closed with SEARCH.EN set keeps every active threshold between its
+   two levels, as the slicer held them some cycles after the close. */
 static void atc_finalize(long long now)
 {
     const int *level = m.reset_cfg.level;
@@ -1523,7 +1521,7 @@ static void atc_finalize(long long now)
         int low = m.atc_result_pam4 ? level[i] + 1 : level[0] + 1;
         int high = m.atc_result_pam4 ? level[i + 1] - 1 : level[3] - 1;
         int value = m.atc_result_thr[i];
-        if (!(m.atc_result_pam4 || i == 1) || value == m.atc_result_old[i])
+        if (!(m.atc_result_pam4 || i == 1))
             continue;
         if (value < low)
             value = low;

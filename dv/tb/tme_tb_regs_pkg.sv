@@ -44,6 +44,11 @@ package tme_tb_regs_pkg;
   localparam int REG_PRBS_ERRORS  = 'h300;
   localparam int REG_PRBS_BITS    = 'h304;
   localparam int REG_SEARCH        = 'h078;
+  localparam int REG_ATC_MARGIN    = 'h09C;
+  localparam int REG_HIST_CTRL     = 'h218;
+  localparam int REG_HIST          = 'h800;  // plus 4i, i below 512
+  localparam int unsigned HIST_CTRL_HOLD = 32'h1;
+  localparam int unsigned HIST_CTRL_HELD = 32'h2;
   localparam int REG_SEARCH_STATUS = 'h308;
   localparam int REG_SP            = 'h400;  // plus 16q + 4k, k below 3
   localparam int SEARCH_ENTRIES    = 8;
@@ -95,8 +100,9 @@ package tme_tb_regs_pkg;
     return nact | (cursor << 8);
   endfunction
 
-  function automatic int unsigned atc_value(int win, int bin, int smooth, int step);
-    return win | (bin << 8) | (smooth << 12) | (step << 16);
+  function automatic int unsigned atc_value(int win, int bin, int smooth, int step, bit label = 1'b1,
+                                            bit dd = 1'b1);
+    return win | (bin << 8) | (smooth << 12) | (step << 16) | (int'(label) << 24) | (int'(dd) << 25);
   endfunction
 
   function automatic int unsigned train_value(bit enable, bit hold, int lock_run, int words);
@@ -223,6 +229,7 @@ package tme_tb_regs_pkg;
       REG_PRBS_ERRORS:  return 0;
       REG_PRBS_BITS:    return 0;
       REG_SEARCH:       return search_value(0, 6, 64);
+      REG_ATC_MARGIN:   return 0;
       REG_SEARCH_STATUS: return 0;
       default: begin
         known = 1'b0;
@@ -252,13 +259,15 @@ package tme_tb_regs_pkg;
     list.push_back(REG_PRBS_BITS);
     list.push_back(REG_SEARCH);
     list.push_back(REG_SEARCH_STATUS);
+    list.push_back(REG_ATC_MARGIN);
     for (int q = 0; q < SEARCH_ENTRIES; q++) begin
       for (int k = 0; k < 3; k++) list.push_back(REG_SP + 16 * q + 4 * k);
     end
   endfunction
 
   function automatic bit is_shadow(int addr);
-    return (addr >= REG_MODE && addr <= REG_SEARCH) || (addr >= REG_COEF_INIT && addr < REG_SNAP) ||
+    return (addr >= REG_MODE && addr <= REG_SEARCH) || addr == REG_ATC_MARGIN ||
+           (addr >= REG_COEF_INIT && addr < REG_SNAP) ||
            (addr >= REG_SP && addr < REG_SP + 16 * SEARCH_ENTRIES && (addr & 'hF) != 'hC);
   endfunction
 

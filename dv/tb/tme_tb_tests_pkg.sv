@@ -1188,7 +1188,9 @@ package tme_tb_tests_pkg;
         REG_LOS_CFG: return los_cfg_value(rng.range(0, 255), rng.range(1, 65535));
         REG_LOS_ASSERT: return rng.range(0, 64);
         REG_LOS_DEASSERT: return rng.range(64, (1 << 24) - 1);
-        REG_ATC: return atc_value(rng.range(12, 20), rng.range(0, 4), rng.range(0, 3), rng.range(1, 255));
+        REG_ATC: return atc_value(rng.range(12, 20), rng.range(0, 4), rng.range(0, 3), rng.range(1, 255),
+                                  rng.range(0, 1), rng.range(0, 1));
+        REG_ATC_MARGIN: return rng.range(0, 65535);
         REG_TRAIN: return train_value(rng.range(0, 1), rng.range(0, 1), rng.range(8, 255), rng.range(0, 65535));
         REG_PRBS_POLY: return rng.range(1, 'h7FFF_FFFF);
         REG_RELOCK: return relock_value(rng.range(1, 65535), rng.range(0, 65535));
@@ -1213,6 +1215,7 @@ package tme_tb_tests_pkg;
       foreach (fixed[i]) list.push_back(fixed[i]);
       for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
       list.push_back(REG_SEARCH);
+      list.push_back(REG_ATC_MARGIN);
       for (int q = 0; q < SEARCH_ENTRIES; q++) begin
         for (int k = 0; k < 3; k++) list.push_back(REG_SP + 16 * q + 4 * k);
       end
@@ -1330,7 +1333,7 @@ package tme_tb_tests_pkg;
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h218, 'h27C, 'h4FC, 'h7F0, 'hFFC};
+      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h3F0, 'h27C, 'h4FC, 'h7F0, 'h1FC};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
         list.push_back(REG_COEF_RB + 4 * prm.ntaps);
