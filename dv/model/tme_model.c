@@ -401,7 +401,7 @@ static struct {
     uint32_t below[3][BIN_COUNT], above[3][BIN_COUNT];
     int occupied[3];
     long long atc_last_close, atc_busy_from, atc_busy_until, atc_last_counted;
-    long long atc_closes;
+    long long atc_closes, atc_labelled_closes, atc_switches, atc_counted_words;
     long long last_flag_arrival;
     int atc_close_valid, atc_close_thr[3], atc_close_level[4];
     struct atc_word atc_queue[ATC_QUEUE];
@@ -1030,6 +1030,7 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.locks = m.losses = 0;
     m.total_errors = m.total_bits = 0;
     m.search_loads = 0;
+    m.atc_closes = m.atc_labelled_closes = m.atc_switches = m.atc_counted_words = 0;
     datapath_reset();
     initial_state(&m.reset_cfg, &m.latest);
     memset(&m.cur.snap, 0, sizeof m.cur.snap);
@@ -1345,6 +1346,7 @@ static void atc_close(const struct atc_word *w, const int *thr, long long c)
     m.atc_result_pam4 = cfg->pam4;
     memcpy(m.atc_result_thr, result, sizeof result);
     m.atc_closes++;
+    m.atc_labelled_closes += w->labelled;
 
     /* a flagged word that arrived since the close drops the search */
     if (m.last_flag_arrival != NONE && m.last_flag_arrival > w->cycle) {
@@ -1380,6 +1382,8 @@ static void atc_slicer_word(struct atc_word *w, long long c)
         (w->flagged || m.atc_last_close == NONE || w->cycle >= m.atc_last_close + THR_LAG);
     if (eligible) {
         if (!hist_hold() && (!m.atc_open || w->flagged || w->labelled != m.atc_kind)) {
+            if (m.atc_open && !w->flagged)
+                m.atc_switches++;
             for (int i = 0; i < 3; i++) {
                 if (!word_active(cfg, i))
                     continue;
@@ -1429,6 +1433,7 @@ static void atc_slicer_word(struct atc_word *w, long long c)
         }
     }
     m.atc_symbols += m.p;
+    m.atc_counted_words++;
     m.atc_last_counted = c;
     if (m.atc_symbols >= (INT64_C(1) << cfg->atc_win))
         atc_close(w, thr, c);
@@ -2564,4 +2569,14 @@ void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cu
     *last = m.search_last;
     *tried = m.search_tried;
     *loads = m.search_loads;
+}
+
+void tme_model_atc_stats(long long *closes, long long *labelled_closes, long long *switches, long long *counted_words,
+                         int *kind)
+{
+    *closes = m.atc_closes;
+    *labelled_closes = m.atc_labelled_closes;
+    *switches = m.atc_switches;
+    *counted_words = m.atc_counted_words;
+    *kind = m.atc_open ? 1 + m.atc_kind : 0;
 }

@@ -28,6 +28,11 @@ void tme_model_train_state(int *locked, int *training, long long *locks, long lo
    point that last locked, points tried since the restart, the current point
    just before the latest lock load and loads since tme_model_init. */
 void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cur_at_lock, long long *loads);
+/* Threshold-control windows closed since tme_model_init, of them labelled,
+   windows left open for a word of the other kind, words counted, and the
+   open window now (0 none, 1 decision-directed, 2 labelled). */
+void tme_model_atc_stats(long long *closes, long long *labelled_closes, long long *switches, long long *counted_words,
+                         int *kind);
 
 /* WIENER PATH */
 /* Used by the model only. The record restarts with every rst_n. */

@@ -29,6 +29,9 @@ package tme_tb_pkg;
                                                      output longint locks, output longint losses,
                                                      output longint trained_words,
                                                      output longint errors, output longint bits);
+  import "DPI-C" function void tme_model_atc_stats(output longint closes, output longint labelled_closes,
+                                                   output longint switches, output longint counted_words,
+                                                   output int kind);
   import "DPI-C" function void tme_model_search_state(output int point, output int cur, output int last,
                                                       output int tried, output int cur_at_lock,
                                                       output longint loads);
@@ -902,6 +905,11 @@ package tme_tb_pkg;
     function void search_state(output int point, output int cur, output int last, output int tried,
                                output int cur_at_lock, output longint loads);
       tme_model_search_state(point, cur, last, tried, cur_at_lock, loads);
+    endfunction
+
+    function void atc_stats(output longint closes, output longint labelled_closes, output longint switches,
+                            output longint counted_words, output int kind);
+      tme_model_atc_stats(closes, labelled_closes, switches, counted_words, kind);
     endfunction
 
     // Latest window close and commit take as cycles, -1 when there was none.

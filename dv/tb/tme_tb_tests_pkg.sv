@@ -50,6 +50,7 @@ package tme_tb_tests_pkg;
         "step_change": step_change();
         "atc_flat": atc_flat();
         "atc_asym": atc_asym();
+        "atc_label_switch": atc_label_switch();
         "atc_empty": atc_empty();
         "atc_track": atc_track();
         "atc_approach": atc_approach();
@@ -765,7 +766,8 @@ package tme_tb_tests_pkg;
     // words when that is positive. A move beyond ATC.STEP fails, and so does an
     // inactive NRZ threshold that moves.
     task atc_windows(bit pam4, bit adapt, int win, int bin, int smooth, int step, int windows,
-                     int offset = 0, longint total_words = 0, longint lead_words = 0);
+                     int offset = 0, longint total_words = 0, longint lead_words = 0, bit label = 1'b1,
+                     bit dd = 1'b1);
       int thr[3];
       int start[3];
       int previous[3];
@@ -775,7 +777,7 @@ package tme_tb_tests_pkg;
       longint limit;
       bit done;
       env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, adapt, adapt, adapt, 1));
-      env.write_ok(REG_ATC, atc_value(win, bin, smooth, step));
+      env.write_ok(REG_ATC, atc_value(win, bin, smooth, step, label, dd));
       env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW);
       if (offset != 0) begin
         env.write_ok(REG_THR01, (((threshold_reset(1) + offset) & 'hFFFF) << 16) |
@@ -817,6 +819,10 @@ package tme_tb_tests_pkg;
             window_words.push_back(sb.words);
             read_thresholds(thr);
             thr_history.push_back(thr);
+            if (hist_reads()) begin
+              hist_check(limit);
+              last_cycle = sb.cycle;
+            end
             for (int i = 0; i < 3; i++) begin
               int move;
               move = thr[i] - previous[i];
@@ -852,6 +858,52 @@ package tme_tb_tests_pkg;
                  bins_apart(thr_history[w][2], ideal[2], bin));
       end
     endfunction
+
+    // HISTOGRAM READBACK
+    // +hist=1 reads the histogram after each window. The scoreboard checks every
+    // word against the model.
+    function bit hist_reads();
+      int value = 0;
+      void'($value$plusargs("hist=%d", value));
+      return value != 0;
+    endfunction
+
+    // Holds the bins after the open window, reads the status, the thresholds
+    // and levels of the last close and a draw of bins, and releases the hold.
+    task hist_check(longint limit, int bin_reads = 24);
+      int unsigned data;
+      longint start = sb.cycle;
+      env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
+      do begin
+        env.read(REG_HIST_CTRL, data);
+        if (sb.cycle - start > limit) begin
+          sb.fail($sformatf("HIST_CTRL.HELD not set in %0d cycles", limit));
+          break;
+        end
+      end while ((data & HIST_CTRL_HELD) == 0);
+      for (int i = 384; i < 392; i++) env.read(REG_HIST + 4 * i, data);
+      env.read(REG_HIST + 4 * 384, data);
+      if ((data & 1) == 0) sb.fail($sformatf("histogram status 0x%08h does not show held", data));
+      repeat (bin_reads) env.read(REG_HIST + 4 * rng.range(0, 383), data);
+      env.read(REG_HIST + 4 * rng.range(392, 511), data);
+      env.write_ok(REG_HIST_CTRL, 0);
+    endtask
+
+    // Every word of the histogram, read while held.
+    task hist_dump(longint limit);
+      int unsigned data;
+      longint start = sb.cycle;
+      env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
+      do begin
+        env.read(REG_HIST_CTRL, data);
+        if (sb.cycle - start > limit) begin
+          sb.fail($sformatf("HIST_CTRL.HELD not set in %0d cycles", limit));
+          break;
+        end
+      end while ((data & HIST_CTRL_HELD) == 0);
+      for (int i = 0; i < 512; i++) env.read(REG_HIST + 4 * i, data);
+      env.write_ok(REG_HIST_CTRL, 0);
+    endtask
 
     // Flat t_1 histogram and empty t_0 and t_2 histograms leave every threshold.
     task atc_flat();
@@ -968,33 +1020,54 @@ package tme_tb_tests_pkg;
       end
     endtask
 
-    // Acceptance: on the asymmetric record every threshold must be within two
-    // bins of the exhaustive error-count search over the record after eight
-    // windows. BIN 2 spans the 64 bins over exactly one level spacing (256 y
-    // units), so no histogram reaches a neighbouring valley. A window of 2^13
-    // symbols leaves about 2^11 per level, too few for single bins near a
-    // valley, so SMOOTH 2 averages over five bins. STEP 8 is the tolerance of
-    // two bins, so a noisy window cannot push a threshold out of it alone.
+    // Acceptance on an asymmetric record: after eight windows every threshold
+    // must be within two bins of the exhaustive error-count search over the
+    // record from the first window on. +mode=label counts only words labelled by
+    // the locked PRBS generator (TRAIN_EN clear, so adaptation runs on), and
+    // +mode=dd only decision-directed words. +win, +bin, +step and +smooth set ATC.
     task atc_asym();
-      int win = 13;
+      int win = 16;
       int bin = 2;
+      int step = 8;
+      int smooth = 1;
+      string mode = "label";
       int ideal[3];
       int distance;
       int misses = 0;
+      string miss_list = "";
       longint symbols;
+      longint first_symbol;
+      longint closes;
+      longint labelled_closes;
+      longint switches;
+      longint counted;
+      int kind;
+      void'($value$plusargs("win=%d", win));
+      void'($value$plusargs("bin=%d", bin));
+      void'($value$plusargs("step=%d", step));
+      void'($value$plusargs("smooth=%d", smooth));
+      void'($value$plusargs("mode=%s", mode));
       use_source("pam4");
       symbols = env.words.source.record_symbols;
+      $display("%s: %s windows of 2^%0d symbols, BIN %0d (%0d y units), STEP %0d y units (%0d bins), record of %0d symbols",
+               name, mode, win, bin, 1 << bin, step, step >> bin, symbols);
       if (record == "" || (longint'(1) << win) * 8 > symbols) begin
         sb.fail($sformatf("record of %0d symbols holds fewer than eight windows of 2^%0d", symbols, win));
         return;
       end
       sb.count_errors = 1'b1;
-      atc_windows(1'b1, 1'b1, win, bin, 2, 8, 8, 0, record_words());
+      first_symbol = 0;
+      atc_windows(1'b1, 1'b1, win, bin, smooth, step, 8, 0, record_words(), 0, mode == "label", mode != "label");
+      env.atc_stats(closes, labelled_closes, switches, counted, kind);
+      $display("%s: %0d windows closed in the model, %0d labelled, %0d words counted", name, closes, labelled_closes,
+               counted);
+      if (mode == "label" && labelled_closes != closes) sb.fail("a window without labels closed in labelled mode");
+      if (mode != "label" && labelled_closes != 0) sb.fail("a labelled window closed in decision-directed mode");
       if (thr_history.size() < 8) return;
       if (window_words[7] > record_words()) begin
         sb.fail($sformatf("the eighth window closed after word %0d, past the record", window_words[7]));
       end
-      env.ideal_thresholds(0, ideal);
+      env.ideal_thresholds(first_symbol, ideal);
       print_distances(bin, ideal);
       print_decisions();
       for (int i = 0; i < 3; i++) begin
@@ -1003,10 +1076,86 @@ package tme_tb_tests_pkg;
                  thr_history[7][i], ideal[i], distance);
         if (distance > 2) begin
           misses++;
-          $display("%s: miss t_%0d by %0d bins (%0d y units)", name, i, distance, thr_history[7][i] - ideal[i]);
+          miss_list = {miss_list, $sformatf(" t_%0d by %0d bins (%0d y units);", i, distance, thr_history[7][i] - ideal[i])};
         end
       end
-      if (misses > 0) sb.fail($sformatf("%0d of 3 thresholds more than two bins from the ideal", misses));
+      $display("%s: misses:%s", name, (misses > 0) ? miss_list : " none");
+      if (misses > 0) sb.fail($sformatf("%0d of 3 thresholds more than two bins from the ideal after 8 windows of 2^%0d (%s, STEP %0d)",
+                                        misses, win, mode, step));
+    endtask
+
+    // The label source changes in the middle of a window: a burst loses the PRBS
+    // lock, so the words after it carry no label, and the relock brings the
+    // labels back. With ATC.DD set a word of the other kind opens a new window
+    // each time, and with it clear the unlabelled words pass uncounted and the
+    // labelled window stays open across the gap.
+    task atc_label_switch();
+      int dd = 1;
+      int thr[3];
+      longint closes;
+      longint labelled_closes;
+      longint switches;
+      longint counted;
+      longint counted_before;
+      int kind;
+      int kind_before;
+      longint losses_before;
+      bit locked;
+      void'($value$plusargs("dd=%d", dd));
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      env.write_ok(REG_RELOCK, relock_value(4, 50));
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
+      env.write_ok(REG_ATC, atc_value(12, 2, 1, 8, 1, dd));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW | IRQ_LOCK | IRQ_LOCK_LOST);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(2400));
+        begin
+          env.wait_not_pending();
+          wait_locked(1500);
+          // a labelled window well under way
+          do begin
+            env.cycles(1);
+            env.atc_stats(closes, labelled_closes, switches, counted, kind);
+          end while (!traffic_done && !(kind == 2 && labelled_closes >= 1));
+          wait_words(sb.words + rng.range(20, 80));
+          env.atc_stats(closes, labelled_closes, switches, counted_before, kind_before);
+          train_update();
+          losses_before = train_losses;
+          env.words.corrupt_symbol = rng.range(0, prm.p - 1);
+          env.words.corrupt_count = rng.range(8 * prm.p, 10 * prm.p);
+          env.words.corrupt_word = env.words.words_driven + 2;
+          $display("%s: %0d samples forced from symbol %0d of word %0d, labelled window open (%0d)", name,
+                   env.words.corrupt_count, env.words.corrupt_symbol, env.words.corrupt_word, kind_before);
+          while (train_losses == losses_before && !traffic_done) begin
+            env.cycles(1);
+            train_update();
+          end
+          env.cycles(40);
+          env.atc_stats(closes, labelled_closes, switches, counted, kind);
+          $display("%s: after the loss: window kind %0d, %0d switches", name, kind, switches);
+          if (dd != 0 && kind != 1) sb.fail("no decision-directed window after the loss of the labels");
+          if (dd == 0 && kind != 2) sb.fail("the labelled window did not stay open across the gap");
+          read_thresholds(thr);
+          wait_locked(600);
+          env.cycles(40);
+          env.atc_stats(closes, labelled_closes, switches, counted, kind);
+          $display("%s: after the relock: window kind %0d, %0d switches", name, kind, switches);
+          if (kind != 2) sb.fail("no labelled window after the relock");
+          if (hist_reads()) hist_dump(20000);
+          wait_words(sb.words + 300);
+          read_thresholds(thr);
+        end
+      join
+      env.drain();
+      env.atc_stats(closes, labelled_closes, switches, counted, kind);
+      train_report();
+      $display("%s: %0d windows, %0d labelled, %0d opened for a word of the other kind, ATC.DD %0d", name, closes,
+               labelled_closes, switches, dd);
+      if (train_losses == 0 || train_locks < 2) sb.fail("the label source did not change twice");
+      if (dd != 0 && switches < 2) sb.fail($sformatf("%0d kind changes inside a window, two expected", switches));
+      if (dd == 0 && switches != 0) sb.fail("a window of the other kind opened with ATC.DD clear");
     endtask
 
     // Commits at a drawn distance after a window close cover the three cases:
@@ -1045,27 +1194,23 @@ package tme_tb_tests_pkg;
             if (rng.chance(30)) env.write_ok(REG_ATC, atc_value(12, rng.range(1, 2), rng.range(0, 2), rng.range(4, 16)));
             bits = COMMIT_GO | (rng.chance(40) ? COMMIT_RELOAD_LVL : 0);
 
-            if (rng.chance(25)) begin
-              env.cycles(rng.range(20, 60));
-              env.atc_times(closed, taken, open);
-              env.bus.transfer(1'b1, REG_COMMIT, bits, 'hF, rdata, err, 0);
-              env.wait_not_pending();
-              if (open) mid_window++;
-            end else begin
-              do begin
-                env.cycles(1);
-                env.atc_times(closed, taken, open);
-              end while (closed == seen);
-              seen = closed;
-              env.cycles(rng.range(0, 30));
-              env.bus.transfer(1'b1, REG_COMMIT, bits, 'hF, rdata, err, 0);
-              env.wait_not_pending();
-              env.atc_times(closed, taken, open);
-              distance = taken - seen;
+            // The model decides a close when the word reaches the slicer, so the
+            // distance is taken from the latest close before the commit, read
+            // once that word has passed the slicer.
+            env.cycles(rng.range(0, 80));
+            env.atc_times(closed, taken, open);
+            env.bus.transfer(1'b1, REG_COMMIT, bits, 'hF, rdata, err, 0);
+            env.wait_not_pending();
+            if (open) mid_window++;
+            env.cycles(24);
+            env.atc_times(closed, taken, open);
+            if (closed >= 0 && closed < taken && closed > seen) begin
+              distance = taken - closed;
               if (distance <= 22) dropped++;
               else if (distance < 30) skip_period++;
               else later++;
             end
+            seen = taken;
             if (err) sb.fail("commit refused");
             if (rng.chance(50)) read_thresholds(thr);
           end
