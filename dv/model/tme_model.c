@@ -518,8 +518,7 @@ static void build_reset_image(void)
     img[reg_index(TME_EDC_LOS_ASSERT_OFFSET)] = PLACE(16, TME_EDC_LOS_ASSERT_COUNT);
     img[reg_index(TME_EDC_LOS_DEASSERT_OFFSET)] = PLACE(64, TME_EDC_LOS_DEASSERT_COUNT);
     img[reg_index(TME_EDC_ATC_OFFSET)] = PLACE(16, TME_EDC_ATC_WIN) | PLACE(2, TME_EDC_ATC_BIN) |
-        PLACE(1, TME_EDC_ATC_SMOOTH) | PLACE(8, TME_EDC_ATC_STEP) | PLACE(1, TME_EDC_ATC_LABEL) |
-        PLACE(1, TME_EDC_ATC_DD);
+        PLACE(1, TME_EDC_ATC_SMOOTH) | PLACE(8, TME_EDC_ATC_STEP);
     img[reg_index(TME_EDC_COEF_INIT_OFFSET(cursor))] = place_signed(1 << m.cf, TME_EDC_COEF_INIT_VALUE_MASK,
         TME_EDC_COEF_INIT_VALUE_SHIFT);
     img[reg_index(TME_EDC_TRAIN_OFFSET)] = PLACE(1, TME_EDC_TRAIN_HOLD) | PLACE(64, TME_EDC_TRAIN_LOCK_RUN) |
@@ -598,8 +597,8 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     cfg->atc_bin = FIELD(atc, TME_EDC_ATC_BIN);
     cfg->atc_smooth = FIELD(atc, TME_EDC_ATC_SMOOTH);
     cfg->atc_step = FIELD(atc, TME_EDC_ATC_STEP);
-    cfg->atc_label = FIELD(atc, TME_EDC_ATC_LABEL);
-    cfg->atc_dd = FIELD(atc, TME_EDC_ATC_DD);
+    cfg->atc_label = !FIELD(atc, TME_EDC_ATC_NO_LABEL);
+    cfg->atc_dd = !FIELD(atc, TME_EDC_ATC_LABEL_ONLY);
     cfg->atc_margin = FIELD(img[reg_index(TME_EDC_ATC_MARGIN_OFFSET)], TME_EDC_ATC_MARGIN);
     for (int j = 0; j < m.ntaps; j++)
         cfg->coef_init[j] = (int)field_signed(img[reg_index(TME_EDC_COEF_INIT_OFFSET(j))],
@@ -737,7 +736,7 @@ static uint32_t defined_bits(unsigned addr)
         return TME_EDC_LOS_DEASSERT_COUNT_MASK;
     case TME_EDC_ATC_OFFSET:
         return TME_EDC_ATC_WIN_MASK | TME_EDC_ATC_BIN_MASK | TME_EDC_ATC_SMOOTH_MASK | TME_EDC_ATC_STEP_MASK |
-            TME_EDC_ATC_LABEL_MASK | TME_EDC_ATC_DD_MASK;
+            TME_EDC_ATC_NO_LABEL_MASK | TME_EDC_ATC_LABEL_ONLY_MASK;
     case TME_EDC_ATC_MARGIN_OFFSET:
         return TME_EDC_ATC_MARGIN_MASK;
     case TME_EDC_TRAIN_OFFSET:

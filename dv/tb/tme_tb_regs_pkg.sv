@@ -102,7 +102,7 @@ package tme_tb_regs_pkg;
 
   function automatic int unsigned atc_value(int win, int bin, int smooth, int step, bit label = 1'b1,
                                             bit dd = 1'b1);
-    return win | (bin << 8) | (smooth << 12) | (step << 16) | (int'(label) << 24) | (int'(dd) << 25);
+    return win | (bin << 8) | (smooth << 12) | (step << 16) | (int'(!label) << 24) | (int'(!dd) << 25);
   endfunction
 
   function automatic int unsigned train_value(bit enable, bit hold, int lock_run, int words);
