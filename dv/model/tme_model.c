@@ -1293,7 +1293,7 @@ static int edge_search(const struct config *cfg, int i, const int *thr, const in
     int hi = cfg->pam4 ? i + 1 : 3;
     int width = 1 << cfg->atc_bin;
     int64_t estimate = 0, best_value = 0;
-    int best = -1;
+    int first = -1, last = -1, best;
     int64_t move;
 
     if (!m.occupied[i])
@@ -1304,17 +1304,23 @@ static int edge_search(const struct config *cfg, int i, const int *thr, const in
         if (e == BIN_COUNT / 2)
             value -= cfg->atc_margin;
         if (edge > level[lo] && edge < level[hi]) {
-            int distance = abs(e - BIN_COUNT / 2);
-            int best_distance = abs(best - BIN_COUNT / 2);
-            if (best < 0 || value < best_value || (value == best_value && distance < best_distance)) {
-                best = e;
+            if (first < 0 || value < best_value) {
+                first = e;
+                last = e;
                 best_value = value;
+            } else if (value == best_value) {
+                last = e;
             }
         }
         estimate += (int64_t)m.above[i][e] - (int64_t)m.below[i][e];
     }
-    if (best < 0)
+    if (first < 0)
         return thr[i];
+
+    /* middle of the first and last lowest edge, an odd sum rounded toward 32 */
+    best = (first + last) / 2;
+    if ((first + last) % 2 != 0 && abs(best + 1 - BIN_COUNT / 2) < abs(best - BIN_COUNT / 2))
+        best++;
     move = (int64_t)(best - BIN_COUNT / 2) * width;
     if (move > cfg->atc_step)
         move = cfg->atc_step;

@@ -905,7 +905,11 @@ package tme_tb_tests_pkg;
       env.write_ok(REG_HIST_CTRL, 0);
     endtask
 
-    // Flat t_1 histogram and empty t_0 and t_2 histograms leave every threshold.
+    // Flat histogram around t_1. Its mirrored arrays are empty except one bin,
+    // so the error estimate is flat over the edges between L_1 and L_2 and its
+    // middle is the current threshold, which must stay. The mirrored estimates
+    // of t_0 and t_2 see one side of the pattern only and move as the model
+    // says, which the scoreboard checks at every read.
     task atc_flat();
       int unsigned values[$];
       int unsigned data;
@@ -936,8 +940,8 @@ package tme_tb_tests_pkg;
       checkpoint(values);
       $display("%s: %0d windows seen, thresholds 0x%08h 0x%08h", name, windows, values[3], values[4]);
       if (windows < 3) sb.fail($sformatf("only %0d threshold windows closed", windows));
-      if (values[3] != reset_field(REG_THR01) || values[4] != reset_field(REG_THR2)) begin
-        sb.fail("a flat or empty histogram moved a threshold");
+      if (high_field(values[3]) != high_field(reset_field(REG_THR01))) begin
+        sb.fail($sformatf("the flat estimate moved t_1 to %0d", high_field(values[3])));
       end
     endtask
 
