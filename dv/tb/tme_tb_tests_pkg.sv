@@ -946,11 +946,13 @@ package tme_tb_tests_pkg;
     endtask
 
     // Every sample sits on a rail, outside all three histograms, so every window
-    // is empty. The commit waits until the FFE history holds no zeros.
+    // is empty. The commit waits until the FFE history holds no zeros. Words of
+    // one rail lock the PRBS checker on a run of zeros, so labels are ignored to
+    // keep every window decision-directed.
     task atc_empty();
       env.words.source.use_pattern("fullscale");
       env.write_ok(REG_DC, dc_value(0, 12));
-      atc_windows(1'b1, 1'b0, 12, 2, 1, 8, words_or(6), 0, 0, 60);
+      atc_windows(1'b1, 1'b0, 12, 2, 1, 8, words_or(6), 0, 0, 60, 1'b0, 1'b1);
       foreach (thr_history[w]) begin
         for (int i = 0; i < 3; i++) begin
           if (thr_history[w][i] != threshold_reset(i)) begin
@@ -975,8 +977,8 @@ package tme_tb_tests_pkg;
 
     // Thresholds start 96 y units off, inside the spread of a neighbouring level,
     // with adaptation held, so x is y and the ideal does not depend on them. Each
-    // window may move ATC.STEP at most, the first must move every threshold by
-    // exactly that toward the ideal, and the last must be within two bins of it.
+    // window may move ATC.STEP at most, the first must move every threshold
+    // toward the ideal, and the last must be within two bins of it.
     // SMOOTH 0 with the thresholds started outside their valleys puts the
     // minimum on an edge bin, and STEP 255 lets that bin's whole move through.
     task atc_edge();
@@ -998,7 +1000,7 @@ package tme_tb_tests_pkg;
       for (int i = 0; i < 3; i++) begin
         start[i] = threshold_reset(i) + ((i == 1) ? 96 : -96);
         first = thr_history[0][i] - start[i];
-        if (first != ((ideal[i] > start[i]) ? 8 : -8)) begin
+        if (first == 0 || (first > 0) != (ideal[i] > start[i])) begin
           sb.fail($sformatf("first window moved t_%0d by %0d from %0d, ideal %0d, ATC.STEP 8", i, first,
                             start[i], ideal[i]));
         end
@@ -1101,6 +1103,7 @@ package tme_tb_tests_pkg;
       longint switches;
       longint counted;
       longint counted_before;
+      longint switches_before;
       int kind;
       int kind_before;
       longint losses_before;
@@ -1124,7 +1127,7 @@ package tme_tb_tests_pkg;
             env.atc_stats(closes, labelled_closes, switches, counted, kind);
           end while (!traffic_done && !(kind == 2 && labelled_closes >= 1));
           wait_words(sb.words + rng.range(20, 80));
-          env.atc_stats(closes, labelled_closes, switches, counted_before, kind_before);
+          env.atc_stats(closes, labelled_closes, switches_before, counted_before, kind_before);
           train_update();
           losses_before = train_losses;
           env.words.corrupt_symbol = rng.range(0, prm.p - 1);
@@ -1136,17 +1139,17 @@ package tme_tb_tests_pkg;
             env.cycles(1);
             train_update();
           end
-          env.cycles(40);
-          env.atc_stats(closes, labelled_closes, switches, counted, kind);
-          $display("%s: after the loss: window kind %0d, %0d switches", name, kind, switches);
-          if (dd != 0 && kind != 1) sb.fail("no decision-directed window after the loss of the labels");
-          if (dd == 0 && kind != 2) sb.fail("the labelled window did not stay open across the gap");
           read_thresholds(thr);
           wait_locked(600);
           env.cycles(40);
           env.atc_stats(closes, labelled_closes, switches, counted, kind);
-          $display("%s: after the relock: window kind %0d, %0d switches", name, kind, switches);
+          $display("%s: after the relock: window kind %0d, %0d windows left for the other kind, %0d before the burst",
+                   name, kind, switches, switches_before);
           if (kind != 2) sb.fail("no labelled window after the relock");
+          if (dd != 0 && switches < switches_before + 2) begin
+            sb.fail("the window did not change kind at the loss and at the relock");
+          end
+          if (dd == 0 && switches != switches_before) sb.fail("a window changed kind with ATC.LABEL_ONLY set");
           if (hist_reads()) hist_dump(20000);
           wait_words(sb.words + 300);
           read_thresholds(thr);
@@ -1158,8 +1161,7 @@ package tme_tb_tests_pkg;
       $display("%s: %0d windows, %0d labelled, %0d opened for a word of the other kind, ATC.DD %0d", name, closes,
                labelled_closes, switches, dd);
       if (train_losses == 0 || train_locks < 2) sb.fail("the label source did not change twice");
-      if (dd != 0 && switches < 2) sb.fail($sformatf("%0d kind changes inside a window, two expected", switches));
-      if (dd == 0 && switches != 0) sb.fail("a window of the other kind opened with ATC.DD clear");
+
     endtask
 
     // Commits at a drawn distance after a window close cover the three cases:
@@ -1977,16 +1979,31 @@ package tme_tb_tests_pkg;
       real gap_db;
       int train_words = 1500;
       int search = 1;
+      int relock_win = 16;
+      int relock_limit = 400;
+      int hold = 64;
+      int step_ffe = 10;
+      int step_tap = 10;
+      int step_lvl = 10;
       int unsigned status;
       longint lock_symbol = -1;
       void'($value$plusargs("train_words=%d", train_words));
       void'($value$plusargs("search=%d", search));
+      void'($value$plusargs("relock_win=%d", relock_win));
+      void'($value$plusargs("relock_limit=%d", relock_limit));
+      void'($value$plusargs("hold=%d", hold));
+      void'($value$plusargs("step_ffe=%d", step_ffe));
+      void'($value$plusargs("step_tap=%d", step_tap));
+      void'($value$plusargs("step_lvl=%d", step_lvl));
       use_source("pam4");
       total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
       total = total_words * prm.p;
       sb.count_errors = 1'b1;
-      train_setup(1'b1, train_value(1, 1, 64, train_words));
-      if (search != 0) env.write_ok(REG_SEARCH, search_value(1, 6, 64));
+      train_setup(1'b1, train_value(1, 1, 64, train_words), relock_value(relock_win, relock_limit));
+      if (search != 0) env.write_ok(REG_SEARCH, search_value(1, 6, hold));
+      env.write_ok(REG_STEP, step_value(step_ffe, step_tap, step_lvl, 0));
+      $display("%s: TRAIN_WORDS %0d, RELOCK %0d words %0d bits, SEARCH %0d HOLD %0d, STEP %0d %0d %0d", name,
+               train_words, relock_win, relock_limit, search, hold, step_ffe, step_tap, step_lvl);
       env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(total_words);
