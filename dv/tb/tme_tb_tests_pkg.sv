@@ -2586,7 +2586,8 @@ package tme_tb_tests_pkg;
       if (!err) sb.fail("a table write while a commit is pending was accepted");
       env.write_err(REG_SEARCH, search_value(1, 3, 100), 'hF, err);
       if (!err) sb.fail("a SEARCH write while a commit is pending was accepted");
-      env.wait_not_pending();
+
+      // no word comes, so rst_n cancels the pending commit
 
       env.adc.rst_n = 1'b0;
       env.cycles(4);
