@@ -81,6 +81,26 @@ Tests
      - ``regs_reset``, ``regs_access``, ``regs_pending``
      - reset values, read and write, byte strobes, illegal values, unmapped
        addresses, shadow writes and GO while a commit is pending
+   * - start-point search
+     - ``search_last_point``, ``search_none``, ``search_short_hold``,
+       ``search_relock``, ``search_commit``, ``search_reset_datapath``,
+       ``search_reset_register``, ``search_thresholds``, ``search_regs``,
+       ``converge_d1_train``, ``converge_d1_train_b``, ``converge_d075_train``
+     - a lock at the last point only, no lock at all with the search wrapping
+       and adaptation held, the shortest hold where the lock run ends after
+       the next load, relock from the last locked point, commits and each
+       reset in mid-search with an access in the first cycle after it,
+       thresholds between their levels, and convergence from the reset table
+       at 0.75 and one symbol (long suite)
+   * - threshold acceptance and labels
+     - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
+       ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
+       ``atc_label_switch``, ``atc_label_gap``, ``atc_hist_asym``,
+       ``atc_hist_dd``, ``atc_hist_label_switch``
+     - eight windows of 2^16 symbols on three asymmetric records in labelled
+       and in decision-directed mode against the exhaustive error-count
+       search, the label source lost and regained in mid-window with and
+       without decision-directed windows, and the histogram readback
 
 Every test runs with random valid gaps. The parameter matrix covers P = 8, 16,
 100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,
