@@ -2493,9 +2493,10 @@ package tme_tb_tests_pkg;
     endtask
 
     // Threshold control during and after a search from the reset table on a
-    // record that locks only at a later point. Every window result read must
-    // keep the thresholds ordered, at least one bin apart and strictly between
-    // the level targets of the same snapshot.
+    // record that locks only at a later point. t_2 starts above L_3, so the
+    // first window result must clamp it. Every snapshot after the first window
+    // must keep the thresholds ordered, at least one bin apart and strictly
+    // between the level targets of the same snapshot.
     task search_thresholds();
       int unsigned values[$];
       int unsigned status;
@@ -2511,14 +2512,19 @@ package tme_tb_tests_pkg;
       env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
       env.write_ok(REG_ATC, atc_value(12, 2, 1, 8));
       env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW | IRQ_LOCK);
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      env.write_ok(REG_THR2, pair_value(scaled(400, prm.adc_w), 0));
+      env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_LVL);
       fork
         play_words(words_or(2600));
         begin
           env.wait_not_pending();
           search_until_locked(2000, locked, cur_at_lock, last_at_lock);
+          do begin
+            env.cycles(10);
+            env.read(REG_IRQ_STATUS, irq);
+          end while (!traffic_done && (irq & IRQ_WINDOW) == 0);
+          env.cycles(2);
           while (!traffic_done) begin
-            env.cycles(rng.range(20, 120));
             checkpoint(values);
             level[0] = low_field(values[1]);
             level[1] = high_field(values[1]);
@@ -2534,6 +2540,7 @@ package tme_tb_tests_pkg;
             if (thr[1] - thr[0] < 4 || thr[2] - thr[1] < 4) begin
               sb.fail($sformatf("thresholds %0d %0d %0d closer than one bin", thr[0], thr[1], thr[2]));
             end
+            env.cycles(rng.range(20, 120));
           end
         end
       join
