@@ -903,6 +903,41 @@ static void test_training_registers(void)
     rst_n = 1;
 }
 
+/* START-POINT SEARCH REGISTERS */
+static uint32_t search_value(int enable, int points, int hold)
+{
+    return (uint32_t)enable | (uint32_t)points << 8 | (uint32_t)hold << 16;
+}
+
+static void test_search_registers(void)
+{
+    uint32_t value;
+    int hold_min = 26 + (64 + P - 1) / P;
+
+    start();
+    check(read_reg(0x078, &value) == 0 && value == search_value(0, 6, 64), "search regs: SEARCH reset");
+    check(read_reg(0x400 + 16 * 5, &value) == 0 && value == ((uint32_t)(-166 & 0xFFFF) << 16 | (uint32_t)(-57 & 0xFFFF)),
+          "search regs: entry 5 A reset");
+    check(read_reg(0x400 + 16 * 5 + 8, &value) == 0 && value == (432u << 16 | (uint32_t)(-30 & 0xFFFF)),
+          "search regs: entry 5 C reset");
+    check(read_reg(0x400 + 16 * 7 + 4, &value) == 0 && value == 1024u, "search regs: entry 7 repeats entry 0");
+    check(read_reg(0x40C, &value) == 1, "search regs: 0x40C unmapped");
+    check(read_reg(0x480, &value) == 1, "search regs: 0x480 unmapped");
+    check(write_reg(0x078, search_value(1, 6, hold_min - 1), 0xF) == 1, "search regs: HOLD below HOLD_MIN refused");
+    check(write_reg(0x078, search_value(1, 9, 64), 0xF) == 1, "search regs: POINTS 9 refused");
+    check(write_reg(0x078, search_value(1, 0, 64), 0xF) == 1, "search regs: POINTS 0 refused");
+    check(write_reg(0x078, search_value(1, 8, hold_min), 0xF) == 0, "search regs: HOLD at HOLD_MIN");
+    check(write_reg(TME_EDC_TRAIN_OFFSET, 1u | 2u | (64u + P) << 8, 0xF) == 1,
+          "search regs: LOCK_RUN that raises HOLD_MIN above HOLD refused");
+    check(write_reg(0x400 + 8, 512u << 16, 0xF) == 1, "search regs: DFE tap 512 refused");
+    check(write_reg(0x400 + 8, (uint32_t)(-512 & 0xFFFF) << 16 | (uint32_t)(-2048 & 0xFFFF), 0xF) == 0,
+          "search regs: most negative tap and coefficient");
+    check(read_reg(0x308, &value) == 0 && value == 0, "search regs: SEARCH_STATUS zero before a word");
+    rst_n = 0;
+    check(read_reg(0x308, &value) == 1 && value == 0, "search regs: SEARCH_STATUS refused during rst_n");
+    rst_n = 1;
+}
+
 int main(void)
 {
     test_pam4_decode();
@@ -919,6 +954,7 @@ int main(void)
     test_prbs_nrz();
     test_prbs_delay_one();
     test_training();
+    test_search_registers();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
