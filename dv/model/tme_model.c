@@ -59,6 +59,7 @@
 #define TME_EDC_STATUS_HIST_HELD_MASK    0x00000400u
 #endif
 #define HIST_INDEXES 512
+#define ATC_MEAN_LAG 5      /* words from t_j + 22 at the slicer take the new level means */
 #define AT_HIST_LAND 4      /* readback change after the word reaches the slicer */
 #define ATC_QUEUE 64
 #define SEARCH_ENTRIES 8
@@ -333,6 +334,8 @@ struct atc_word {
     int64_t x[MAX_P];
     int8_t d[MAX_P];
     int8_t label[MAX_P];
+    int8_t adapt_symbol[MAX_P];  /* as sent to adaptation, filled when resolved */
+    int32_t adapt_error[MAX_P];
 };
 
 struct hist_image {
@@ -404,6 +407,10 @@ static struct {
     long long atc_closes, atc_labelled_closes, atc_switches, atc_counted_words;
     long long last_flag_arrival;
     int atc_close_valid, atc_close_thr[3], atc_close_level[4];
+    int64_t level_error_sum[4];   /* S_l of the open window */
+    int level_mean[4];            /* D_l in use */
+    int level_mean_next[4];
+    long long level_mean_from;    /* arrival cycle of the first word that uses level_mean_next */
     struct atc_word atc_queue[ATC_QUEUE];
     int atc_queue_head, atc_queue_count;
     uint32_t hist_live[HIST_INDEXES];
@@ -940,6 +947,9 @@ static void datapath_reset(void)
     m.atc_last_counted = NONE;
     m.last_flag_arrival = NONE;
     m.atc_close_valid = 0;
+    memset(m.level_error_sum, 0, sizeof m.level_error_sum);
+    memset(m.level_mean, 0, sizeof m.level_mean);
+    m.level_mean_from = NONE;
     m.atc_queue_head = 0;
     m.atc_queue_count = 0;
     memset(m.hist_live, 0, sizeof m.hist_live);
@@ -1337,6 +1347,12 @@ static void atc_close(const struct atc_word *w, const int *thr, long long c)
     memcpy(m.atc_close_thr, thr, sizeof m.atc_close_thr);
     memcpy(m.atc_close_level, w->level, sizeof m.atc_close_level);
     m.atc_close_valid = 1;
+
+    /* level means for the words from t_j + 22 at the slicer */
+    for (int l = 0; l < 4; l++)
+        m.level_mean_next[l] = (int)saturate(floor_shift(m.level_error_sum[l], cfg->atc_win - (cfg->pam4 ? 2 : 1)),
+            m.y_w);
+    m.level_mean_from = w->cycle + ATC_MEAN_LAG;
     for (int i = 0; i < 3; i++)
         result[i] = word_active(cfg, i) ? edge_search(cfg, i, thr, w->level) : thr[i];
     if (cfg->pam4 && (result[1] - result[0] < (1 << cfg->atc_bin) || result[2] - result[1] < (1 << cfg->atc_bin)))
@@ -1375,9 +1391,16 @@ static void atc_slicer_word(struct atc_word *w, long long c)
     const int *thr = w->flagged && w->reload_thr ? cfg->thr : m.slicer_thr;
     int bin = cfg->atc_bin;
     int eligible, counted = 0;
+    int centre[4];
 
     if (!w->resolved)
         abort();
+    if (m.level_mean_from != NONE && w->cycle >= m.level_mean_from) {
+        memcpy(m.level_mean, m.level_mean_next, sizeof m.level_mean);
+        m.level_mean_from = NONE;
+    }
+    for (int l = 0; l < 4; l++)
+        centre[l] = (int)saturate((int64_t)w->level[l] - m.level_mean[l], m.y_w);
     m.atc_open_before = m.atc_open;
     if (w->flagged) {
         m.atc_open = 0;
@@ -1397,6 +1420,7 @@ static void atc_slicer_word(struct atc_word *w, long long c)
                 m.occupied[i] = 0;
             }
             m.atc_symbols = 0;
+            memset(m.level_error_sum, 0, sizeof m.level_error_sum);
             m.atc_open = 1;
             m.atc_kind = w->labelled;
             m.atc_opened_labelled = w->labelled;
@@ -1424,10 +1448,10 @@ static void atc_slicer_word(struct atc_word *w, long long c)
                 offset = x - thr[i];
                 array = w->label[k] > i ? m.above[i] : m.below[i];
             } else if (w->d[k] == lo) {
-                offset = 2 * (int64_t)w->level[lo] - thr[i] - x;
+                offset = 2 * (int64_t)centre[lo] - thr[i] - x;
                 array = m.below[i];
             } else if (w->d[k] == hi) {
-                offset = 2 * (int64_t)w->level[hi] - thr[i] - x;
+                offset = 2 * (int64_t)centre[hi] - thr[i] - x;
                 array = m.above[i];
             } else {
                 continue;
@@ -1437,6 +1461,8 @@ static void atc_slicer_word(struct atc_word *w, long long c)
                 array[b]++;
         }
     }
+    for (int k = 0; k < m.p; k++)
+        m.level_error_sum[w->adapt_symbol[k]] += w->adapt_error[k];
     m.atc_symbols += m.p;
     m.atc_counted_words++;
     m.atc_last_counted = c;
@@ -1910,8 +1936,16 @@ static void resolve_words(long long now)
             change->value = (uint32_t)(w->point & 7) | (uint32_t)(m.search_last & 7) << 4 |
                 (uint32_t)m.search_tried << 8 | (uint32_t)search << 16 | (uint32_t)w->locked_after << 17;
         }
-        m.atc_queue[w->atc_slot].held = training && cfg->hold && !w->uses_ref;
-        m.atc_queue[w->atc_slot].resolved = 1;
+        {
+            struct atc_word *slot = &m.atc_queue[w->atc_slot];
+            int trained = training && w->uses_ref;
+            slot->held = training && cfg->hold && !w->uses_ref;
+            for (int p = 0; p < m.p; p++) {
+                slot->adapt_symbol[p] = (int8_t)(trained ? w->ref_symbol[p] : w->decision[p]);
+                slot->adapt_error[p] = (int32_t)(trained ? w->ref_error[p] : w->error[p]);
+            }
+            slot->resolved = 1;
+        }
 
         if (w->flagged)
             owner_epoch_start(cfg, w->reload_ffe, w->reload_lvl);
