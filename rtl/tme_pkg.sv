@@ -93,6 +93,7 @@ package tme_pkg;
     logic [30:0] prbs_poly;
     logic [15:0] relock_win;
     logic [15:0] relock_limit;
+    logic [15:0][FIELD_W-1:0] table_init;  // MLSE table, entry 4*i+j
   } cfg_t;
 
   // DERIVED SIZES
@@ -153,6 +154,9 @@ package tme_pkg;
     cfg.prbs_poly = 31'h4800_0000;
     cfg.relock_win = 16'd16;
     cfg.relock_limit = 16'd400;
+    for (int entry = 0; entry < 16; entry++) begin
+      cfg.table_init[entry] = cfg.level[entry%4];
+    end
     return cfg;
   endfunction
 
