@@ -38,3 +38,11 @@ SYNTH = gatesyn --top tme_edc $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIB
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/tme_edc.sdc --same-polarity \
   $(foreach unit,$(SYNTH_UNITS),--keep $(unit)) \
   --stat $(3)/cells.txt -o $(3)/tme_edc.v $(2) -F $(1) > $(3)/synth.log 2>&1
+# One unit alone: $(1) top, $(2) file list from the project folder, $(3) parameters,
+# $(4) output folder, $(5) constraints, $(6) modules kept for the cell report
+SYNTH_UNIT = gatesyn --top $(1) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
+  -D TME_USE_MACROS \
+  --threads $(SYNTH_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+  --dont-use 'SDF*' --dont-use 'ICG*' --sdc $(5) --same-polarity \
+  $(foreach unit,$(6),--keep $(unit)) \
+  --stat $(4)/cells.txt -o $(4)/$(1).v $(3) -f $(2) > $(4)/synth.log 2>&1
