@@ -12,7 +12,7 @@ LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
 
-.PHONY: all ci tools-check lint elab formal synth mutants test-units clean
+.PHONY: all ci tools-check lint elab formal synth mutants test-units clean lint-mlse-unit synth-mlse-unit
 
 all: lint test elab
 
@@ -60,6 +60,9 @@ test-units:
 	$(call SIM_UNIT,tb_tme_slicer_valley,rtl/tme_pkg.sv rtl/tme_slicer_valley.sv dv/tb/tb_tme_slicer_valley.sv) \
 	  > $(BUILD_DIR)/units/slicer_valley.log 2>&1 || { tail -20 $(BUILD_DIR)/units/slicer_valley.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/slicer_valley.log
+	$(call SIM_UNIT,tb_tme_mlse,-f dv/tb/tb_tme_mlse.f) \
+	  > $(BUILD_DIR)/units/mlse.log 2>&1 || { tail -20 $(BUILD_DIR)/units/mlse.log; exit 1; }
+	@tail -1 $(BUILD_DIR)/units/mlse.log
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants.tsv, each run on a copy of rtl/.
@@ -83,6 +86,28 @@ synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	$(call SYNTH,$(DFE_LIST),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*)
 	@grep -h "FLOW-040" $(BUILD_DIR)/synth/$*/synth.log || (echo "synth-$*: no timing summary in the log"; exit 1)
+
+# MLSE DETECTOR ALONE
+# The detector has interface ports, so a flat shell is the top for lint and synthesis.
+MLSE_UNIT_LIST := dv/lint/tme_mlse_flat.f
+MLSE_UNIT_CONFIGS := P=8,MLSE_BLOCK=4 P=100,MLSE_BLOCK=50 \
+  P=16,MLSE_BLOCK=2,MLSE_ACQ=1,MLSE_TB=32,ADC_W=6
+
+lint-mlse-unit:
+	@set -e; for cfg in $(MLSE_UNIT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "lint verilator $$cfg"; \
+	  verilator --lint-only -Wall --top-module tme_mlse_flat $$args dv/lint/tme_mlse_flat.vlt \
+	    -f $(MLSE_UNIT_LIST); \
+	  echo "lint slang $$cfg"; \
+	  slang --top tme_mlse_flat -Werror $$args -f $(MLSE_UNIT_LIST) > /dev/null; \
+	done
+	@echo "lint-mlse-unit: passed"
+
+synth-mlse-unit:
+	@mkdir -p $(BUILD_DIR)/synth/mlse_p8
+	$(call SYNTH_UNIT,tme_mlse_flat,$(MLSE_UNIT_LIST),-G P=8 -G MLSE_BLOCK=4,$(BUILD_DIR)/synth/mlse_p8,syn/tme_mlse_flat.sdc,tme_mlse)
+	@grep -h "FLOW-040" $(BUILD_DIR)/synth/mlse_p8/synth.log || (echo "synth-mlse-unit: no timing summary in the log"; exit 1)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -42,11 +42,18 @@ module tme_mlse_lane
     lead_pam4 <= {lead_pam4[0], launch_pam4};
   end
 
+  // ENGINE CHAIN
+  // Each engine registers its path metrics, and the next engine takes them
+  // with the following symbol's branch metrics.
+  logic        [WIN-1:0] stage_valid;
+  logic        [WIN-1:0] stage_pam4;
+  metric_set_t [WIN-1:0] stage_metric;
+  branch_set_t [WIN-1:0] stage_branch;
+
   // STAGES
   for (genvar s = 0; s < WIN; s++) begin : g_stage
     logic        [ WIN-s-1:0][Y_W-1:0] row;  // window symbols s and later
     logic        [BANK_W-1:0]          row_bank;
-    branch_set_t                       branch;
     logic                              enter_valid;
     logic                              enter_pam4;
     metric_set_t                       enter_metric;
@@ -55,9 +62,6 @@ module tme_mlse_lane
     /* verilator lint_off UNUSEDSIGNAL */
     symbol_t     [STATES-1:0]          survivor;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic                              valid_q;
-    logic                              pam4_q;
-    metric_set_t                       metric_q;
 
     // SKEW BUFFER
     if (s == 0) begin : g_row_launch
@@ -78,7 +82,7 @@ module tme_mlse_lane
         .symbol(row[0]),
         .bank  (row_bank),
         .banks (banks),
-        .branch(branch)
+        .branch(stage_branch[s])
     );
 
     // ADD-COMPARE-SELECT
@@ -88,30 +92,30 @@ module tme_mlse_lane
       assign enter_pam4   = lead_pam4[1];
       assign enter_metric = '0;
     end else begin : g_enter_chain
-      assign enter_valid  = g_stage[s-1].valid_q;
-      assign enter_pam4   = g_stage[s-1].pam4_q;
-      assign enter_metric = g_stage[s-1].metric_q;
+      assign enter_valid  = stage_valid[s-1];
+      assign enter_pam4   = stage_pam4[s-1];
+      assign enter_metric = stage_metric[s-1];
     end
 
     tme_mlse_acs u_acs (
         .pam4      (enter_pam4),
         .metric_in (enter_metric),
-        .branch    (branch),
+        .branch    (stage_branch[s]),
         .metric_out(metric_next),
         .survivor  (survivor)
     );
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        valid_q <= 1'b0;
+        stage_valid[s] <= 1'b0;
       end else begin
-        valid_q <= enter_valid;
+        stage_valid[s] <= enter_valid;
       end
     end
 
     always_ff @(posedge clk) begin
-      pam4_q   <= enter_pam4;
-      metric_q <= metric_next;
+      stage_pam4[s]   <= enter_pam4;
+      stage_metric[s] <= metric_next;
     end
 
     // SURVIVORS
@@ -159,14 +163,14 @@ module tme_mlse_lane
   logic    [STATES-1:0] best;
   symbol_t              origin;
 
-  assign best   = pick_lowest(g_stage[WIN-1].metric_q, active_states(g_stage[WIN-1].pam4_q));
+  assign best   = pick_lowest(stage_metric[WIN-1], active_states(stage_pam4[WIN-1]));
   assign origin = g_stage[WIN-1].g_trace.origin_q[encode_state(best)];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
     end else begin
-      done_valid <= g_stage[WIN-1].valid_q;
+      done_valid <= stage_valid[WIN-1];
     end
   end
 
