@@ -30,7 +30,17 @@ Structure
 
 Unit testbenches exist only where the top level reaches a corner poorly: the
 DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
-128) and the valley search (``tb_tme_slicer_valley``, edge bins and ties).
+128), the valley search (``tb_tme_slicer_valley``, edge bins and ties) and the
+MLSE detector (``tb_tme_mlse``).
+
+``tb_tme_mlse`` checks one add-compare-select engine against a single trellis
+stage over reachable path metrics, and the whole detector at P = 8, 16 and 100
+against a behavioural Viterbi (a forward pass with a traceback over each
+window) and a cycle model of the table banks. The traffic has random valid
+gaps, table publishes of the current and of older epochs, commits that change
+the modulation or reload the table, and ``rst_n`` in mid-traffic. Every word
+is compared at its slicer cycle: decisions, previous decision, slicer inputs,
+levels and tag.
 
 Tests
 -----

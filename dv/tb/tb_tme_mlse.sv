@@ -264,6 +264,21 @@ module tb_tme_mlse;
         .out          (decision_word)
     );
 
+    // Outputs seen through plain signals, so that functions can read them
+    logic                      seen_valid;
+    tme_pkg::tag_t             seen_tag;
+    logic          [  2*P-1:0] seen_decision;
+    logic          [      1:0] seen_previous;
+    logic          [P*X_W-1:0] seen_slicer_in;
+    logic          [4*Y_W-1:0] seen_level;
+
+    assign seen_valid = decision_word.valid;
+    assign seen_tag = decision_word.tag;
+    assign seen_decision = decision_word.decision;
+    assign seen_previous = decision_word.previous;
+    assign seen_slicer_in = decision_word.slicer_in;
+    assign seen_level = decision_word.level;
+
     // MODEL STATE
     word_t words[$];  // every word since rst_n, by word number
     int word_bank[$];
@@ -427,29 +442,29 @@ module tb_tme_mlse;
       expect_t want;
       if (expected.size() != 0 && expected[0].cycle == cycle) begin
         want = expected.pop_front();
-        if (decision_word.valid !== 1'b1) begin
+        if (seen_valid !== 1'b1) begin
           report($sformatf("P=%0d cycle %0d: word expected at the slicer, none came", P, cycle));
-        end else if (decision_word.decision !== want.decision ||
-                     decision_word.previous !== want.previous ||
-                     decision_word.slicer_in !== want.slicer_in ||
-                     decision_word.level !== want.level || decision_word.tag !== want.tag) begin
+        end else if (seen_decision !== want.decision ||
+                     seen_previous !== want.previous ||
+                     seen_slicer_in !== want.slicer_in ||
+                     seen_level !== want.level || seen_tag !== want.tag) begin
           report($sformatf(
                  "P=%0d cycle %0d: decisions %h previous %0d, expected %h previous %0d%s%s%s",
                  P,
                  cycle,
-                 decision_word.decision,
-                 decision_word.previous,
+                 seen_decision,
+                 seen_previous,
                  want.decision,
                  want.previous,
-                 (decision_word.slicer_in !== want.slicer_in) ? ", slicer inputs differ" : "",
-                 (decision_word.level !== want.level) ? ", levels differ" : "",
-                 (decision_word.tag !== want.tag) ? ", tag differs" : ""
+                 (seen_slicer_in !== want.slicer_in) ? ", slicer inputs differ" : "",
+                 (seen_level !== want.level) ? ", levels differ" : "",
+                 (seen_tag !== want.tag) ? ", tag differs" : ""
                  ));
         end else begin
           passed++;
           emitted++;
         end
-      end else if (decision_word.valid !== 1'b0) begin
+      end else if (seen_valid !== 1'b0) begin
         report($sformatf("P=%0d cycle %0d: unexpected word at the slicer", P, cycle));
       end
     endfunction
@@ -513,7 +528,7 @@ module tb_tme_mlse;
         end
 
         // Reset in mid-traffic
-        if (cycle > 50 && cycle < CYCLES && $urandom_range(1499) == 0) begin
+        if (cycle > 50 && cycle < CYCLES && $urandom_range(999) == 0) begin
           reset_left = 1 + $urandom_range(3);
           resets++;
         end
