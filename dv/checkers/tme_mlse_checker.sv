@@ -45,6 +45,10 @@ module tme_mlse_checker #(
 
   localparam int OUT_LAG = WIN + 6;
   localparam int COUNT_W = $clog2(WL + 1);
+  // Words from an arrival to the cycle it leaves, and so the most holders of a bank
+  localparam int IN_FLIGHT = WL + WIN + 7;
+  localparam int SHADOW_DEPTH = 1 << $clog2(IN_FLIGHT + 1);
+  localparam int SHADOW_W = $clog2(SHADOW_DEPTH);
 
   // WORD TIMING
   // Every valid word after the first WL completes the word WL back, whose
@@ -67,23 +71,26 @@ module tme_mlse_checker #(
   else $error("MLSE word left at the wrong cycle");
 
   // WORD ORDER
-  tme_pkg::tag_t                   tag_shadow[FIFO_DEPTH];
-  logic          [FIFO_ADDR_W-1:0] tag_write;
-  logic          [FIFO_ADDR_W-1:0] tag_read;
+  tme_pkg::tag_t                   tag_shadow [SHADOW_DEPTH];
+  logic          [   SHADOW_W-1:0] tag_write;
+  logic          [   SHADOW_W-1:0] tag_read;
+  logic          [FIFO_ADDR_W-1:0] fifo_count;
   logic          [  FIFO_ADDR_W:0] fill;
-  logic          [  FIFO_ADDR_W:0] out_fill;
+  logic          [     SHADOW_W:0] out_fill;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_write <= '0;
-      tag_read  <= '0;
-      fill      <= '0;
-      out_fill  <= '0;
+      tag_write  <= '0;
+      tag_read   <= '0;
+      fifo_count <= '0;
+      fill       <= '0;
+      out_fill   <= '0;
     end else begin
-      tag_write <= tag_write + FIFO_ADDR_W'(in_valid);
-      tag_read  <= tag_read + FIFO_ADDR_W'(out_valid);
-      fill      <= fill + (FIFO_ADDR_W + 1)'(fifo_write) - (FIFO_ADDR_W + 1)'(read_enable);
-      out_fill  <= out_fill + (FIFO_ADDR_W + 1)'(in_valid) - (FIFO_ADDR_W + 1)'(out_valid);
+      tag_write  <= tag_write + SHADOW_W'(in_valid);
+      tag_read   <= tag_read + SHADOW_W'(out_valid);
+      fifo_count <= fifo_count + FIFO_ADDR_W'(fifo_write);
+      fill       <= fill + (FIFO_ADDR_W + 1)'(fifo_write) - (FIFO_ADDR_W + 1)'(read_enable);
+      out_fill   <= out_fill + (SHADOW_W + 1)'(in_valid) - (SHADOW_W + 1)'(out_valid);
     end
     if (in_valid) begin
       tag_shadow[tag_write] <= in_tag;
@@ -115,7 +122,7 @@ module tme_mlse_checker #(
   else $error("MLSE word FIFO underflow");
 
   a_fifo_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n) write_pointer == tag_write)
+  assert property (@(posedge clk) disable iff (!rst_n) write_pointer == fifo_count)
   else $error("MLSE word FIFO written out of order");
 
   a_fifo_distinct :
@@ -140,7 +147,7 @@ module tme_mlse_checker #(
     else $error("MLSE table bank %0d released more often than taken", k);
 
     a_hold_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) hold[k] <= HOLD_W'(FIFO_DEPTH))
+    assert property (@(posedge clk) disable iff (!rst_n) int'(hold[k]) <= IN_FLIGHT)
     else $error("MLSE table bank %0d hold count out of range", k);
   end
 

@@ -1,7 +1,7 @@
 // Unit testbench of the MLSE detector against a behavioural Viterbi and bank model.
 module tb_tme_mlse;
 
-  localparam int SIZE_COUNT = 3;
+  localparam int SIZE_COUNT = 4;
   localparam int ENGINE_VECTORS = 20000;
   localparam int WATCHDOG_CYCLES = 100_000;
   localparam int PM_LIMIT = 4093;
@@ -12,7 +12,8 @@ module tb_tme_mlse;
     case (index)
       0: return 8;
       1: return 100;
-      default: return 16;
+      2: return 16;
+      default: return 8;
     endcase
   endfunction
 
@@ -25,22 +26,35 @@ module tb_tme_mlse;
   endfunction
 
   function automatic int size_acq(input int index);
-    return (index == 2) ? 5 : 16;
+    case (index)
+      2: return 5;
+      3: return 1;
+      default: return 16;
+    endcase
   endfunction
 
   function automatic int size_tb(input int index);
-    return (index == 2) ? 20 : 16;
+    case (index)
+      2: return 20;
+      3: return 1;
+      default: return 16;
+    endcase
   endfunction
 
   function automatic int size_adc_w(input int index);
-    return (index == 2) ? 6 : 8;
+    case (index)
+      2: return 6;
+      3: return 7;
+      default: return 8;
+    endcase
   endfunction
 
   function automatic int size_cycles(input int index);
     case (index)
       0: return 8000;
       1: return 2500;
-      default: return 5000;
+      2: return 5000;
+      default: return 4000;
     endcase
   endfunction
 
