@@ -58,7 +58,7 @@ module tme_mlse_lane
     logic                              enter_pam4;
     metric_set_t                       enter_metric;
     metric_set_t                       metric_next;
-    // The acquisition stages keep no survivors.
+    // The acquisition stages and the first block stage keep no survivors.
     /* verilator lint_off UNUSEDSIGNAL */
     symbol_t     [STATES-1:0]          survivor;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -120,25 +120,26 @@ module tme_mlse_lane
 
     // SURVIVORS
     // Inside the block the paths are exchanged and grow by one decision per
-    // stage. In the traceback stages they stay put and only the state that
-    // each survivor passed at the last block stage is exchanged.
-    if (s >= BLOCK_FIRST && s < TRACE_FIRST) begin : g_block
-      localparam int LENGTH = s - BLOCK_FIRST + 1;
+    // stage. A path ends in its own state, so that last decision is never
+    // stored. In the traceback stages the paths stay put and only the state
+    // that each survivor passed at the last block stage is exchanged.
+    if (s > BLOCK_FIRST && s < TRACE_FIRST) begin : g_block
+      localparam int LENGTH = s - BLOCK_FIRST;
       symbol_t [STATES-1:0][LENGTH-1:0] path_q;
 
       for (genvar j = 0; j < STATES; j++) begin : g_path
         if (LENGTH == 1) begin : g_first
           always_ff @(posedge clk) begin
-            path_q[j] <= SYMBOL_W'(j);
+            path_q[j] <= survivor[j];
           end
         end else begin : g_grow
           always_ff @(posedge clk) begin
-            path_q[j] <= {SYMBOL_W'(j), g_stage[s-1].g_block.path_q[survivor[j]]};
+            path_q[j] <= {survivor[j], g_stage[s-1].g_block.path_q[survivor[j]]};
           end
         end
       end
     end else if (s >= TRACE_FIRST) begin : g_trace
-      symbol_t [STATES-1:0][MLSE_BLOCK-1:0] path_q;
+      symbol_t [STATES-1:0][MLSE_BLOCK-2:0] path_q;
       symbol_t [STATES-1:0]                 origin_q;
 
       if (s == TRACE_FIRST) begin : g_first
@@ -158,8 +159,8 @@ module tme_mlse_lane
   end
 
   // READOUT
-  // The best final state picks its origin at the last block stage, and that
-  // state's path holds the decisions of the block.
+  // The best final state picks its origin at the last block stage, which is
+  // the last decision of the block, and that state's path holds the others.
   logic    [STATES-1:0] best;
   symbol_t              origin;
 
@@ -175,7 +176,7 @@ module tme_mlse_lane
   end
 
   always_ff @(posedge clk) begin
-    done_decision <= g_stage[WIN-1].g_trace.path_q[origin];
+    done_decision <= {origin, g_stage[WIN-1].g_trace.path_q[origin]};
   end
 
 endmodule
