@@ -314,6 +314,7 @@ module tb_tme_mlse;
     int publishes_taken = 0;
     int publishes_dropped = 0;
     int nrz_words = 0;
+    int scrambles = 0;
     table_t init_entry;
     bit cfg_pam4;
     bit cfg_reload;
@@ -592,6 +593,15 @@ module tb_tme_mlse;
           if (!pam4) nrz_words++;
         end
 
+        // Only a flagged word may read the active configuration.
+        if (!flag && $urandom_range(4) == 0) begin
+          cfg.active.pam4 = 1'($urandom_range(1));
+          cfg.active.mod_change = 1'($urandom_range(1));
+          cfg.active.reload_lvl = 1'($urandom_range(1));
+          for (int e = 0; e < 16; e++) cfg.active.table_init[e] = 16'($urandom());
+          scrambles++;
+        end
+
         // PUBLISH
         take_publish  = (cycle < CYCLES) && ($urandom_range(9) == 0);
         publish_entry = random_table();
@@ -691,8 +701,9 @@ module tb_tme_mlse;
         report($sformatf("P=%0d: %0d words never reached the slicer", P, expected.size()));
       end
       $display(
-          "tb_tme_mlse P=%0d block %0d: %0d words out, %0d resets, %0d flags, %0d reloads, %0d publishes taken, %0d dropped, %0d NRZ words",
-          P, BLOCK, emitted, resets, flags, reloads, publishes_taken, publishes_dropped, nrz_words);
+          "tb_tme_mlse P=%0d block %0d: %0d words out, %0d resets, %0d flags, %0d reloads, %0d publishes taken, %0d dropped, %0d NRZ words, %0d configuration scrambles",
+          P, BLOCK, emitted, resets, flags, reloads, publishes_taken, publishes_dropped, nrz_words,
+          scrambles);
       finished++;
     end
   end
