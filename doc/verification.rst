@@ -44,7 +44,17 @@ DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
 allowed edges, margin and ties) and the SNR monitor (``tb_tme_mon_snr``,
 windows of 1 to 16 and of 256 words, zero sums and resets, against the
 integer rule and within 0.14 dB of the exact ratio). Its stimulus at P = 8
-never reaches the clamps of the figure at ±128 dB.
+never reaches the clamps of the figure at ±128 dB. The MLSE detector has
+``tb_tme_mlse``.
+
+``tb_tme_mlse`` checks one add-compare-select engine against a single trellis
+stage over reachable path metrics, and the whole detector at P = 8, 16 and 100
+against a behavioural Viterbi (a forward pass with a traceback over each
+window) and a cycle model of the table banks. The traffic has random valid
+gaps, table publishes of the current and of older epochs, commits that change
+the modulation or reload the table, and ``rst_n`` in mid-traffic. Every word
+is compared at its slicer cycle: decisions, previous decision, slicer inputs,
+levels and tag.
 
 Tests
 -----

@@ -125,6 +125,7 @@ package tme_pkg;
     logic [15:0] search_hold;
     logic [SEARCH_POINTS-1:0][4:0][FIELD_W-1:0] search_coef;  // taps cursor-2 to cursor+2
     logic [SEARCH_POINTS-1:0][FIELD_W-1:0] search_tap;
+    logic [15:0][FIELD_W-1:0] table_init;  // MLSE table, entry 4*i+j
   } cfg_t;
 
   // DERIVED SIZES
@@ -194,6 +195,9 @@ package tme_pkg;
         cfg.search_coef[q][d] = FIELD_W'(SEARCH_COEF[q][d] >>> (12 - coef_w));
       end
       cfg.search_tap[q] = FIELD_W'(SEARCH_TAP[q]);
+    end
+    for (int entry = 0; entry < 16; entry++) begin
+      cfg.table_init[entry] = cfg.level[entry%4];
     end
     return cfg;
   endfunction
