@@ -1370,6 +1370,43 @@ latest publish of its own epoch made at a cycle up to ``t_m + 2``, which in
 the DFE build is the rule ``t_n <= t_m - 24`` above. The thresholds serve only
 the pseudo-error monitor and the histogram in this build.
 
+The slicer-side rules then read as follows, where ``t_r`` after ``rst_n`` is
+the first cycle with ``rst_n`` high, as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - DFE build
+     - MLSE build
+   * - training lock allowed after ``rst_n``
+     - ``t_n >= t_r + 512``
+     - ``s_n >= t_r + 529``
+   * - training lock allowed after a restart by flagged word f
+     - ``t_n >= t_f + 512``
+     - ``s_n >= s_f + 512``
+   * - ``DD_NOW`` written at ``t_c`` ends training for word n
+     - ``t_n + 17 >= t_c + 2``
+     - ``s_n >= t_c + 2``
+   * - lock, loss of lock and counters of word n in ``STATUS`` and registers
+     - ``t_n + 19``
+     - ``s_n + 2``
+   * - a restart clears ``STATUS`` bit 6
+     - ``t_f + 19``
+     - ``s_f + 2``
+   * - threshold-control window of closing word j published
+     - ``t_j + 40``
+     - ``s_j + 23``
+   * - next window starts with counted word m
+     - ``t_m >= t_j + 30``
+     - ``s_m >= s_j + 30``
+   * - search of closing word j dropped by flagged word f
+     - ``t_f - t_j <= 22``
+     - ``s_f - s_j <= 22``
+   * - slicer thresholds reloaded by flagged word f
+     - ``t_f + 18``
+     - ``s_f + 1``
+
 Previous decision and slicer input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1398,6 +1435,12 @@ The decision before position 0 is the word's ``d_(-1)``. The current-symbol
 swing ``T[0][3] - T[0][0]`` is the gain reference, so those two entries move
 together: both take the update computed from ``g[0][0] + g[0][3]``. Every other
 entry adapts, ``T[3][3]`` included. Each accumulator saturates to its width.
+The table adapts in NRZ as well. There only the four entries with ``i, j`` in
+{0, 3} see errors, and the others keep their values.
+
+During training the error of symbol k is ``sat_Y_W(T[r_k][r_k] - x_k)``
+with ``r`` the reference symbols and ``x_k`` the slicer input formed from the
+MLSE decisions, and the update above takes the pair ``(r_(p-1), r_p)``.
 The FFE adapts by the rules above with this error. There is no DFE tap, and
 ``MODE.ADAPT_TAP`` and ``STEP.TAP`` have no effect.
 
@@ -1468,6 +1511,11 @@ Registers of the MLSE build
      - RO
      - entry ``T[i][j]`` from the snapshot, under the snapshot rule of the
        coefficients. Unmapped in the DFE build
+
+``TABLE_INIT`` is a shadow register and not a datapath window, although it
+lies above 0x200, so it can be written while ``rst_n`` is low. In the MLSE
+build ``TAP_RB`` reads zero, and ``LEVEL01_RB`` and ``LEVEL23_RB`` read the
+table diagonal ``T[l][l]`` of the same snapshot.
 
 Untruncated reference
 ~~~~~~~~~~~~~~~~~~~~~

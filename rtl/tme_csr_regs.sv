@@ -2,13 +2,16 @@
 module tme_csr_regs
   import tme_csr_pkg::*;
 #(
-    parameter int P       = 100,
-    parameter int NTAPS   = 31,
-    parameter int ADC_W   = 8,
-    parameter int COEF_W  = 12,
-    parameter int SPS     = 1,
-    parameter int MAX_POS = 8,
-    parameter int BUILD   = tme_pkg::BUILD_DFE
+    parameter int P          = 100,
+    parameter int NTAPS      = 31,
+    parameter int ADC_W      = 8,
+    parameter int COEF_W     = 12,
+    parameter int SPS        = 1,
+    parameter int MAX_POS    = 8,
+    parameter int BUILD      = tme_pkg::BUILD_DFE,
+    parameter int MLSE_BLOCK = tme_pkg::MLSE_BLOCK_DEFAULT,
+    parameter int MLSE_ACQ   = tme_pkg::MLSE_ACQ_DEFAULT,
+    parameter int MLSE_TB    = tme_pkg::MLSE_TB_DEFAULT
 ) (
     input logic clk,
     input logic presetn,
@@ -66,7 +69,8 @@ module tme_csr_regs
     output logic [  DATA_W-1:0] count_value,
     output logic                hist_hold,
     input  logic                hist_held,
-    input  logic [  DATA_W-1:0] hist_data
+    input  logic [  DATA_W-1:0] hist_data,
+    input  logic [16*(ADC_W+4)-1:0] snap_table
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -89,6 +93,20 @@ module tme_csr_regs
     value[BUILD_MLSE_BIT] = (BUILD == tme_pkg::BUILD_MLSE);
     return value;
   endfunction
+
+  // MLSE_CFG REGISTER
+  function automatic logic [DATA_W-1:0] mlse_cfg_value();
+    logic [DATA_W-1:0] value;
+    value = '0;
+    if (BUILD == tme_pkg::BUILD_MLSE) begin
+      value[MLSE_BLOCK_LSB+:MLSE_BLOCK_W] = MLSE_BLOCK_W'(MLSE_BLOCK);
+      value[MLSE_ACQ_LSB+:MLSE_ACQ_W] = MLSE_ACQ_W'(MLSE_ACQ);
+      value[MLSE_TB_LSB+:MLSE_TB_W] = MLSE_TB_W'(MLSE_TB);
+    end
+    return value;
+  endfunction
+
+  localparam logic [DATA_W-1:0] MLSE_CFG_VALUE = mlse_cfg_value();
 
   // FIELD HELPERS
   function automatic logic fits_signed(input logic [DATA_W-1:0] value, input int width,
@@ -180,6 +198,21 @@ module tme_csr_regs
   end
 
   assign counter_register = |counter_select;
+
+  // MLSE TABLE DECODE
+  // Both tables are unmapped in the DFE build.
+  logic table_init_hit;
+  logic table_rb_hit;
+
+  if (BUILD == tme_pkg::BUILD_MLSE) begin : g_table_decode
+    assign table_init_hit = array_aligned && (int'(index) < tme_pkg::TABLE_ENTRIES)
+        && (address[ADDR_W-1:ARRAY_LSB] == TABLE_INIT_BASE[ADDR_W-1:ARRAY_LSB]);
+    assign table_rb_hit = array_aligned && (int'(index) < tme_pkg::TABLE_ENTRIES)
+        && (address[ADDR_W-1:ARRAY_LSB] == TABLE_RB_BASE[ADDR_W-1:ARRAY_LSB]);
+  end else begin : g_no_table_decode
+    assign table_init_hit = 1'b0;
+    assign table_rb_hit   = 1'b0;
+  end
 
   // READ VALUES AND ACCESS CLASS
   always_comb begin
@@ -410,6 +443,10 @@ module tme_csr_regs
         register_value[SEARCH_LOCKED_BIT] = train_locked;
         read_only = 1'b1;
       end
+      MLSE_CFG_OFFSET: begin
+        register_value = MLSE_CFG_VALUE;
+        read_only = 1'b1;
+      end
       default: begin
         if (search_table_hit) begin
           unique case (search_field)
@@ -446,6 +483,22 @@ module tme_csr_regs
         end else if (hist_hit) begin
           register_value = hist_data;
           read_only = 1'b1;
+        end else if (table_init_hit) begin
+          for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+            if (int'(index) == entry) begin
+              register_value[FIELD_LOW_LSB+:FIELD_W] = shadow_q.table_init[entry];
+            end
+          end
+          shadow_register = 1'b1;
+        end else if (table_rb_hit) begin
+          for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+            if (int'(index) == entry) begin
+              register_value[FIELD_LOW_LSB+:FIELD_W] =
+                  extend_field(DATA_W'(snap_table[entry*Y_W+:Y_W]), Y_W);
+            end
+          end
+          read_only = 1'b1;
+          readback  = 1'b1;
         end else begin
           mapped = 1'b0;
         end
@@ -459,7 +512,8 @@ module tme_csr_regs
     end
   end
 
-  assign window = mapped && (address >= WINDOW_BASE) && !search_table_hit;
+  // TABLE_INIT and the start-point table lie above the window base but are shadow registers.
+  assign window = mapped && (address >= WINDOW_BASE) && !search_table_hit && !table_init_hit;
   assign commit_register = (address == COMMIT_OFFSET);
 
   // BYTE MERGE
@@ -537,6 +591,8 @@ module tme_csr_regs
               merged >> FIELD_HIGH_LSB, (search_field == 2'd2) ? tme_pkg::B_W : COEF_W, FIELD_W);
         end else if (coef_init_hit) begin
           legal = fits_signed(merged >> FIELD_LOW_LSB, COEF_W, FIELD_W);
+        end else if (table_init_hit) begin
+          legal = fits_signed(merged >> FIELD_LOW_LSB, Y_W, FIELD_W);
         end
       end
     endcase
@@ -669,6 +725,13 @@ module tme_csr_regs
             for (int tap = 0; tap < NTAPS; tap++) begin
               if (int'(index) == tap) begin
                 shadow_q.coef_init[tap] <= merged[FIELD_LOW_LSB+:FIELD_W];
+              end
+            end
+          end
+          if (table_init_hit) begin
+            for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+              if (int'(index) == entry) begin
+                shadow_q.table_init[entry] <= merged[FIELD_LOW_LSB+:FIELD_W];
               end
             end
           end

@@ -48,6 +48,12 @@ package tme_pkg;
   };
   localparam int SEARCH_TAP[SEARCH_POINTS] = '{0, 95, 144, 212, 300, 432, 0, 0};
   // END GENERATED BLOCK
+  // MLSE BUILD
+  localparam int MLSE_BLOCK_DEFAULT = 50;
+  localparam int MLSE_ACQ_DEFAULT = 16;
+  localparam int MLSE_TB_DEFAULT = 16;
+  localparam int MLSE_OUT_LAG = 17;  // s_n = t_u + WIN + MLSE_OUT_LAG
+  localparam int TABLE_ENTRIES = 16;  // T[i][j] at entry 4*i + j
 
   // ENUMERATIONS
   typedef enum logic [1:0] {
@@ -135,6 +141,15 @@ package tme_pkg;
 
   function automatic int default_cursor(input int ntaps);
     return (ntaps - 1) / 2;
+  endfunction
+
+  function automatic int mlse_window(input int block, input int acq, input int tb);
+    return acq + block + tb;
+  endfunction
+
+  // Words that must follow a word before its last window is complete
+  function automatic int mlse_wait_words(input int p, input int tb);
+    return 1 + (tb - 1) / p;
   endfunction
 
   // REGISTER DEFAULTS
