@@ -226,20 +226,18 @@ module tme_edc #(
       .ADC_W(ADC_W),
       .BUILD(BUILD)
   ) u_slicer (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .in         (decision_word),
-      .level      (level_publish),
-      .err        (error_word),
-      .thr        (thr_publish),
-      .train      (train_status),
-      .mon        (monitor),
-      .hist       (histogram),
-      .label_valid(1'b0),
-      .label      ('0),
-      .rx_bits    (rx_bits),
-      .rx_valid   (rx_valid)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .in      (decision_word),
+      .level   (level_publish),
+      .err     (error_word),
+      .thr     (thr_publish),
+      .train   (train_status),
+      .mon     (monitor),
+      .hist    (histogram),
+      .rx_bits (rx_bits),
+      .rx_valid(rx_valid)
   );
 
   // ADAPTATION

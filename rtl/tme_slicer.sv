@@ -14,8 +14,6 @@ module tme_slicer #(
            tme_train_if.source            train,
            tme_mon_if.source              mon,
            tme_hist_if.slicer             hist,
-    input  logic                          label_valid,  // MLSE build only
-    input  logic                [2*P-1:0] label,
     output logic                [2*P-1:0] rx_bits,
     output logic                          rx_valid
 );
@@ -170,12 +168,9 @@ module tme_slicer #(
   end
 
   // THRESHOLD-CONTROL LABELS
-  // In the MLSE build every symbol is labelled with its decision. Threshold
-  // control does not take labels yet, so these stay unloaded.
-  // verilator lint_off UNUSEDSIGNAL
+  // In the MLSE build every symbol is labelled with its decision.
   logic [2*P-1:0] atc_label;
   logic           atc_label_valid;
-  // verilator lint_on UNUSEDSIGNAL
 
   if (BUILD == BUILD_MLSE) begin : g_mlse_label
     assign atc_label = in.decision;
@@ -411,8 +406,8 @@ module tme_slicer #(
     assign reload_threshold[i] = cfg.active.thr[i][Y_W-1:0];
   end
 
-  assign labelled = !atc_no_label && (reference_valid || label_valid);
-  assign atc_label_symbols = reference_valid ? reference_symbols : label;
+  assign labelled = !atc_no_label && (reference_valid || atc_label_valid);
+  assign atc_label_symbols = reference_valid ? reference_symbols : atc_label;
 
   tme_slicer_atc #(
       .P(P),

@@ -51,9 +51,7 @@ module tme_slicer_flat #(
     input  logic                                 hist_hold,
     input  logic          [                 8:0] hist_addr,
     output logic                                 hist_held,
-    output logic          [                31:0] hist_data,
-    input  logic                                 label_valid,
-    input  logic          [             2*P-1:0] label
+    output logic          [                31:0] hist_data
 );
 
   tme_cfg_if cfg ();
@@ -131,8 +129,6 @@ module tme_slicer_flat #(
       .train      (train_status),
       .mon        (monitor),
       .hist       (hist_readback),
-      .label_valid(label_valid),
-      .label      (label),
       .rx_bits    (rx_bits),
       .rx_valid   (rx_valid)
   );
