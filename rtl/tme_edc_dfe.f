@@ -20,7 +20,7 @@ tme_slicer_valley.sv
 tme_slicer_atc.sv
 tme_slicer_prbs_first.sv
 tme_slicer_train.sv
-tme_slicer_search.sv
+tme_slicer_start.sv
 tme_slicer.sv
 tme_adapt_error.sv
 tme_adapt_regressor.sv

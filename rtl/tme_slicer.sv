@@ -185,7 +185,7 @@ module tme_slicer #(
   logic       load;
   logic [2:0] load_point;
 
-  tme_slicer_search #(
+  tme_slicer_start #(
       .LEVEL_DELAY(LEVEL_DELAY)
   ) u_search (
       .clk               (clk),

@@ -1,5 +1,5 @@
 // Start-point search of training: point tracking, hold count and load requests.
-module tme_slicer_search #(
+module tme_slicer_start #(
     parameter int LEVEL_DELAY = 14
 ) (
     input  logic        clk,
