@@ -381,7 +381,7 @@ module tme_slicer #(
       .held_step       (atc_step_q),
       .epoch           (epoch_q),
       .clamp           (search_en),
-      .level           (level_q),
+      .clamp_level     (level_q),
       .reload_threshold(reload_threshold),
       .threshold       (threshold),
       .publish         (publish),

@@ -22,7 +22,7 @@ module tme_slicer_atc #(
     input  logic [                 7:0]          held_step,
     input  logic [tme_pkg::EPOCH_W-1:0]          epoch,
     input  logic                                 clamp,             // keep between the levels
-    input  logic [                 3:0][Y_W-1:0] level,
+    input  logic [                 3:0][Y_W-1:0] clamp_level,
     input  logic [                 2:0][Y_W-1:0] reload_threshold,
     output logic [                 2:0][Y_W-1:0] threshold,
     output logic                                 publish,
@@ -208,10 +208,10 @@ module tme_slicer_atc #(
     if (clamp) begin
       if (held_pam4) begin
         for (int i = 0; i < 3; i++) begin
-          kept[i] = between(kept[i], level[i], level[i+1]);
+          kept[i] = between(kept[i], clamp_level[i], clamp_level[i+1]);
         end
       end else begin
-        kept[1] = between(kept[1], level[0], level[3]);
+        kept[1] = between(kept[1], clamp_level[0], clamp_level[3]);
       end
     end
   end
