@@ -82,6 +82,8 @@ module tme_edc #(
   ) coef_publish ();
   tme_level_if #(.Y_W(Y_W)) level_publish ();
   tme_thr_if #(.Y_W(Y_W)) thr_publish ();
+  tme_mon_if monitor ();
+  tme_hist_if histogram ();
 
   // REGISTERS AND COMMIT
   tme_mon_csr #(
@@ -113,7 +115,10 @@ module tme_edc #(
       .coef     (coef_publish),
       .level    (level_publish),
       .thr      (thr_publish),
-      .train    (train_status)
+      .train    (train_status),
+      .err      (error_word),
+      .mon      (monitor),
+      .hist     (histogram)
   );
 
   // INGRESS
@@ -170,16 +175,20 @@ module tme_edc #(
       .P    (P),
       .ADC_W(ADC_W)
   ) u_slicer (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .in      (decision_word),
-      .level   (level_publish),
-      .err     (error_word),
-      .thr     (thr_publish),
-      .train   (train_status),
-      .rx_bits (rx_bits),
-      .rx_valid(rx_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .in         (decision_word),
+      .level      (level_publish),
+      .err        (error_word),
+      .thr        (thr_publish),
+      .train      (train_status),
+      .mon        (monitor),
+      .hist       (histogram),
+      .label_valid(1'b0),
+      .label      ('0),
+      .rx_bits    (rx_bits),
+      .rx_valid   (rx_valid)
   );
 
   // ADAPTATION

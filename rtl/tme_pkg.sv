@@ -104,6 +104,9 @@ package tme_pkg;
     logic [2:0] atc_bin;
     logic [1:0] atc_smooth;
     logic [7:0] atc_step;
+    logic atc_no_label;
+    logic atc_label_only;
+    logic [15:0] atc_margin;
     logic [MAX_NTAPS-1:0][FIELD_W-1:0] coef_init;
     logic train_restart;  // this epoch restarts training
     logic train_en;
@@ -113,6 +116,10 @@ package tme_pkg;
     logic [30:0] prbs_poly;
     logic [15:0] relock_win;
     logic [15:0] relock_limit;
+    // monitors
+    logic snr_en;
+    logic [4:0] snr_win;
+    logic [FIELD_W-1:0] pe_margin;
     logic search_en;
     logic [3:0] search_points;
     logic [15:0] search_hold;
@@ -178,6 +185,8 @@ package tme_pkg;
     cfg.prbs_poly = 31'h4800_0000;
     cfg.relock_win = 16'd16;
     cfg.relock_limit = 16'd400;
+    cfg.snr_win = 5'd10;
+    cfg.pe_margin = scaled_level(32, adc_w);
     cfg.search_points = 4'(SEARCH_DEFAULT_POINTS);
     cfg.search_hold = 16'(SEARCH_DEFAULT_HOLD);
     for (int q = 0; q < SEARCH_POINTS; q++) begin

@@ -11,6 +11,10 @@ module tme_slicer #(
            tme_error_if.source            err,
            tme_thr_if.source              thr,
            tme_train_if.source            train,
+           tme_mon_if.source              mon,
+           tme_hist_if.slicer             hist,
+    input  logic                          label_valid,  // MLSE build only
+    input  logic                [2*P-1:0] label,
     output logic                [2*P-1:0] rx_bits,
     output logic                          rx_valid
 );
@@ -47,37 +51,47 @@ module tme_slicer #(
   logic               atc_en_q;
   logic [        4:0] atc_win_q;
   logic [        2:0] atc_bin_q;
-  logic [        1:0] atc_smooth_q;
   logic [        7:0] atc_step_q;
+  logic               atc_no_label_q;
+  logic               atc_label_only_q;
+  logic [       15:0] atc_margin_q;
   logic [EPOCH_W-1:0] epoch_q;
 
   logic               pam4;
   logic               atc_en;
   logic [        4:0] atc_win;
   logic [        2:0] atc_bin;
+  logic               atc_no_label;
+  logic               atc_label_only;
 
   assign pam4 = restart ? cfg.active.pam4 : pam4_q;
   assign atc_en = restart ? cfg.active.atc_en : atc_en_q;
   assign atc_win = restart ? cfg.active.atc_win : atc_win_q;
   assign atc_bin = restart ? cfg.active.atc_bin : atc_bin_q;
+  assign atc_no_label = restart ? cfg.active.atc_no_label : atc_no_label_q;
+  assign atc_label_only = restart ? cfg.active.atc_label_only : atc_label_only_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pam4_q       <= DEFAULTS.pam4;
-      atc_en_q     <= DEFAULTS.atc_en;
-      atc_win_q    <= DEFAULTS.atc_win;
-      atc_bin_q    <= DEFAULTS.atc_bin;
-      atc_smooth_q <= DEFAULTS.atc_smooth;
-      atc_step_q   <= DEFAULTS.atc_step;
-      epoch_q      <= '0;
+      pam4_q           <= DEFAULTS.pam4;
+      atc_en_q         <= DEFAULTS.atc_en;
+      atc_win_q        <= DEFAULTS.atc_win;
+      atc_bin_q        <= DEFAULTS.atc_bin;
+      atc_step_q       <= DEFAULTS.atc_step;
+      atc_no_label_q   <= DEFAULTS.atc_no_label;
+      atc_label_only_q <= DEFAULTS.atc_label_only;
+      atc_margin_q     <= DEFAULTS.atc_margin;
+      epoch_q          <= '0;
     end else if (restart) begin
-      pam4_q       <= cfg.active.pam4;
-      atc_en_q     <= cfg.active.atc_en;
-      atc_win_q    <= cfg.active.atc_win;
-      atc_bin_q    <= cfg.active.atc_bin;
-      atc_smooth_q <= cfg.active.atc_smooth;
-      atc_step_q   <= cfg.active.atc_step;
-      epoch_q      <= in.tag.epoch;
+      pam4_q           <= cfg.active.pam4;
+      atc_en_q         <= cfg.active.atc_en;
+      atc_win_q        <= cfg.active.atc_win;
+      atc_bin_q        <= cfg.active.atc_bin;
+      atc_step_q       <= cfg.active.atc_step;
+      atc_no_label_q   <= cfg.active.atc_no_label;
+      atc_label_only_q <= cfg.active.atc_label_only;
+      atc_margin_q     <= cfg.active.atc_margin;
+      epoch_q          <= in.tag.epoch;
     end
   end
 
@@ -147,6 +161,7 @@ module tme_slicer #(
   logic                hold_word;
   logic                locked_after;
   logic [  P-1:0][1:0] reference_symbols;
+  logic                reference_valid;
   logic [    1:0]      reference_previous;
   logic [2*P-1:0]      decision_used;
   logic [    1:0]      previous_used;
@@ -176,7 +191,10 @@ module tme_slicer #(
       .hold_word         (hold_word),
       .reference_symbols (reference_symbols),
       .reference_previous(reference_previous),
+      .count_load        (mon.count_load[1:0]),
+      .count_value       (mon.count_value),
       .locked_after      (locked_after),
+      .reference_valid   (reference_valid),
       .train             (train)
   );
 
@@ -347,14 +365,21 @@ module tme_slicer #(
   assign rx_valid = rx_valid_q && rst_n;
 
   // THRESHOLD CONTROL
+  // Labels come from the PRBS reference first and from the label port otherwise. Words
+  // that training holds are not counted, as their decisions come from an unlocked eye.
   logic [        2:0][Y_W-1:0] reload_threshold;
   logic [        2:0][Y_W-1:0] threshold;
   logic                        publish;
   logic [EPOCH_W-1:0]          publish_epoch;
+  logic                        labelled;
+  logic [    2*P-1:0]          atc_label_symbols;
 
   for (genvar i = 0; i < 3; i++) begin : g_threshold
     assign reload_threshold[i] = cfg.active.thr[i][Y_W-1:0];
   end
+
+  assign labelled = !atc_no_label && (reference_valid || label_valid);
+  assign atc_label_symbols = reference_valid ? reference_symbols : label;
 
   tme_slicer_atc #(
       .P(P),
@@ -371,21 +396,57 @@ module tme_slicer #(
       .reload          (reload),
       .freeze          (in.tag.freeze || hold_word),
       .slicer_in       (in.slicer_in),
+      .decision        (in.decision),
+      .label           (atc_label_symbols),
+      .labelled        (labelled),
+      .level           (level_now),
+      .level_error     (error_now),
+      .level_symbol    (decision_used),
       .pam4            (pam4),
       .enable          (atc_en),
+      .dd_enable       (!atc_label_only),
       .window          (atc_win),
       .bin_shift       (atc_bin),
       .held_pam4       (pam4_q),
       .held_bin_shift  (atc_bin_q),
-      .held_smooth     (atc_smooth_q),
       .held_step       (atc_step_q),
+      .held_margin     (atc_margin_q),
       .epoch           (epoch_q),
       .clamp           (search_en),
       .clamp_level     (level_q),
       .reload_threshold(reload_threshold),
       .threshold       (threshold),
       .publish         (publish),
-      .publish_epoch   (publish_epoch)
+      .publish_epoch   (publish_epoch),
+      .hist_hold       (hist.hold),
+      .hist_addr       (hist.addr),
+      .hist_held       (hist.held),
+      .hist_data       (hist.data)
+  );
+
+  // PSEUDO-ERRORS
+  logic [2:0][Y_W-1:0] binned_threshold;
+
+  assign binned_threshold = reload ? reload_threshold : threshold;
+
+  tme_slicer_pseudo #(
+      .P           (P),
+      .X_W         (X_W),
+      .Y_W         (Y_W),
+      .RESET_MARGIN(DEFAULTS.pe_margin[Y_W-2:0])
+  ) u_pseudo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .word_valid (in.valid),
+      .restart    (restart),
+      .new_margin (cfg.active.pe_margin[Y_W-2:0]),
+      .pam4       (pam4),
+      .slicer_in  (in.slicer_in),
+      .threshold  (binned_threshold),
+      .count_load (mon.count_load[3:2]),
+      .count_value(mon.count_value),
+      .pe_errors  (mon.pe_errors),
+      .pe_bits    (mon.pe_bits)
   );
 
   assign thr.valid = publish && rst_n;

@@ -20,7 +20,10 @@ module tme_slicer_train #(
     output logic hold_word,  // word goes to adaptation frozen
     output logic [P-1:0][1:0] reference_symbols,
     output logic [1:0] reference_previous,
+    input logic [1:0] count_load,  // PRBS_ERRORS, PRBS_BITS
+    input logic [31:0] count_value,
     output logic locked_after,  // after the latest word before this cycle
+    output logic reference_valid,  // word uses the reference
     tme_train_if.source train
 );
 
@@ -241,6 +244,7 @@ module tme_slicer_train #(
   assign ended = restart ? 1'b0 : ended_q;
   assign trained = restart ? '0 : trained_q;
   assign train_word = use_reference && train_en && !ended;
+  assign reference_valid = use_reference;
   assign hold_word = word_valid && !use_reference && train_en && hold && !ended;
   assign count_end = train_word && (train_words != '0) && (trained + 1'b1 == train_words);
 
@@ -423,13 +427,22 @@ module tme_slicer_train #(
   assign errors_sum = 33'(prbs_errors_q) + 33'(second_errors_q);
   assign bits_sum   = 33'(prbs_bits_q) + 33'(word_bits);
 
+  // A host load replaces the increment due in its cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prbs_errors_q <= '0;
       prbs_bits_q   <= '0;
-    end else if (second_valid_q && second_use_q) begin
-      prbs_errors_q <= errors_sum[32] ? '1 : errors_sum[31:0];
-      prbs_bits_q   <= bits_sum[32] ? '1 : bits_sum[31:0];
+    end else begin
+      if (count_load[0]) begin
+        prbs_errors_q <= count_value;
+      end else if (second_valid_q && second_use_q) begin
+        prbs_errors_q <= errors_sum[32] ? '1 : errors_sum[31:0];
+      end
+      if (count_load[1]) begin
+        prbs_bits_q <= count_value;
+      end else if (second_valid_q && second_use_q) begin
+        prbs_bits_q <= bits_sum[32] ? '1 : bits_sum[31:0];
+      end
     end
   end
 

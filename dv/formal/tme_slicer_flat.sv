@@ -40,10 +40,20 @@ module tme_slicer_flat #(
     output logic                                 train_loss_event,
     output logic          [                31:0] train_prbs_errors,
     output logic          [                31:0] train_prbs_bits,
+    input  logic          [                 3:0] mon_count_load,
+    input  logic          [                31:0] mon_count_value,
+    output logic          [                31:0] mon_pe_errors,
+    output logic          [                31:0] mon_pe_bits,
     output logic          [                 2:0] train_search_point,
     output logic          [                 2:0] train_search_last,
     output logic          [                 7:0] train_search_tried,
-    output logic                                 train_search_word
+    output logic                                 train_search_word,
+    input  logic                                 hist_hold,
+    input  logic          [                 8:0] hist_addr,
+    output logic                                 hist_held,
+    output logic          [                31:0] hist_data,
+    input  logic                                 label_valid,
+    input  logic          [             2*P-1:0] label
 );
 
   tme_cfg_if cfg ();
@@ -58,6 +68,8 @@ module tme_slicer_flat #(
   ) error_word ();
   tme_thr_if #(.Y_W(ADC_W + 4)) thr_publish ();
   tme_train_if train_status ();
+  tme_mon_if monitor ();
+  tme_hist_if hist_readback ();
 
   assign cfg.active = cfg_active;
   assign cfg.freeze = cfg_freeze;
@@ -92,25 +104,37 @@ module tme_slicer_flat #(
   assign train_loss_event = train_status.loss_event;
   assign train_prbs_errors = train_status.prbs_errors;
   assign train_prbs_bits = train_status.prbs_bits;
+  assign monitor.count_load = mon_count_load;
+  assign monitor.count_value = mon_count_value;
+  assign mon_pe_errors = monitor.pe_errors;
+  assign mon_pe_bits = monitor.pe_bits;
   assign train_search_point = train_status.search_point;
   assign train_search_last = train_status.search_last;
   assign train_search_tried = train_status.search_tried;
   assign train_search_word = train_status.search_word;
+  assign hist_readback.hold = hist_hold;
+  assign hist_readback.addr = hist_addr;
+  assign hist_held = hist_readback.held;
+  assign hist_data = hist_readback.data;
 
   tme_slicer #(
       .P    (P),
       .ADC_W(ADC_W)
   ) u_slicer (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .in      (decision_word),
-      .level   (level_publish),
-      .err     (error_word),
-      .thr     (thr_publish),
-      .train   (train_status),
-      .rx_bits (rx_bits),
-      .rx_valid(rx_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .in         (decision_word),
+      .level      (level_publish),
+      .err        (error_word),
+      .thr        (thr_publish),
+      .train      (train_status),
+      .mon        (monitor),
+      .hist       (hist_readback),
+      .label_valid(label_valid),
+      .label      (label),
+      .rx_bits    (rx_bits),
+      .rx_valid   (rx_valid)
   );
 
 endmodule
