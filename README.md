@@ -97,7 +97,8 @@ each runs.
 | decisions and coefficients against the model | all match | all match in every passing test | `make test` |
 | MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, DGD 0 | within 1 dB | 0.28 dB below | `make test-long` (`converge_d0`) |
 | same, DGD 0.5 symbol | within 1 dB | 0.19 dB below | `make test-long` (`converge_d05`) |
-| same, DGD 1 symbol | within 1 dB | 7.9 dB above decision-directed, 8.3 dB above with training, which never locks (known issues) | `make test-long` (`converge_d1`, `converge_d1_train`) |
+| same, DGD 0.75 symbol, training from the start-point search | within 1 dB | 0.06 dB above, locked on table entry 2 | `make test-long` (`converge_d075_train`) |
+| same, DGD 1 symbol | within 1 dB | 7.9 dB above decision-directed; with training and the start-point search 6.74 dB above, and 7.35 dB on a second record, locked on entry 5 (known issues) | `make test-long` (`converge_d1`, `converge_d1_train`, `converge_d1_train_b`) |
 | thresholds against the ideal error-count search after 8 windows | within 2 bins | t_0 4 bins, t_1 1, t_2 2 (known issue) | `make test` (`atc_asym`) |
 | synthesis, P = 100, 31 taps | 1882 ps | met, 5 ps to spare by the layout estimate, 1,185,979 cells | `make synth` |
 | synthesis, P = 8, 31 taps | 1882 ps | met, 14 ps to spare by the layout estimate, 287,472 cells | `make synth` |
@@ -126,23 +127,21 @@ would have to take them one by one or at reduced sizes; no layout was run.
 - `converge_d1`: at a differential delay of one symbol, half of the
   decisions from a unity tap are wrong, so decision-directed adaptation does
   not converge.
-- `converge_d1_train`: the start-point search is built, but this test does
-  not enable it yet, so the PRBS checker never locks. With `SEARCH.EN` set in
-  the test (`make test-long`, `converge_d1_train`, model with the search) the
-  checker locks on entry 5 of the reset table and the MSE ends 6.73 dB above
-  the Wiener MMSE. The Wiener figure assumes ideal DFE feedback, while the
-  measured slicer input carries the decided previous symbol. On a
-  2^16-symbol record of the same case, the least-squares 31-tap FFE and DFE
-  tap make 18% symbol errors with decided feedback, and their MSE is 4.2 dB
-  above the ideal-feedback figure (`dv/scripts/tme_start_points.py
+- `converge_d1_train` and `converge_d1_train_b`: the start-point search
+  locks the checker on entry 5 of the reset table, but the MSE ends 6.74 dB
+  and 7.35 dB above the Wiener MMSE. The Wiener figure assumes ideal DFE
+  feedback, while the measured slicer input carries the decided previous
+  symbol. On a 2^16-symbol record of the same case, the least-squares 31-tap
+  FFE and DFE tap make 18% symbol errors with decided feedback, and their MSE
+  is 4.2 dB above the ideal-feedback figure (`dv/scripts/tme_start_points.py
   --feedback-check 1`, not a make target), so the 1 dB limit looks out of
   reach for a one-tap DFE on this record.
 - `atc_asym`: with strongly asymmetric noise the valley of the smoothed
   histogram sits nearer the level midpoint than the minimum-error threshold,
   so t_0 ends 4 bins from the ideal against a limit of 2.
-- Not built: the MLSE build and the start-point search of training. The
-  histogram readback reads zero and never shows the bins as held, because
-  the slicer side of its interface is tied off in `rtl/tme_edc.sv`.
+- Not built: the MLSE build. The histogram readback reads zero and never
+  shows the bins as held, because the slicer side of its interface is tied
+  off in `rtl/tme_edc.sv`.
 - Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
   netlist simulation, and line and branch coverage.
 - The DFE proof takes each word's settings from the unit's own selection and
