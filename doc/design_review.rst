@@ -183,7 +183,7 @@ the changed plan against the requirements found the cases below.
        sampling phase is stated in ``doc/verification.rst``.
      - ``converge_d1_train``, ``converge_d1_train_b``, ``converge_d075_train``;
        the checker now locks at one symbol, but ``converge_d1_train`` stays a
-       known issue at 6.73 dB (see the README)
+       known issue at about 6.7 dB (see the README)
    * - R3-2
      - A point that halves the levels while ``L_0`` and ``L_3`` stay at their
        registers decides every outer symbol as inner, and one that also
