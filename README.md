@@ -49,9 +49,11 @@ pseudo-error counter) are specified in part and not built.
   many mismatches in a window, counts PRBS bit errors, and hands over to
   decision-directed adaptation after a programmed number of words or on
   command.
-- Automatic threshold control from 64-bin histograms of every symbol, windows
-  of 2^12 to 2^20 symbols, a pipelined valley search with smoothing and a step
-  limit.
+- Automatic threshold control by error-count search over two 64-bin arrays
+  per threshold, windows of 2^12 to 2^20 symbols and a step limit. Symbols
+  are labelled by the locked PRBS reference (or the MLSE decisions), and
+  without a reference each level's spread is mirrored about its mean.
+  Histogram readback with hold.
 - APB4 registers with shadow copies committed at block starts under epoch
   tags, snapshot readback of all adaptive state, interrupts, and two
   independent resets.
