@@ -327,9 +327,14 @@ module tme_slicer #(
   logic [EPOCH_W-1:0]          publish_epoch;
   logic                        labelled;
   logic [    2*P-1:0]          atc_label_symbols;
+  logic [        3:0][Y_W-1:0] reload_level;
 
   for (genvar i = 0; i < 3; i++) begin : g_threshold
     assign reload_threshold[i] = cfg.active.thr[i][Y_W-1:0];
+  end
+
+  for (genvar i = 0; i < 4; i++) begin : g_reload_level
+    assign reload_level[i] = cfg.active.level[i][Y_W-1:0];
   end
 
   assign labelled = !atc_no_label && (reference_valid || label_valid);
@@ -354,6 +359,11 @@ module tme_slicer #(
       .label           (atc_label_symbols),
       .labelled        (labelled),
       .level           (level_now),
+      .level_current   (level_q),
+      .level_pending   (pending_level_q),
+      .level_reload    (reload_level),
+      .level_swap      (swap),
+      .reload_pam4     (cfg.active.pam4),
       .level_error     (error_now),
       .level_symbol    (decision_used),
       .pam4            (pam4),

@@ -16,6 +16,11 @@ module tme_slicer_atc #(
     input  logic [             2*P-1:0]          label,
     input  logic                                 labelled,
     input  logic [                 3:0][Y_W-1:0] level,             // targets of this word
+    input  logic [                 3:0][Y_W-1:0] level_current,     // candidates of level
+    input  logic [                 3:0][Y_W-1:0] level_pending,
+    input  logic [                 3:0][Y_W-1:0] level_reload,
+    input  logic                                 level_swap,
+    input  logic                                 reload_pam4,
     input  logic [           P*Y_W-1:0]          level_error,       // errors sent to adaptation
     input  logic [             2*P-1:0]          level_symbol,      // their symbols
     input  logic                                 pam4,
@@ -130,25 +135,40 @@ module tme_slicer_atc #(
     end
   end
 
-  // LEVEL CENTRES
-  logic [3:0][Y_W-1:0] level_centre;
+  // LEVEL MEANS
+  logic [3:0][Y_W-1:0] mean_error;
 
   tme_slicer_centre #(
       .P  (P),
       .Y_W(Y_W)
   ) u_centre (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .count (counted),
-      .first (opening),
-      .close (closing),
-      .pam4  (pam4),
-      .window(window),
-      .error (level_error),
-      .symbol(level_symbol),
-      .level (level),
-      .centre(level_centre)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (counted),
+      .first     (opening),
+      .close     (closing),
+      .pam4      (pam4),
+      .window    (window),
+      .error     (level_error),
+      .symbol    (level_symbol),
+      .mean_error(mean_error)
   );
+
+  // MIRROR CENTRES
+  // 2 * sat(L - D) - t is formed for each source of the levels and thresholds from
+  // registers alone, and the word's flag and block start only select among them. This
+  // keeps the adders off the path from the decision word's valid to the bin index.
+  function automatic logic [Y_W+1:0] mirror(input logic [Y_W-1:0] target,
+                                            input logic [Y_W-1:0] mean,
+                                            input logic [Y_W-1:0] threshold_value);
+    logic signed [  Y_W:0] difference;
+    logic signed [Y_W-1:0] centre_value;
+    difference = (Y_W + 1)'($signed(target)) - (Y_W + 1)'($signed(mean));
+    if (difference > (Y_W + 1)'(Y_MAX)) centre_value = Y_MAX[Y_W-1:0];
+    else if (difference < (Y_W + 1)'(Y_MIN)) centre_value = Y_MIN[Y_W-1:0];
+    else centre_value = difference[Y_W-1:0];
+    return ((Y_W + 2)'(centre_value) <<< 1) - (Y_W + 2)'($signed(threshold_value));
+  endfunction
 
   // HISTOGRAMS
   logic [2:0][BINS-1:0][COUNT_W-1:0] below;
@@ -160,23 +180,36 @@ module tme_slicer_atc #(
   for (genvar i = 0; i < 3; i++) begin : g_histogram
     logic [1:0] lower_symbol;
     logic [1:0] upper_symbol;
-    logic signed [Y_W+1:0] lower_mirror;
-    logic signed [Y_W+1:0] upper_mirror;
+    logic [1:0] held_lower;
+    logic [1:0] held_upper;
+    logic [1:0] reload_lower;
+    logic [1:0] reload_upper;
+    logic [Y_W+1:0] lower_mirror;
+    logic [Y_W+1:0] upper_mirror;
 
     // The flagged word opens the window, so it is binned around the reloaded values.
     assign centre[i] = reload ? reload_threshold[i] : threshold_q[i];
     assign lower_symbol = pam4 ? 2'(i) : 2'd0;
     assign upper_symbol = pam4 ? 2'(i + 1) : 2'd3;
-    assign lower_mirror = ((Y_W + 2)'($signed(
-        level_centre[lower_symbol]
-    )) <<< 1) - (Y_W + 2)'($signed(
-        centre[i]
-    ));
-    assign upper_mirror = ((Y_W + 2)'($signed(
-        level_centre[upper_symbol]
-    )) <<< 1) - (Y_W + 2)'($signed(
-        centre[i]
-    ));
+    assign held_lower = held_pam4 ? 2'(i) : 2'd0;
+    assign held_upper = held_pam4 ? 2'(i + 1) : 2'd3;
+    assign reload_lower = reload_pam4 ? 2'(i) : 2'd0;
+    assign reload_upper = reload_pam4 ? 2'(i + 1) : 2'd3;
+
+    always_comb begin
+      if (reload) begin
+        lower_mirror =
+            mirror(level_reload[reload_lower], mean_error[reload_lower], reload_threshold[i]);
+        upper_mirror =
+            mirror(level_reload[reload_upper], mean_error[reload_upper], reload_threshold[i]);
+      end else if (level_swap) begin
+        lower_mirror = mirror(level_pending[held_lower], mean_error[held_lower], threshold_q[i]);
+        upper_mirror = mirror(level_pending[held_upper], mean_error[held_upper], threshold_q[i]);
+      end else begin
+        lower_mirror = mirror(level_current[held_lower], mean_error[held_lower], threshold_q[i]);
+        upper_mirror = mirror(level_current[held_upper], mean_error[held_upper], threshold_q[i]);
+      end
+    end
 
     tme_slicer_histogram #(
         .P    (P),

@@ -1,19 +1,18 @@
-// Level centres for the mirrored bins, from each level's mean error over the last window.
+// Mean error of each level over the last closed window, for the mirrored bins.
 module tme_slicer_centre #(
     parameter int P   = 8,
     parameter int Y_W = 12
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      count,   // word enters the window
-    input  logic                      first,   // word opens the window
-    input  logic                      close,   // word closes the window
+    input  logic                      count,      // word enters the window
+    input  logic                      first,      // word opens the window
+    input  logic                      close,      // word closes the window
     input  logic                      pam4,
-    input  logic [      4:0]          window,  // log2 symbols
-    input  logic [P*Y_W-1:0]          error,   // errors sent to adaptation
-    input  logic [  2*P-1:0]          symbol,  // their symbols
-    input  logic [      3:0][Y_W-1:0] level,   // targets of this word
-    output logic [      3:0][Y_W-1:0] centre
+    input  logic [      4:0]          window,     // log2 symbols
+    input  logic [P*Y_W-1:0]          error,      // errors sent to adaptation
+    input  logic [  2*P-1:0]          symbol,     // their symbols
+    output logic [      3:0][Y_W-1:0] mean_error
 );
 
   localparam int GROUP = 16;  // symbols per first-stage sum
@@ -145,12 +144,8 @@ module tme_slicer_centre #(
       end
     end
 
-    // CENTRE
-    logic signed [Y_W:0] difference;
-
-    assign difference = (Y_W + 1)'($signed(level[l])) - (Y_W + 1)'($signed(mean_q[l]));
-    assign centre[l] = (difference > (Y_W + 1)'(D_MAX)) ? D_MAX[Y_W-1:0] :
-        (difference < (Y_W + 1)'(D_MIN)) ? D_MIN[Y_W-1:0] : difference[Y_W-1:0];
   end
+
+  assign mean_error = mean_q;
 
 endmodule
