@@ -57,6 +57,10 @@ to zero until threshold control drives it.
 - APB4 registers with shadow copies committed at block starts under epoch
   tags, snapshot readback of all adaptive state, interrupts, and two
   independent resets.
+- Monitors: error-variance SNR over 1 to 2^16 words in steps of 2^-8 dB (log2
+  by leading-one detection and a 32-entry table), pseudo-errors within a
+  programmed margin of the thresholds, saturating 32-bit counters that the
+  host can clear or load, and histogram readback with a hold request.
 
 The ports, registers, arithmetic and every update delay are specified in
 `doc/interface.rst`. The register header for software is
