@@ -17,6 +17,16 @@ Structure
   with split and differential delay), followed by an AFE filter and an ADC
   sampled at a fixed phase. The cases are in ``dv/tests/cases/records.toml``,
   and records are made in the build folder when a test needs them.
+- Every record is sampled at the noiseless eye centre, the peak of the pulse
+  response that the CDR sees, shifted by the case's ``phase_offset``. The
+  differential delay is split evenly about that phase (each principal state
+  is delayed by half of it, in opposite directions), so at one symbol of delay
+  and a split of 0.5 the sampled channel is about [1/4, 1/2, 1/4] (precursor,
+  cursor, postcursor).
+- ``dv/scripts/tme_start_points.py`` derives the reset values of the
+  start-point table from the same channel model (least-squares equalizers at
+  differential delays of 0.5 to 1 symbol, on seeds that no test uses) and
+  writes them into ``rtl/tme_pkg.sv``.
 - ``dv/tb`` holds the testbench: word driver with random valid gaps, APB4
   driver, scoreboard with a cycle watchdog, and the test routines.
 - ``dv/checkers`` holds the bound checker modules with the concurrent
@@ -30,11 +40,11 @@ Structure
 
 Unit testbenches exist only where the top level reaches a corner poorly: the
 DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
-128), the valley search (``tb_tme_slicer_valley``, edge bins and ties) and the
-SNR monitor (``tb_tme_mon_snr``, windows of 1 to 16 and of 256 words, zero
-sums and resets, against the integer rule and within 0.14 dB of the exact
-ratio). Its stimulus at P = 8 never reaches the clamps of the figure at
-±128 dB.
+128), the error-count search of threshold control (``tb_tme_slicer_search``,
+allowed edges, margin and ties) and the SNR monitor (``tb_tme_mon_snr``,
+windows of 1 to 16 and of 256 words, zero sums and resets, against the
+integer rule and within 0.14 dB of the exact ratio). Its stimulus at P = 8
+never reaches the clamps of the figure at ±128 dB.
 
 Tests
 -----
@@ -85,6 +95,26 @@ Tests
      - ``regs_reset``, ``regs_access``, ``regs_pending``
      - reset values, read and write, byte strobes, illegal values, unmapped
        addresses, shadow writes and GO while a commit is pending
+   * - start-point search
+     - ``search_last_point``, ``search_none``, ``search_short_hold``,
+       ``search_relock``, ``search_commit``, ``search_reset_datapath``,
+       ``search_reset_register``, ``search_thresholds``, ``search_regs``,
+       ``converge_d1_train``, ``converge_d1_train_b``, ``converge_d075_train``
+     - a lock at the last point only, no lock at all with the search wrapping
+       and adaptation held, the shortest hold where the lock run ends after
+       the next load, relock from the last locked point, commits and each
+       reset in mid-search with an access in the first cycle after it,
+       thresholds between their levels, and convergence from the reset table
+       at 0.75 and one symbol (long suite)
+   * - threshold acceptance and labels
+     - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
+       ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
+       ``atc_label_switch``, ``atc_label_gap``, ``atc_hist_asym``,
+       ``atc_hist_dd``, ``atc_hist_label_switch``
+     - eight windows of 2^16 symbols on three asymmetric records in labelled
+       and in decision-directed mode against the exhaustive error-count
+       search, the label source lost and regained in mid-window with and
+       without decision-directed windows, and the histogram readback
 
 Every test runs with random valid gaps. The parameter matrix covers P = 8, 16,
 100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,
@@ -104,7 +134,7 @@ SVA in the DFE checker during every simulation.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds thirty deliberate test bugs, one line each, drawn
+``dv/mutants.tsv`` holds twenty-nine deliberate test bugs, one line each, drawn
 with ``shuf`` across the units (half in control logic) by
 ``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved

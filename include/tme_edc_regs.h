@@ -193,6 +193,26 @@
 #define TME_EDC_ATC_BIN_MAX              4u
 #define TME_EDC_ATC_STEP_MIN             1u
 
+/* THRESHOLD CONTROL SEARCH */
+#define TME_EDC_ATC_NO_LABEL_MASK        0x01000000u
+#define TME_EDC_ATC_NO_LABEL_SHIFT       24
+#define TME_EDC_ATC_LABEL_ONLY_MASK      0x02000000u
+#define TME_EDC_ATC_LABEL_ONLY_SHIFT     25
+#define TME_EDC_ATC_MARGIN_OFFSET        0x09Cu
+#define TME_EDC_ATC_MARGIN_MASK          0x0000FFFFu
+#define TME_EDC_ATC_MARGIN_SHIFT         0
+
+/* Histogram readback word index: (address - 0x800) / 4 */
+#define TME_EDC_HIST_BELOW_INDEX(i, b)   (128u * (i) + (b))
+#define TME_EDC_HIST_ABOVE_INDEX(i, b)   (128u * (i) + 64u + (b))
+#define TME_EDC_HIST_STATUS_INDEX        384u
+#define TME_EDC_HIST_THR_INDEX(i)        (385u + (i))
+#define TME_EDC_HIST_LEVEL_INDEX(l)      (388u + (l))
+#define TME_EDC_HIST_HELD_MASK           0x00000001u
+#define TME_EDC_HIST_LABELLED_MASK       0x00000002u
+#define TME_EDC_HIST_OCCUPIED_MASK       0x0000001Cu
+#define TME_EDC_HIST_OCCUPIED_SHIFT      2
+
 /* TRAINING */
 #define TME_EDC_TRAIN_OFFSET             0x06Cu
 #define TME_EDC_TRAIN_EN_MASK            0x00000001u
@@ -232,6 +252,18 @@
 #define TME_EDC_PE_MARGIN_OFFSET         0x084u
 #define TME_EDC_PE_MARGIN_M_MASK         0x0000FFFFu
 #define TME_EDC_PE_MARGIN_M_SHIFT        0
+/* START-POINT SEARCH */
+#define TME_EDC_SEARCH_OFFSET            0x078u
+#define TME_EDC_SEARCH_EN_MASK           0x00000001u
+#define TME_EDC_SEARCH_EN_SHIFT          0
+#define TME_EDC_SEARCH_POINTS_MASK       0x00000F00u  /* 1 to 8 */
+#define TME_EDC_SEARCH_POINTS_SHIFT      8
+#define TME_EDC_SEARCH_HOLD_MASK         0xFFFF0000u  /* words, at least TME_EDC_SEARCH_HOLD_MIN */
+#define TME_EDC_SEARCH_HOLD_SHIFT        16
+#define TME_EDC_SEARCH_HOLD_MIN(lock_run, p) (26u + ((unsigned)(lock_run) + (unsigned)(p) - 1u) / (unsigned)(p))
+#define TME_EDC_SEARCH_ENTRIES           8u
+/* Word k of point q: 0 holds sp(-2), sp(-1), 1 holds sp(0), sp(1), 2 holds sp(2), spb */
+#define TME_EDC_SP_OFFSET(q, k)          (0x400u + 16u * (unsigned)(q) + 4u * (unsigned)(k))
 
 #define TME_EDC_COEF_INIT_OFFSET(j)      (0x100u + 4u * (unsigned)(j))
 #define TME_EDC_COEF_INIT_VALUE_MASK     0x0000FFFFu
@@ -292,5 +324,16 @@
 /* Saturating 32-bit counts, cleared by rst_n and CTRL.CNT_CLEAR, loaded by a write */
 #define TME_EDC_PE_ERRORS_OFFSET         0x320u
 #define TME_EDC_PE_BITS_OFFSET           0x324u
+#define TME_EDC_SEARCH_STATUS_OFFSET     0x308u
+#define TME_EDC_SEARCH_STATUS_POINT_MASK 0x00000007u  /* point of the latest word */
+#define TME_EDC_SEARCH_STATUS_POINT_SHIFT 0
+#define TME_EDC_SEARCH_STATUS_LAST_MASK  0x00000070u  /* point that last locked */
+#define TME_EDC_SEARCH_STATUS_LAST_SHIFT 4
+#define TME_EDC_SEARCH_STATUS_TRIED_MASK 0x0000FF00u
+#define TME_EDC_SEARCH_STATUS_TRIED_SHIFT 8
+#define TME_EDC_SEARCH_STATUS_WORD_MASK  0x00010000u  /* latest word was a search word */
+#define TME_EDC_SEARCH_STATUS_WORD_SHIFT 16
+#define TME_EDC_SEARCH_STATUS_LOCKED_MASK 0x00020000u
+#define TME_EDC_SEARCH_STATUS_LOCKED_SHIFT 17
 
 #endif

@@ -121,15 +121,6 @@ module tme_edc #(
       .hist     (histogram)
   );
 
-  // HISTOGRAM READBACK
-  // Tied off until the slicer drives its side of the interface, so bin reads return
-  // zero and the bins never show as held.
-  logic unused_histogram_request;
-
-  assign histogram.held = 1'b0;
-  assign histogram.data = '0;
-  assign unused_histogram_request = ^{histogram.hold, histogram.addr};
-
   // INGRESS
   tme_ingress #(
       .P    (P),
@@ -184,17 +175,20 @@ module tme_edc #(
       .P    (P),
       .ADC_W(ADC_W)
   ) u_slicer (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .in      (decision_word),
-      .level   (level_publish),
-      .err     (error_word),
-      .thr     (thr_publish),
-      .train   (train_status),
-      .mon     (monitor),
-      .rx_bits (rx_bits),
-      .rx_valid(rx_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .in         (decision_word),
+      .level      (level_publish),
+      .err        (error_word),
+      .thr        (thr_publish),
+      .train      (train_status),
+      .mon        (monitor),
+      .hist       (histogram),
+      .label_valid(1'b0),
+      .label      ('0),
+      .rx_bits    (rx_bits),
+      .rx_valid   (rx_valid)
   );
 
   // ADAPTATION

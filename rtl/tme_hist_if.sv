@@ -1,10 +1,13 @@
-// Histogram readback between the slicer and the register block.
+// Histogram readback between the slicer and the monitors.
 interface tme_hist_if;
-  logic        hold;  // host asks the bins to hold after the current window
-  logic        held;  // bins are held
-  logic [ 8:0] addr;  // word index, driven from paddr every cycle
-  logic [31:0] data;  // word at the previous cycle's addr
+  logic        hold;  // level, hold the bins after the open window
+  logic [ 8:0] addr;  // word index, (paddr - 0x800) / 4
+  // A build without the readback registers leaves these open
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        held;
+  logic [31:0] data;  // value of the previous cycle's addr
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  modport source(input hold, output held, input addr, output data);
-  modport sink(output hold, input held, output addr, input data);
+  modport slicer(input hold, input addr, output held, output data);
+  modport monitor(output hold, output addr, input held, input data);
 endinterface

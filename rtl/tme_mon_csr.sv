@@ -39,7 +39,7 @@ module tme_mon_csr
     tme_train_if.sink train,
     tme_error_if.sink err,
     tme_mon_if.sink   mon,
-    tme_hist_if.sink  hist
+    tme_hist_if.monitor hist
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -139,6 +139,10 @@ module tme_mon_csr
       .train_training   (train.training),
       .prbs_errors      (train.prbs_errors),
       .prbs_bits        (train.prbs_bits),
+      .search_point     (train.search_point),
+      .search_last      (train.search_last),
+      .search_tried     (train.search_tried),
+      .search_word      (train.search_word),
       .irq_status       (irq_status),
       .irq_enable       (irq_enable),
       .irq_clear        (irq_clear),

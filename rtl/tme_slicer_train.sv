@@ -22,6 +22,8 @@ module tme_slicer_train #(
     output logic [1:0] reference_previous,
     input logic [1:0] count_load,  // PRBS_ERRORS, PRBS_BITS
     input logic [31:0] count_value,
+    output logic locked_after,  // after the latest word before this cycle
+    output logic reference_valid,  // word uses the reference
     tme_train_if.source train
 );
 
@@ -242,6 +244,7 @@ module tme_slicer_train #(
   assign ended = restart ? 1'b0 : ended_q;
   assign trained = restart ? '0 : trained_q;
   assign train_word = use_reference && train_en && !ended;
+  assign reference_valid = use_reference;
   assign hold_word = word_valid && !use_reference && train_en && hold && !ended;
   assign count_end = train_word && (train_words != '0) && (trained + 1'b1 == train_words);
 
@@ -410,6 +413,10 @@ module tme_slicer_train #(
       run_q           <= loss ? '0 : run;
     end
   end
+
+  // LOCK AFTER THE LATEST WORD
+  // The word in the second stage is the latest word before the one at the slicer.
+  assign locked_after = second_valid_q ? ((locked_before && !loss) || lock) : locked_q;
 
   // COUNTERS
   logic [31:0] prbs_errors_q;
