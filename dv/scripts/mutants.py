@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 import argparse
+import difflib
 import hashlib
 import os
 import re
 import shutil
 import subprocess
 import sys
+import tomllib
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -53,6 +55,7 @@ UNIT_TESTS = {
     "tme_slicer": "atc_commit",
     "tme_adapt": "reconfig",
     "tme_mon_csr": "commit_cases",
+    "tme_mlse": "mlse_commit",
 }
 
 # Unit testbenches a row may name as its test, with their sources in rtl/
@@ -84,6 +87,16 @@ def unit_of(name):
     if name.startswith("tme_ram_"):
         return "tme_adapt"
     return None
+
+
+# The build a top-level test runs on, from the test list
+def build_of(test):
+    with open(ROOT / "dv" / "tests" / "tests.toml", "rb") as handle:
+        data = tomllib.load(handle)
+    for entry in data.get("test", []):
+        if entry["name"] == test:
+            return entry.get("params", {}).get("BUILD", "DFE")
+    return "DFE"
 
 
 def read_table():
@@ -206,8 +219,10 @@ def run_row(row, args):
     problem = apply_row(row, folder)
     if problem:
         return row, problem
-    filelist = folder / "rtl" / "tme_edc_dfe.f"
-    built = subprocess.run(["slang", "--top", "tme_edc", "-F", str(filelist)],
+    mlse = build_of(row["test"]) == "MLSE"
+    filelist = folder / "rtl" / ("tme_edc_mlse.f" if mlse else "tme_edc_dfe.f")
+    built = subprocess.run(["slang", "--top", "tme_edc", "-F", str(filelist)]
+                           + (["-G", "BUILD=1"] if mlse else []),
                            capture_output=True, text=True)
     if built.returncode != 0:
         return row, "does not build"
@@ -243,7 +258,7 @@ def run_row(row, args):
             for line in result.stdout.splitlines())
         return row, "survived" if passed else "killed"
     testbench_list = folder / "tb.f"
-    lines = (ROOT / "dv" / "tb" / "tb.f").read_text().splitlines()
+    lines = (ROOT / "dv" / "tb" / ("tb_mlse.f" if mlse else "tb.f")).read_text().splitlines()
     testbench_list.write_text("\n".join(
         f"-F {filelist}" if line.strip().startswith("-F rtl/") else line for line in lines) + "\n")
     command = [sys.executable, str(ROOT / "dv" / "scripts" / "run_tests.py"), "--filelist",
@@ -259,6 +274,40 @@ def run_row(row, args):
     if status == "PASS":
         return row, "survived"
     return row, f"no verdict ({status})"
+
+
+# A row whose text moved with later edits follows it. The line is mapped
+# through the diff from the revision the table was last right for, and a row
+# whose line was rewritten falls back to the nearest line with the same text.
+# A row whose text is gone leaves the table.
+def follow(args):
+    kept = []
+    for row in read_table():
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            kept.append(row)
+            continue
+        base = subprocess.run(["git", "show", f"{args.base}:{row['file']}"], cwd=ROOT,
+                              capture_output=True, text=True)
+        mapped = None
+        if base.returncode == 0:
+            matcher = difflib.SequenceMatcher(None, base.stdout.splitlines(), lines, autojunk=False)
+            for tag, low, high, new_low, _ in matcher.get_opcodes():
+                if tag == "equal" and low <= index < high:
+                    mapped = new_low + index - low + 1
+        if mapped is None or lines[mapped - 1].strip() != row["old"]:
+            places = [number + 1 for number, text in enumerate(lines) if text.strip() == row["old"]]
+            if not places:
+                print(f"{row['id']}: line gone, row leaves the table")
+                continue
+            mapped = min(places, key=lambda number: abs(number - int(row["line"])))
+        print(f"{row['id']}: {row['file']} line {row['line']} -> {mapped}")
+        row["line"] = str(mapped)
+        kept.append(row)
+    write_table(kept)
+    return 0
 
 
 def run(args):
@@ -301,6 +350,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--units", nargs="+", required=True)
+    follow_parser = commands.add_parser("follow")
+    follow_parser.add_argument("--base", required=True, help="revision the table was right for")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--ids", nargs="*")
@@ -309,6 +360,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "follow":
+        return follow(args)
     return run(args)
 
 
