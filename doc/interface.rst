@@ -328,40 +328,272 @@ commits below).
 Threshold control
 ~~~~~~~~~~~~~~~~~
 
-With ``ATC.EN`` set, the slicer keeps, for each active threshold (three in
-PAM4, ``t_1`` in NRZ), 64 histogram bins of width ``2**ATC.BIN`` y units
-centred on the threshold's current value. Every symbol of every counted word
-enters: bin ``((x_k - t_i) >>> ATC.BIN) + 32`` is incremented when it lies in
-0 to 63. Bin counters are 21 bits and saturate. Words with the freeze tag are
-not counted.
+With ``ATC.EN`` set, the slicer moves each active threshold (three in PAM4,
+``t_1`` in NRZ) to the edge with the lowest estimated error count over a
+window of symbols. We estimate the error count from two arrays of 64 bins per
+threshold, ``below`` and ``above``, as in the lead paper, Section 2.4. A window
+is labelled when its symbols carry a reference symbol that does not depend on
+the thresholds, and decision-directed otherwise. Both kinds of window feed the
+same search and differ only in how a symbol is binned.
 
-A window closes with the first counted word that brings the number of counted
-symbols (P per word) to ``2**ATC.WIN`` or more. Then, for each threshold:
+Each active threshold i has a lower level ``lo(i)`` and an upper level
+``hi(i)``. In PAM4 they are ``i`` and ``i+1``. In NRZ, ``t_1`` has levels 0
+and 3. ``w = 2**ATC.BIN`` is the bin width in y units.
 
-- Smooth over ``W = ATC.SMOOTH`` bins on each side:
-  ``s_b = sum h_(b+k)`` for k from -W to W, for every b in [W, 63-W].
-- Pick the minimum ``s_b``. Ties go to the b nearest 32, and of two equally
-  near, to the lower b. So a flat or empty histogram keeps the threshold.
-- Move ``m = (b - 32) * 2**ATC.BIN``, clamped to ``±ATC.STEP``, and saturate to
-  ``Y_W`` bits.
+Labels
+^^^^^^
 
-In PAM4 the three moved thresholds are kept only if each neighbour pair stays
-at least ``2**ATC.BIN`` apart. Otherwise all three keep their old values. The
-result is published at cycle ``t_j + 40`` for the closing word j, tagged with
-the epoch of word j, and the slicer's own thresholds take it in that cycle. A
-block that starts with word m uses it when ``t_m >= t_j + 30`` and m is of the
-same epoch as j. The next window starts with the first counted word m with
-``t_m >= t_j + 30``. Words in between are not counted.
+A word carries a label symbol ``a_k`` for each of its symbols when
+``ATC.NO_LABEL`` is clear and one of these holds, the first that applies:
 
-A symbol is binned against the slicer's thresholds in the cycle its word
-reaches the slicer (``t_n + 17``), so a window that spans a change of the
-slicer's thresholds is binned against both. A flagged word restarts the
-window, including during the uncounted words after a close, and is the first
-word of the new window when it is counted. A search whose closing word j has a
-flagged word f with ``t_f - t_j <= 22`` is dropped and publishes nothing.
-A later flagged word leaves the search to finish, and its result is published
-but used only by blocks of its own epoch. When the flagged word reloads the
-thresholds, it is binned against the reloaded values.
+- The word uses the PRBS reference (see training below, from word n+2 after a
+  lock until word w+1 after a loss), whether or not training is enabled or has
+  ended. ``a_k`` is the reference symbol, the same one training uses.
+- In the MLSE build, every word carries its MLSE decisions as labels.
+
+Otherwise the word has no label. A label is taken in the cycle its word
+reaches the slicer (``t_n + 17``), together with the word, so it adds no
+delay. The slicer has a label port for this (``label_valid``, ``label``, one
+2-bit symbol per symbol in the order of the decisions), sampled in the same
+cycle as the decision interface. The MLSE build drives ``label_valid`` with
+the word's valid and ``label`` with the word's MLSE decisions. The DFE build
+ties ``label_valid`` low. A slicer decision of the DFE build is never used as
+a label, because the running sum built from it always has its minimum at the
+current threshold.
+
+Counting
+^^^^^^^^
+
+Every symbol of a counted word (see windows below) is binned for every
+active threshold. With
+``x_k`` the slicer input, ``d_k`` the decision from the DFE or MLSE, ``t_i``
+the slicer's threshold and ``L_l`` the level targets that the slicer uses for
+the word's errors, all in the cycle ``t_n + 17``:
+
+- Labelled word. ``off = x_k - t_i``. The symbol goes to ``above`` when
+  ``a_k > i`` and to ``below`` otherwise.
+- Decision-directed word with ``d_k = lo(i)``. ``off = (2*C_lo(i) - t_i) -
+  x_k``, and the symbol goes to ``below``.
+- Decision-directed word with ``d_k = hi(i)``. ``off = (2*C_hi(i) - t_i) -
+  x_k``, and the symbol goes to ``above``.
+- Decision-directed word with any other decision. The symbol is not binned
+  for threshold i.
+
+The bin is ``b = (off >>> ATC.BIN) + 32`` and the symbol is counted only when
+b lies in 0 to 63. Bin counters are 21 bits and saturate. The symbols of a
+counted word are in the bins from cycle ``t_n + 21``.
+
+The level centres are ``C_l = sat_Y_W(L_l - D_l)``, where ``D_l`` is the mean
+error of level l measured over the last closed window. ``D_l`` is zero after
+``rst_n``. Each window sums, over the symbols of its counted words, ``S_l`` =
+the sum of ``e_k`` over the symbols whose symbol as sent to adaptation (the
+decision, or the training reference) is l, ``e_k`` being the error sent to
+adaptation. When a window closes with word j, every ``D_l`` becomes
+``sat_Y_W(S_l >>> (ATC.WIN - 2))`` in PAM4 and ``sat_Y_W(S_l >>> (ATC.WIN -
+1))`` in NRZ, with the settings of word j, whether or not its search is later
+dropped. Words that reach the slicer from cycle ``t_j + 22`` on use the new
+values. The shift takes a quarter of the window's symbols (a half in NRZ) to
+belong to each level, as with scrambled or PRBS traffic, because a divider by
+the true count is not wanted.
+
+Apart from the arrays, each threshold has an occupied flag per window. It is
+set by any symbol of a counted word, whatever its label or decision, with
+``((x_k - t_i) >>> ATC.BIN) + 32`` in 0 to 63.
+
+For a decision-directed word, the two arrays hold each adjacent level's spread
+reflected about its centre. ``below`` holds the symbols decided as the lower
+level that lie below ``C_lo``, placed at their mirror image ``2*C_lo - x``
+above it, and ``above`` holds the upper level's symbols above ``C_hi`` at
+their mirror image below it. So each array estimates that level's
+tail on the threshold side from its other side, where the neighbouring level
+and the decision errors do not reach. The search below then finds the edge
+where the two reflected tails cross, which is where the two level densities
+are equal. The minimum of the plain histogram lies where the sum of the two
+densities is flat instead, which is nearer the wider level when the noise is
+signal-dependent. We chose the reflection because it needs only a different
+bin centre per symbol, no divider and no table, and it uses the search of the
+labelled windows unchanged. It assumes that each level's own spread is
+symmetric about its mean. We reflect about the measured mean and not about the
+level target, because ``L_0`` and ``L_3`` do not adapt and the minimum-MSE
+gain leaves the outer levels some y units inside them. A centre off by d moves
+the estimate by about 2d. The mean lags by one window, and the skew of
+square-law beat noise still biases the estimate slightly toward the wider
+level. Note also that a level's other side is seen only as far as the next
+threshold on that side, because beyond it the symbols are decided as the
+neighbouring level. Where the threshold under search lies farther from an
+inner level than that neighbour, the reflected tail is cut off short of the
+optimum and the result leans away from that level. Labelled windows have
+neither limit.
+
+Windows
+^^^^^^^
+
+A window takes the kind of its opening word, labelled or decision-directed.
+A valid word is eligible when ``ATC.EN`` is set, its freeze tag is clear,
+training does not hold it (the Hold rule below), it is labelled or ``ATC.LABEL_ONLY``
+is clear, and it is flagged, or no window has closed since ``rst_n`` or since
+the last flagged word, or ``t_n >= t_j + 30`` for the last closing word j.
+Then:
+
+- A flagged word abandons the open window, whether or not it is eligible.
+- An eligible word opens a window when the readback ``hold`` (below) is low
+  and no window is open, or the word is flagged, or its kind differs from the
+  open window's. The opening word clears the bins, the occupied flags and the
+  symbol count before its own symbols enter.
+- Any other eligible word is counted into the open window when its kind
+  matches. Otherwise it is not counted and the window stays open.
+
+A window closes with the first counted word j that brings the number of
+counted symbols (P per word, the opening word included) to ``2**ATC.WIN`` or
+more. No window is open after it. Then, for each active threshold, in the
+cycles that follow:
+
+- Error estimate per edge. Edge e, for e from 0 to 63, lies at
+  ``p_e = t_i + (e - 32)*w``. ``E(e) = sum over b < e of (above_b -
+  below_b)``, so ``E(0) = 0``. ``E(e)`` differs by a constant from the number
+  of symbols that a threshold at ``p_e`` would decide against their label.
+- Margin. ``E(32)`` is reduced by ``ATC_MARGIN.MARGIN`` before the compare.
+- Allowed edges. Edge e is allowed when ``L_lo(i) < p_e < L_hi(i)``, with the
+  levels and thresholds that the closing word j was binned with.
+- Of the allowed edges with the lowest value, let ``e_a`` be the lowest and
+  ``e_b`` the highest. The result e is ``(e_a + e_b)/2`` when the sum is even.
+  When it is odd, e is whichever of ``(e_a + e_b - 1)/2`` and
+  ``(e_a + e_b + 1)/2`` is nearer 32.
+- Move ``m = (e - 32)*w``, clamped to ``±ATC.STEP``, and saturate
+  ``t_i + m`` to ``Y_W`` bits. The threshold keeps its value (``m = 0``) when
+  no edge is allowed or when the threshold's occupied flag is clear.
+
+We take the middle of the lowest values rather than the edge nearest the
+current threshold because a short window leaves only a few errors near the
+optimum, so the estimate is flat over several bins there. Taking the edge
+nearest the current threshold would then stop the threshold wherever it first
+enters that flat stretch. Note that the middle is that of the first and the
+last lowest edge, even if higher values lie between them. An empty window
+keeps the threshold, and a flat estimate moves it toward the middle of its
+allowed edges. The search only moves a threshold toward an edge strictly
+between its two level targets. In
+PAM4 the three moved thresholds are kept only if each neighbour pair stays at
+least ``w`` apart. Otherwise all three keep their old values. ``ATC.SMOOTH``
+has no effect on the search.
+
+The result is published at cycle ``t_j + 40`` for the closing word j, tagged
+with the epoch of word j, and the slicer's own thresholds take it in that
+cycle. A block that starts with word m uses it when ``t_m >= t_j + 30`` and m
+is of the same epoch as j. The next window opens with the first eligible
+word after the close.
+
+A symbol is binned against the slicer's thresholds and levels in the cycle
+its word reaches the slicer (``t_n + 17``), so a window that spans a change of
+either is binned against both. A search whose closing word j has a flagged word f with
+``t_f - t_j <= 22`` is dropped and publishes nothing. A later flagged word
+leaves the search to finish, and its result is published but used only by
+blocks of its own epoch. When the flagged word reloads the thresholds or the
+levels, it is binned against the reloaded values.
+
+Histogram readback
+^^^^^^^^^^^^^^^^^^
+
+The monitors read the bins through a readback port of the slicer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - ``hold``
+     - to the slicer
+     - 1
+     - level, asks the slicer to hold the bins after the open window
+   * - ``held``
+     - from the slicer
+     - 1
+     - the bins are held and will not change
+   * - ``addr``
+     - to the slicer
+     - 9
+     - word index, ``(paddr - 0x800) / 4``
+   * - ``data``
+     - from the slicer
+     - 32
+     - the value of index ``addr`` of the previous cycle
+
+``data`` in cycle c+1 is the value that index ``addr(c)`` had in cycle c, so
+it is ready in the access cycle of an APB transfer. The index layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - value
+   * - ``128*i + b``
+     - [20:0] ``below_b`` of threshold i, b from 0 to 63
+   * - ``128*i + 64 + b``
+     - [20:0] ``above_b`` of threshold i
+   * - 384
+     - [0] ``held``, [1] the last opened window is labelled, [4:2] occupied
+       flags of ``t_0``, ``t_1``, ``t_2``
+   * - 385 to 387
+     - ``t_0``, ``t_1``, ``t_2`` that the last closing word was binned
+       against, signed, sign-extended
+   * - 388 to 391
+     - ``L_0`` to ``L_3`` that the last closing word was binned with, signed,
+       sign-extended
+   * - 392 to 511
+     - zero
+
+A counted word changes the readback from cycle ``t_n + 21``, its bins, its
+occupied flags, bit [1] of index 384 when it opens a window, and indices 385
+to 391 when it closes one. Indices 385 to 391 are zero until the first window
+closes after ``rst_n``. The bins and the flag of a threshold that is not active
+keep their values. ``rst_n`` clears every index.
+
+``hold`` is sampled in the cycle a word reaches the slicer (``t_n + 17``).
+While it is high no window opens, so a window that is already open goes on
+counting and closes as usual, and its search runs and publishes as usual. A
+flagged word while ``hold`` is high abandons the open window without opening
+another one, so the bins keep that window's partial counts. ``held`` is high
+in cycle c+1 exactly when, in cycle c, ``hold`` is high, no window is open, no
+search is in progress and no counted word reached the slicer in cycles c-2 to
+c. A window is open from the cycle after its opening word reaches the slicer
+to the cycle in which its closing word or a flagged word reaches it,
+inclusive. A search is in progress from the cycle after its closing word
+reaches the slicer (``t_j + 18``) to its publish cycle (``t_j + 40``), whether
+or not it is dropped. While ``held`` is high nothing but ``rst_n`` changes the
+bins, the flags, bit [1] of index 384 or indices 385 to 391. After
+``hold`` falls, the next eligible word opens a window.
+
+Registers
+^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - range
+     - reset
+     - meaning
+   * - ``ATC.NO_LABEL``
+     - 0x068 [24]
+     - 0 or 1
+     - 0
+     - ignore labels, so every window is decision-directed
+   * - ``ATC.LABEL_ONLY``
+     - 0x068 [25]
+     - 0 or 1
+     - 0
+     - count labelled words only, so no window is decision-directed
+   * - ``ATC_MARGIN.MARGIN``
+     - 0x09C [15:0]
+     - 0 to 65535
+     - 0
+     - error counts by which an edge must beat the current threshold
+
+They are shadow fields and take effect at the flagged word like the rest of
+``ATC``. The reset values give both kinds of window, so software written for
+the older fields of ``ATC`` keeps working.
 
 Training
 ~~~~~~~~
@@ -398,7 +630,7 @@ recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
   word that does not use the reference reaches adaptation with its freeze tag
   set.
 - Restart. ``rst_n`` and a flagged word whose commit changed ``TRAIN``,
-  ``PRBS_POLY``, ``RELOCK`` or the modulation restart training: unlocked,
+  ``PRBS_POLY``, ``RELOCK``, ``SEARCH`` or the modulation restart training: unlocked,
   history and run cleared, training not ended. ``t_r`` is the first cycle
   after ``rst_n`` or ``t_f`` of the flagged word, which is then the first
   word of the new stream. ``rst_n`` clears the counters.
@@ -411,6 +643,267 @@ recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
 - Windows. Relock windows are consecutive groups of ``RELOCK.WIN`` words that
   use the reference, counted from the lock. When ``DD_NOW`` and a restart reach
   the slicer in the same cycle, training ends.
+
+Start-point search
+^^^^^^^^^^^^^^^^^^
+
+At a large differential delay the unity centre tap leaves the eye closed, so
+the checker never sees a run long enough to lock. With ``SEARCH.EN`` set,
+training therefore steps the FFE taps around the cursor and the DFE tap
+through a table of start points while the checker is out of lock, and then
+trains from the point whose decisions locked. The table has 8 entries, of
+which the first ``SEARCH.POINTS`` are used. Entry Q holds five coefficients
+``sp_Q(d)`` for the taps ``j = c + d``, d from -2 to 2, and a DFE tap
+``spb_Q``.
+
+A point is applied by a load, which is carried by one word through
+adaptation. A word that carries a load of point Q reaches adaptation with its
+freeze tag set, and adaptation, after any reload of its own flagged word,
+sets::
+
+    w_j = sp_Q(j - c) << AF     for c-2 <= j <= c+2 and j < NACT
+    w_j = 0                      for every other j
+    wb  = spb_Q << AF
+
+with the cursor ``c``, ``NACT`` and the table of that word's epoch. The
+levels and thresholds are not changed. The result is published after that
+word like any other update, so it reaches the datapath at a block start
+under the rules above. Every publish carries the point index of the latest
+load (0 after ``rst_n``), and every word carries the index of the publish
+whose levels it uses. A flagged word keeps the index of the word before it.
+This index is written ``point(m)`` for word m below.
+
+The search state is kept at the slicer and is updated with every valid word
+m, in the cycle ``t_m + 17``. It holds the current point ``cur``, a count of
+held words ``count``, the number of loads ``tried`` (saturating at 255), the
+point that last locked ``last``, a flag ``fresh`` and a pending lock load.
+``rst_n`` sets ``fresh`` and clears the rest. The search settings
+(``SEARCH.EN``, ``POINTS``, ``HOLD``) are those of the training stream and
+change only at a restart.
+
+Word m is a search word when ``SEARCH.EN`` and ``TRAIN_EN`` and ``HOLD`` are
+set, training has not ended, word m does not use the reference, and the
+generator is not locked after word m-1 (it is never locked at a restart
+word). So a search word is a held word that follows no lock. The rules are
+taken in this order for word m:
+
+1. A restart word sets ``cur``, ``count``, ``tried`` and ``last`` to 0,
+   drops a pending lock load and sets ``fresh``. Any other flagged word sets
+   ``fresh``.
+2. Unless word m restarts training, a lock decided by word m-1 when m-1 was
+   a search word makes a lock load pending with ``last = point(m-1)``, and a
+   loss of lock decided by word m-1 sets ``cur = last`` and sets ``fresh``.
+3. When a lock load is pending, word m carries a load of ``last``,
+   ``cur = last``, and the pending load is cleared. Word m is never a
+   search word in this case.
+4. Otherwise, a search word with ``fresh`` set carries a load of ``cur``,
+   clears ``fresh``, sets ``count = 0`` and adds 1 to ``tried``.
+5. Otherwise, a search word with ``count + 1 = HOLD`` sets
+   ``cur = (cur + 1) mod POINTS``, carries a load of the new ``cur``, sets
+   ``count = 0`` and adds 1 to ``tried``.
+6. Otherwise, a search word adds 1 to ``count``.
+
+So after its load each point is held for ``HOLD`` search words, the search
+wraps from the last used entry to entry 0, a relock after a loss starts from
+the point that last locked, and a point's decisions that lock stop the search
+on that point even when later points have already been loaded.
+
+Threshold control is frozen during the search and kept between the levels:
+
+- A word that reaches adaptation held (see Hold) is not counted by threshold
+  control, as if it carried the freeze tag. This holds with or without
+  ``SEARCH.EN``.
+- When the ``SEARCH.EN`` held by the slicer in cycle ``t_j + 39`` is set, every
+  active threshold of a window's result is clamped to ``[L_i + 1, L_(i+1) - 1]``
+  (``t_1`` to ``[L_0 + 1, L_3 - 1]`` in NRZ), as
+  ``min(max(t_i, L_i + 1), L_(i+1) - 1)`` without overflow, whether or not the
+  window moved it. The clamp comes after the move, the saturation and the PAM4
+  order check, which is made on the unclamped values. So a PAM4 window whose
+  order check fails publishes its old thresholds, clamped. The levels are
+  those of the latest word that reached the slicer at or before cycle
+  ``t_j + 38``, or the reset levels if none did since ``rst_n``. The
+  ``SEARCH.EN`` held by the slicer is that of the latest flagged word to reach
+  it.
+
+The hold must cover the loop delay of a point, which is 25 words at one word
+per cycle, and the lock run, so ``HOLD`` must be at least
+``HOLD_MIN = 26 + ceil(LOCK_RUN / P)``. A write of ``SEARCH`` whose ``HOLD``
+is below ``HOLD_MIN`` of the shadow ``LOCK_RUN``, and a write of ``TRAIN``
+whose ``LOCK_RUN`` puts the shadow ``HOLD`` below ``HOLD_MIN``, are refused
+with ``PSLVERR``.
+
+``SEARCH_STATUS`` shows the search after word m from cycle ``t_m + 19``:
+``point(m)``, ``last``, ``tried``, whether m was a search word, and the lock
+state after word m (``STATUS`` bit 6). It reads zero until the first word
+after ``rst_n``. The lock and loss interrupts are those of the checker.
+
+Resets and commits in the middle of a search:
+
+- A commit whose flagged word restarts training starts the search again from
+  entry 0 with ``tried`` at 1 when that word is a search word. A change of
+  ``SEARCH`` restarts training.
+- A commit that does not restart training keeps ``cur``, ``tried`` and
+  ``last``, and its flagged word, when it is a search word, loads ``cur``
+  again from the new epoch's table with ``count = 0``. So a table, cursor or
+  ``NACT`` change takes effect at once, and a reload of the FFE by the commit
+  is overwritten by the point.
+- ``rst_n`` returns the search state to its reset values and the active
+  configuration to its defaults, in which ``SEARCH.EN`` is clear.
+- ``presetn`` alone resets ``SEARCH`` and the table in the shadow registers
+  only. The search runs on with its active settings and state.
+
+The reset values of the table (``COEF_W = 12``) are the least-squares
+equalizers of the channel model at gamma 0.5 for the differential delays in
+the table, for one sample per symbol. A coefficient's reset value is
+``V >>> (12 - COEF_W)``, and entries 6 and 7 repeat entry 0. The table is
+generated by ``dv/scripts/tme_start_points.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - delay (symbols)
+     - ``sp(-2)`` to ``sp(2)``, V
+     - ``spb``
+   * - 0
+     - 0
+     - 0, 0, 1024, 0, 0
+     - 0
+   * - 1
+     - 0.5
+     - 8, -87, 1009, 94, -9
+     - 95
+   * - 2
+     - 0.625
+     - 19, -146, 1083, 149, -22
+     - 144
+   * - 3
+     - 0.75
+     - 46, -250, 1210, 242, -52
+     - 212
+   * - 4
+     - 0.875
+     - 105, -431, 1397, 390, -118
+     - 300
+   * - 5
+     - 1
+     - -57, -166, 1719, 71, -30
+     - 432
+   * - 6, 7
+     - 0
+     - 0, 0, 1024, 0, 0
+     - 0
+
+Monitors
+~~~~~~~~
+
+The monitors measure the link without touching the datapath. Their settings
+(``SNR_CFG``, ``PE_MARGIN``) are shadow registers, so they take effect through a
+commit, and each monitor takes them from the active copy when the flagged word
+reaches it. After ``rst_n`` every monitor starts from the default settings and
+empty results.
+
+Error-variance SNR. The SNR monitor reads the error word that goes to
+adaptation, at cycle ``t_n + 18`` for word n, and with it the symbols the error
+was taken against (the decisions, or the reference symbols of a trained word).
+For every valid word it forms two sums over the word's P symbols::
+
+    S_n = sum LEVEL(d_k)**2
+    E_n = sum e_k**2
+
+where ``d_k`` is the symbol of the error word and ``LEVEL(d)`` is the signed
+``Y_W``-bit value of register ``LEVEL_d`` in the active configuration of the
+word's epoch (the nominal level power, not the adapted levels). In NRZ the
+symbols are 0 and 3, so only ``LEVEL_0`` and ``LEVEL_3`` enter. Both sums
+are exact.
+
+A window is ``2**SNR_CFG.WIN`` consecutive valid words, frozen words
+included. The first valid word
+after ``rst_n`` and every flagged word start a window, and the word after a
+closing word starts the next. While ``SNR_CFG.EN`` of the word's epoch is
+clear, words are not counted and the partial window is dropped. When the
+window's last word j arrives, the window sums ``S`` and ``E`` (each below
+``2**48``) give the result::
+
+    lg(v)  = 1024*k + T[i]         for v >= 1, k the index of the leading one of v,
+                                   i = floor(v * 32 / 2**k) - 32
+    D      = lg(S) - lg(E)
+    SNR_DB = sat_16((D * 49321 + 2**15) >>> 16)
+
+``lg`` is log2 in units of ``2**-10``, and 49321 is ``10*log10(2)`` with 14
+fraction bits, so ``SNR_DB`` is ``10*log10(S/E)`` in units of ``2**-8`` dB.
+When ``E`` is zero ``SNR_DB`` is 32767, and when ``S`` is zero and ``E`` is not
+it is -32768. The table holds ``T[i] = round(1024*log2(1 + (2i+1)/64))``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - T[i]
+   * - 0 to 7
+     - 23, 68, 111, 153, 194, 234, 273, 311
+   * - 8 to 15
+     - 348, 384, 419, 454, 487, 520, 552, 584
+   * - 16 to 23
+     - 614, 644, 674, 703, 731, 759, 787, 813
+   * - 24 to 31
+     - 840, 866, 891, 916, 941, 965, 989, 1012
+
+``SNR_DB``, ``SNR_SIGNAL`` (``S >> 16``), ``SNR_ERROR`` (``E >> 16``) and
+``STATUS.SNR_VALID`` take the values of the window closed by word j at the
+end of cycle ``t_j + 27``, and interrupt bit 6 is set at the end of the same
+cycle. A transfer whose first access cycle is ``t_j + 28`` or later reads
+them. ``rst_n`` clears the results and ``STATUS.SNR_VALID``, and drops the
+window in progress. A result whose cycle ``t_j + 27`` has ``rst_n`` low is
+dropped and does not set interrupt bit 6.
+
+Pseudo-errors. Symbol k of a valid word is a pseudo-error when
+``t_i - M <= x_k < t_i + M`` for at least one active threshold (all three in
+PAM4, ``t_1`` in NRZ, after the word's modulation). ``M`` is
+``PE_MARGIN`` of the word's epoch, so a margin of zero counts none. The
+thresholds are those the word is binned against by threshold control: the
+slicer's values during cycle ``t_n + 17``, or the reloaded values for a flagged
+word that reloads them. Every valid word, frozen or not, adds its number of
+pseudo-errors to
+``PE_ERRORS`` and its decided bits (2P in PAM4, P in NRZ) to ``PE_BITS`` at the
+end of cycle ``t_n + 19``, so a transfer whose first access cycle is
+``t_n + 20`` or later reads them. ``PRBS_ERRORS`` and ``PRBS_BITS`` change at the
+end of cycle ``t_n + 18`` as stated under training.
+
+Counters. ``PRBS_ERRORS``, ``PRBS_BITS``, ``PE_ERRORS`` and ``PE_BITS`` are
+32 bits and saturate at ``2**32 - 1``. ``rst_n`` clears them. The host can load
+them:
+
+- A write of 1 to ``CTRL.CNT_CLEAR`` loads all four with zero.
+- A write to one counter register loads that counter with the written value,
+  merged by ``pstrb`` with the value read in the first access cycle. This is
+  how software and tests bring a counter near saturation.
+
+For a write that completes at ``t_w`` the load takes place at the end of cycle
+``t_w + 1``, and an increment due at the end of that same cycle is dropped.
+Increments from the end of cycle ``t_w + 2`` on add to the loaded value. When
+``rst_n`` is low in cycle ``t_w + 1`` the counters are cleared and the load is
+dropped. ``rst_n`` low in cycle ``t_w`` alone does not stop the load.
+
+Interrupt bit 7 is set at the end of cycle ``u + 1`` when an increment at the
+end of cycle ``u`` brings a counter from below ``2**32 - 1`` to ``2**32 - 1``
+and ``rst_n`` is high in cycle ``u + 1``. A load never sets it. ``STATUS.CNT_SAT`` is set while any of the four counters
+reads ``2**32 - 1``.
+
+Histogram readback. The 512 words from 0x800 to 0xFFC read the histogram of
+threshold control. Word index ``(paddr - 0x800) / 4`` is driven to the slicer
+in every cycle, and a read returns the slicer's value for the index as it
+stood in the cycle before the first access cycle. What each index holds is
+given under threshold control. ``HIST_CTRL.HOLD`` asks the histogram to hold
+its bins after the current window, from the cycle after the write completes,
+and clearing it releases them. ``HIST_CTRL.HELD`` and ``STATUS.HIST_HELD`` show
+that the bins are held, so a read sequence started after ``HELD`` is seen sees
+one window. Bins read while ``HELD`` is clear are live and can change between
+reads.
+
+Snapshot. A ``SNAP`` write captures the coefficients, the tap, the levels and
+the thresholds in one cycle (see the register map), so the readback registers
+always show one coherent set until the next snapshot.
 
 Configuration, commit and epochs
 --------------------------------
@@ -467,13 +960,17 @@ and the commit sequencer return to defaults. A pending commit is cancelled.
 The active configuration returns to its defaults, so the adaptive state starts
 from the default initial values. The shadow registers are kept, so one commit
 restores the host's settings. A word at the first cycle with ``rst_n`` high is
-accepted. APB accesses to ``COMMIT`` (write), ``SNAP`` and the readback
-registers complete with ``PSLVERR`` while ``rst_n`` is low.
+accepted. APB accesses to ``COMMIT`` (write) and to every register at 0x200
+and above (the datapath windows, counters and histogram included) complete
+with ``PSLVERR`` while ``rst_n`` is low. ``CTRL.CNT_CLEAR`` is accepted, and the
+counters stay at zero until ``rst_n`` rises.
 
 ``presetn`` resets the APB slave, the shadow registers, ``CTRL``, the interrupt
-registers and cancels a pending commit. The datapath runs on with its active
-configuration. While ``presetn`` is low ``pready`` is low, so no transfer
-completes. A transfer in progress completes normally after reset ends.
+registers and ``HIST_CTRL``, and cancels a pending commit. The datapath runs on
+with its active configuration, and the counters and the SNR results are kept.
+While ``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing
+is judged or written. A transfer in progress is judged in its first access
+cycle after reset ends and completes normally in the next.
 
 APB4
 ----
@@ -518,7 +1015,8 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
    * - 0x008
      - ``CTRL``
      - RW
-     - [0] FREEZE, reset 0. [1] DD_NOW, write 1 to end training, reads 0
+     - [0] FREEZE, reset 0. [1] DD_NOW, write 1 to end training, reads 0.
+       [2] CNT_CLEAR, write 1 to clear the counters, reads 0
    * - 0x00C
      - ``COMMIT``
      - RW
@@ -528,12 +1026,14 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``STATUS``
      - RO
      - [0] commit pending, [1] flag in flight, [2] los, [3] ``rst_n`` low,
-       [5:4] active epoch, [6] PRBS locked, [7] training
+       [5:4] active epoch, [6] PRBS locked, [7] training, [8] SNR_VALID,
+       [9] CNT_SAT, [10] HIST_HELD
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
      - [0] commit taken, [1] los set, [2] los cleared, [3] window done,
-       [4] PRBS lock, [5] PRBS lock lost
+       [4] PRBS lock, [5] PRBS lock lost, [6] SNR window done, [7] counter
+       saturated
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
@@ -616,7 +1116,8 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``ATC`` S
      - RW
      - [4:0] WIN, 12 to 20, reset 16. [10:8] BIN, 0 to 4, reset 2.
-       [13:12] SMOOTH, reset 1. [23:16] STEP, 1 to 255, reset 8
+       [13:12] SMOOTH, reset 1. [23:16] STEP, 1 to 255, reset 8.
+       [24] NO_LABEL, reset 0. [25] LABEL_ONLY, reset 0
    * - 0x06C
      - ``TRAIN`` S
      - RW
@@ -632,6 +1133,25 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - RW
      - [15:0] WIN in words, 1 to 65535, reset 16. [31:16] LIMIT in bits,
        reset 400
+   * - 0x078
+     - ``SEARCH`` S
+     - RW
+     - [0] EN, reset 0. [11:8] POINTS, 1 to 8, reset 6. [31:16] HOLD in words,
+       at least ``HOLD_MIN``, reset 64
+   * - 0x080
+     - ``SNR_CFG`` S
+     - RW
+     - [0] EN, reset 0. [12:8] WIN, window of ``2**WIN`` words, 0 to 16,
+       reset 10
+   * - 0x084
+     - ``PE_MARGIN`` S
+     - RW
+     - [15:0] M, 0 to ``2**(Y_W-1)-1``, reset 32 (scaled by
+       ``2**(ADC_W-8)``)
+   * - 0x09C
+     - ``ATC_MARGIN`` S
+     - RW
+     - [15:0] MARGIN, reset 0
    * - 0x100 + 4j
      - ``COEF_INIT_j`` S
      - RW
@@ -661,21 +1181,74 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``THR2_RB``
      - RO
      - t_2
+   * - 0x218
+     - ``HIST_CTRL``
+     - RW
+     - [0] HOLD, reset 0 by ``presetn``. [1] HELD, read only
    * - 0x280 + 4j
      - ``COEF_RB_j``
      - RO
      - coefficient j, j below NTAPS
    * - 0x300
      - ``PRBS_ERRORS``
-     - RO
-     - [31:0] mismatched bits against the PRBS reference, saturating
+     - RW
+     - [31:0] mismatched bits against the PRBS reference, saturating. A write
+       loads it
    * - 0x304
      - ``PRBS_BITS``
+     - RW
+     - [31:0] bits compared against the PRBS reference, saturating. A write
+       loads it
+   * - 0x308
+     - ``SEARCH_STATUS``
      - RO
-     - [31:0] bits compared against the PRBS reference, saturating
+     - [2:0] point in use, [6:4] point that last locked, [15:8] points
+       tried, [16] search word, [17] PRBS locked
+   * - 0x310
+     - ``SNR_DB``
+     - RO
+     - [15:0] signed SNR of the last window in ``2**-8`` dB, bits [31:16]
+       read as zero
+   * - 0x314
+     - ``SNR_SIGNAL``
+     - RO
+     - [31:0] ``S >> 16`` of the last window
+   * - 0x318
+     - ``SNR_ERROR``
+     - RO
+     - [31:0] ``E >> 16`` of the last window
+   * - 0x320
+     - ``PE_ERRORS``
+     - RW
+     - [31:0] pseudo-errors, saturating. A write loads it
+   * - 0x324
+     - ``PE_BITS``
+     - RW
+     - [31:0] decided bits of the words examined for pseudo-errors,
+       saturating. A write loads it
+   * - 0x400 + 16q
+     - ``SP_q_A`` S
+     - RW
+     - start point q below 8: [15:0] ``sp_q(-2)``, [31:16] ``sp_q(-1)``,
+       signed ``COEF_W`` bits sign-extended
+   * - 0x404 + 16q
+     - ``SP_q_B`` S
+     - RW
+     - [15:0] ``sp_q(0)``, [31:16] ``sp_q(1)``, likewise
+   * - 0x408 + 16q
+     - ``SP_q_C`` S
+     - RW
+     - [15:0] ``sp_q(2)``, likewise. [31:16] ``spb_q``, signed ``B_W`` bits
+       sign-extended
+   * - 0x800 + 4i
+     - ``HIST_i``
+     - RO
+     - histogram word i, i below 512
 
 Every signed field is sign-extended on read. A value outside a field's range
-is illegal. The registers at 0x200 and above are datapath windows. A snapshot
+is illegal. The registers from 0x200 to 0x3FC are datapath windows. The
+start-point table at 0x400 is a shadow array, and 0x40C + 16q and 0x480 to
+0x4FC are unmapped. A snapshot
 requested by a write completing at ``t_w`` holds, for the coefficients, the
 tap and the levels, the latest publish made at a cycle up to ``t_w + 1``, or
 the reset values if there was none since ``rst_n``. Before the first snapshot
@@ -687,8 +1260,9 @@ Interrupts
 ----------
 
 ``IRQ_STATUS`` bits are set at the end of the cycle of their event: the cycle
-a commit is taken, the first cycle in which ``los`` shows a new value, and ``t_j + 40``
-of a threshold-control window. A write of 1 clears a bit. A set and a clear in
+a commit is taken, the first cycle in which ``los`` shows a new value, ``t_j + 40``
+of a threshold-control window, and the cycles given under monitors for an SNR
+window and a counter that saturates. A write of 1 clears a bit. A set and a clear in
 the same cycle leave the bit set. ``irq`` is the registered OR of the enabled
 bits, one cycle after them.
 
@@ -930,8 +1504,8 @@ Registers of the MLSE build
    * - 0x0A0
      - ``MLSE_CFG``
      - RO
-     - [6:0] MLSE_BLOCK, [13:8] MLSE_ACQ, [21:16] MLSE_TB. Zero in the DFE
-       build
+     - [6:0] MLSE_BLOCK, [13:8] MLSE_ACQ, [21:16] MLSE_TB. Reads zero in
+       the DFE build, where it is mapped too
    * - 0x500 + 4*(4i + j)
      - ``TABLE_INIT_ij`` S
      - RW
@@ -954,19 +1528,24 @@ Untruncated reference
 For acceptance the reference model also runs one Viterbi over the whole record
 from the first symbol after ``rst_n``, with the same branch metrics (each
 symbol with the table its block used) and unbounded path metrics. At least
-99.99% of the MLSE decisions must agree with it. Where the four survivors of
-a window, traced back from its last stage, merge at or before the last symbol
-of its block, the block's decisions must equal the untruncated ones.
+99.99% of the MLSE decisions must agree with it. Across a modulation change
+the untruncated Viterbi uses the states of each symbol's own modulation, and a
+state that was not used before the change starts from a metric that no path
+reaches.
 
-Rules for parts not built yet
------------------------------
+A window differs from the untruncated Viterbi in three ways only: it starts
+from equal path metrics, it ends after its traceback symbols, and it decodes
+its acquisition and traceback symbols with its own block's table. Its
+decisions must therefore equal the untruncated ones wherever all three make
+no difference, which the model checks on every MLSE block where:
 
-The start-point search of training is not in this release. The rule below
-is fixed now so that it is built and tested as stated.
+- every symbol of the window has the same table and the same modulation in
+  the untruncated Viterbi as the block,
+- the window's path metrics before the block's first stage differ from the
+  untruncated path metrics at that symbol by one constant over all active
+  states (the acquisition has merged), and
+- the four survivors of the window, traced back from its last stage, pass
+  through one state at the block's last stage (the traceback has merged).
 
-- Training start points. Before the self-synchronizing checker locks,
-  adaptation is held, and the tap, levels and thresholds step through a small
-  table of starting points (for example tap 0 with nominal levels, then tap 0.5 with halved
-  levels) until the checker locks. Training then starts from the unity
-  cursor tap. A record with a differential delay of one symbol and a split of
-  0.5 must lock and train within the convergence budget of 2^18 symbols.
+The model reports the number of blocks checked, the number left out by each
+condition and every block whose decisions differ, which fails the test.

@@ -101,6 +101,8 @@ module tme_edc #(
   tme_level_if #(.Y_W(Y_W)) level_publish ();
   tme_table_if #(.Y_W(Y_W)) table_publish ();
   tme_thr_if #(.Y_W(Y_W)) thr_publish ();
+  tme_mon_if monitor ();
+  tme_hist_if histogram ();
 
   // REGISTERS AND COMMIT
   tme_mon_csr #(
@@ -136,7 +138,10 @@ module tme_edc #(
       .level    (level_publish),
       .table_bus(table_publish),
       .thr      (thr_publish),
-      .train    (train_status)
+      .train    (train_status),
+      .err      (error_word),
+      .mon      (monitor),
+      .hist     (histogram)
   );
 
   // INGRESS
@@ -229,6 +234,8 @@ module tme_edc #(
       .err     (error_word),
       .thr     (thr_publish),
       .train   (train_status),
+      .mon     (monitor),
+      .hist    (histogram),
       .rx_bits (rx_bits),
       .rx_valid(rx_valid)
   );

@@ -29,6 +29,25 @@ package tme_pkg;
   localparam int COMMIT_GAP = 27;
   localparam int TRAIN_ENGINE_CYCLES = 512;  // lock allowed this long after a restart
 
+  // START-POINT TABLE
+  // BEGIN GENERATED BLOCK
+  // Written by dv/scripts/tme_start_points.py from the channel model, do not edit.
+  // Taps cursor-2 to cursor+2 in units of 2**-10, the DFE tap in units of 2**-9.
+  localparam int SEARCH_POINTS = 8;
+  localparam int SEARCH_DEFAULT_POINTS = 6;
+  localparam int SEARCH_DEFAULT_HOLD = 64;
+  localparam int SEARCH_COEF[SEARCH_POINTS][5] = '{
+      '{0, 0, 1024, 0, 0},
+      '{8, -87, 1009, 94, -9},
+      '{19, -146, 1083, 149, -22},
+      '{46, -250, 1210, 242, -52},
+      '{105, -431, 1397, 390, -118},
+      '{-57, -166, 1719, 71, -30},
+      '{0, 0, 1024, 0, 0},
+      '{0, 0, 1024, 0, 0}
+  };
+  localparam int SEARCH_TAP[SEARCH_POINTS] = '{0, 95, 144, 212, 300, 432, 0, 0};
+  // END GENERATED BLOCK
   // MLSE BUILD
   localparam int MLSE_BLOCK_DEFAULT = 50;
   localparam int MLSE_ACQ_DEFAULT = 16;
@@ -91,6 +110,9 @@ package tme_pkg;
     logic [2:0] atc_bin;
     logic [1:0] atc_smooth;
     logic [7:0] atc_step;
+    logic atc_no_label;
+    logic atc_label_only;
+    logic [15:0] atc_margin;
     logic [MAX_NTAPS-1:0][FIELD_W-1:0] coef_init;
     logic train_restart;  // this epoch restarts training
     logic train_en;
@@ -100,6 +122,15 @@ package tme_pkg;
     logic [30:0] prbs_poly;
     logic [15:0] relock_win;
     logic [15:0] relock_limit;
+    // monitors
+    logic snr_en;
+    logic [4:0] snr_win;
+    logic [FIELD_W-1:0] pe_margin;
+    logic search_en;
+    logic [3:0] search_points;
+    logic [15:0] search_hold;
+    logic [SEARCH_POINTS-1:0][4:0][FIELD_W-1:0] search_coef;  // taps cursor-2 to cursor+2
+    logic [SEARCH_POINTS-1:0][FIELD_W-1:0] search_tap;
     logic [15:0][FIELD_W-1:0] table_init;  // MLSE table, entry 4*i+j
   } cfg_t;
 
@@ -170,6 +201,16 @@ package tme_pkg;
     cfg.prbs_poly = 31'h4800_0000;
     cfg.relock_win = 16'd16;
     cfg.relock_limit = 16'd400;
+    cfg.snr_win = 5'd10;
+    cfg.pe_margin = scaled_level(32, adc_w);
+    cfg.search_points = 4'(SEARCH_DEFAULT_POINTS);
+    cfg.search_hold = 16'(SEARCH_DEFAULT_HOLD);
+    for (int q = 0; q < SEARCH_POINTS; q++) begin
+      for (int d = 0; d < 5; d++) begin
+        cfg.search_coef[q][d] = FIELD_W'(SEARCH_COEF[q][d] >>> (12 - coef_w));
+      end
+      cfg.search_tap[q] = FIELD_W'(SEARCH_TAP[q]);
+    end
     for (int entry = 0; entry < 16; entry++) begin
       cfg.table_init[entry] = cfg.level[entry%4];
     end

@@ -29,6 +29,12 @@ module tme_slicer_checker #(
     input logic hold,
     input logic [4:0] age,
     input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] histogram,
+    input logic [2:0][tme_pkg::HIST_BINS-1:0][tme_pkg::HIST_W-1:0] histogram_above,
+    input logic [2:0] occupied,
+    input logic hist_held,
+    input logic hist_hold,
+    input logic counted,
+    input logic opening,
     input logic search_start,
     input logic [1:0] search_select,
     input logic search_done,
@@ -50,7 +56,9 @@ module tme_slicer_checker #(
     input logic lock_event,
     input logic loss_event,
     input logic [31:0] prbs_errors,
-    input logic [31:0] prbs_bits
+    input logic [31:0] prbs_bits,
+    input logic [1:0] count_load,
+    input logic [31:0] count_value
 );
 
   localparam int PUBLISH_AGE = tme_pkg::AT_THR_PUBLISH - tme_pkg::AT_SLICER_IN;
@@ -138,18 +146,10 @@ module tme_slicer_checker #(
   assert property (disable iff (!rst_n) loss_event |-> locked && second_use);
 
   a_lock_state :
-  assert property (disable iff (!rst_n) $past(
-      rst_n
-  ) && $past(
-      lock_event
-  ) |-> locked);
+  assert property (disable iff (!rst_n) $past(rst_n) && $past(lock_event) |-> locked);
 
   a_loss_state :
-  assert property (disable iff (!rst_n) $past(
-      rst_n
-  ) && $past(
-      loss_event
-  ) |-> !locked);
+  assert property (disable iff (!rst_n) $past(rst_n) && $past(loss_event) |-> !locked);
 
   a_lock_changes_by_event :
   assert property (disable iff (!rst_n) $past(
@@ -160,9 +160,36 @@ module tme_slicer_checker #(
       locked
   ));
 
+  // A host load may leave the errors above the bits.
+  logic loaded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (|count_load) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  a_counter_load :
+  assert property (disable iff (!rst_n) $past(
+      rst_n && count_load[0]
+  ) |-> prbs_errors == $past(
+      count_value
+  ));
+
+  a_bits_load :
+  assert property (disable iff (!rst_n) $past(
+      rst_n && count_load[1]
+  ) |-> prbs_bits == $past(
+      count_value
+  ));
+
   a_bits_counted :
   assert property (disable iff (!rst_n) $past(
       rst_n
+  ) && !$past(
+      |count_load
   ) && !$past(
       second_valid && second_use
   ) |-> prbs_bits == $past(
@@ -174,6 +201,8 @@ module tme_slicer_checker #(
   a_bits_step :
   assert property (disable iff (!rst_n) $past(
       rst_n
+  ) && !$past(
+      count_load[1]
   ) && $past(
       second_valid && second_use
   ) && $past(
@@ -185,7 +214,7 @@ module tme_slicer_checker #(
   )));
 
   a_errors_within_bits :
-  assert property (disable iff (!rst_n) prbs_errors <= prbs_bits);
+  assert property (disable iff (!rst_n || loaded_q) prbs_errors <= prbs_bits);
 
   a_counters_cleared :
   assert property (!rst_n |=> prbs_bits == '0 && prbs_errors == '0 && !locked);
@@ -265,7 +294,30 @@ module tme_slicer_checker #(
   a_bins_still_under_search :
   assert property (disable iff (!rst_n) hold && age >= 5'd5 && age <= 5'd7 |-> histogram == $past(
       histogram
+  ) && histogram_above == $past(
+      histogram_above
   ));
+
+  // READBACK HOLD
+  a_held_bins_still :
+  assert property (disable iff (!rst_n) hist_held && $past(
+      hist_held
+  ) |-> histogram == $past(
+      histogram
+  ) && histogram_above == $past(
+      histogram_above
+  ) && occupied == $past(
+      occupied
+  ));
+
+  a_held_needs_hold :
+  assert property (disable iff (!rst_n) hist_held |-> $past(hist_hold));
+
+  a_no_opening_under_hold :
+  assert property (disable iff (!rst_n) hist_hold |-> !opening);
+
+  a_nothing_counted_when_held :
+  assert property (disable iff (!rst_n) hist_held && hist_hold |-> !counted);
 
   a_search_select :
   assert property (disable iff (!rst_n) search_start |-> search_select <= 2'd2);
@@ -309,9 +361,15 @@ bind tme_slicer tme_slicer_checker #(
     .thr_thr       (thr.thr),
     .closing       (u_atc.closing),
     .restart       (u_atc.restart),
-    .hold          (u_atc.hold_q),
+    .hold          (u_atc.skip_q),
     .age           (u_atc.age_q),
-    .histogram     (u_atc.histogram),
+    .histogram     (u_atc.below),
+    .histogram_above(u_atc.above),
+    .occupied      (u_atc.occupied),
+    .hist_held     (hist.held),
+    .hist_hold     (hist.hold),
+    .counted       (u_atc.counted),
+    .opening       (u_atc.opening),
     .search_start  (u_atc.search_start),
     .search_select (u_atc.search_select),
     .search_done   (u_atc.search_done),
@@ -333,5 +391,7 @@ bind tme_slicer tme_slicer_checker #(
     .lock_event        (train.lock_event),
     .loss_event        (train.loss_event),
     .prbs_errors       (train.prbs_errors),
-    .prbs_bits         (train.prbs_bits)
+    .prbs_bits         (train.prbs_bits),
+    .count_load        (mon.count_load[1:0]),
+    .count_value       (mon.count_value)
 );

@@ -10,7 +10,7 @@
 #define MAX_P 128
 #define MAX_NS 256
 #define MAX_POS 8
-#define REG_WORDS (0x180 / 4)
+#define REG_WORDS (0x480 / 4)
 #define HISTORY 1024  /* ingress samples kept for the FFE, power of two */
 #define AF 20
 #define B_W 10
@@ -36,6 +36,39 @@
 #define REGRESSOR_BACK 64   /* samples before a word that its gradient may read */
 #define DEFERRED_MAX 64
 #define RUN_CAP 0xFFFFu
+
+/* START-POINT SEARCH REGISTERS */
+#ifndef TME_EDC_SEARCH_OFFSET
+#define TME_EDC_SEARCH_OFFSET            0x078u
+#define TME_EDC_SEARCH_EN_MASK           0x00000001u
+#define TME_EDC_SEARCH_EN_SHIFT          0
+#define TME_EDC_SEARCH_POINTS_MASK       0x00000F00u
+#define TME_EDC_SEARCH_POINTS_SHIFT      8
+#define TME_EDC_SEARCH_HOLD_MASK         0xFFFF0000u
+#define TME_EDC_SEARCH_HOLD_SHIFT        16
+#define TME_EDC_SEARCH_STATUS_OFFSET     0x308u
+#define TME_EDC_SP_OFFSET(q, k)          (0x400u + 16u * (unsigned)(q) + 4u * (unsigned)(k))
+#endif
+#ifndef TME_EDC_HIST_CTRL_OFFSET
+#define TME_EDC_HIST_CTRL_OFFSET         0x218u
+#define TME_EDC_HIST_CTRL_HOLD_MASK      0x00000001u
+#define TME_EDC_HIST_CTRL_HELD_MASK      0x00000002u
+#define TME_EDC_HIST_OFFSET(i)           (0x800u + 4u * (unsigned)(i))
+#endif
+#ifndef TME_EDC_STATUS_HIST_HELD_MASK
+#define TME_EDC_STATUS_HIST_HELD_MASK    0x00000400u
+#endif
+#define HIST_INDEXES 512
+#define ATC_MEAN_LAG 5      /* words from t_j + 22 at the slicer take the new level means */
+#define AT_HIST_LAND 4      /* readback change after the word reaches the slicer */
+#define ATC_QUEUE 64
+#define SEARCH_ENTRIES 8
+#define SEARCH_SPAN 5       /* taps c-2 to c+2 */
+#define SEARCH_HOLD_LOOP 26 /* loop delay of a point in words, plus one */
+#define AT_SEARCH_STATUS 19
+#define ATC_LEVEL_LAG 21    /* latest word whose levels a window clamp uses, after the closing word */
+#define ATC_CLAMP_READY 22  /* cycles after the closing word when those words have all arrived */
+#define LEVEL_HISTORY 64
 
 #define FIELD(value, NAME) (((uint32_t)(value) & NAME##_MASK) >> NAME##_SHIFT)
 #define PLACE(value, NAME) (((uint32_t)(value) << NAME##_SHIFT) & NAME##_MASK)
@@ -192,16 +225,21 @@ struct config {
     int los_mag, los_win;
     int64_t los_assert, los_deassert;
     int atc_win, atc_bin, atc_smooth, atc_step;
+    int atc_label, atc_dd, atc_margin;
     int coef_init[MAX_TAPS];
     int train_en, hold, lock_run, train_words;
     uint32_t poly;
     int relock_win, relock_limit;
+    int search_en, search_points, search_hold;
+    int sp[SEARCH_ENTRIES][SEARCH_SPAN];
+    int spb[SEARCH_ENTRIES];
 };
 
 struct adaptive {
     int coef[MAX_TAPS];
     int tap;
     int level[4];
+    int point;  /* start point of the latest load */
 };
 
 struct publish {
@@ -243,9 +281,11 @@ struct pending_word {
     long long n;
     long long generation;
     struct config cfg;
-    int flagged, reload_ffe, reload_lvl, restart;
+    int flagged, reload_ffe, reload_lvl, restart, restart_seen;
     int freeze;
     int uses_ref;
+    int point, locked_before, locked_after, lock_event, loss_event;
+    int atc_slot;
     int previous, ref_previous;
     int decision[MAX_P];
     int ref_symbol[MAX_P];
@@ -268,6 +308,39 @@ struct visible {
     int training;
     uint32_t prbs_errors;
     uint32_t prbs_bits;
+    uint32_t search_status;
+    int hist_held;
+};
+
+struct search_change {
+    long long cycle;
+    uint32_t value;
+};
+
+struct level_mark {
+    long long cycle;
+    int level[4];
+};
+
+/* A word on its way to threshold control at the slicer */
+struct atc_word {
+    long long cycle;
+    long long generation;
+    struct config cfg;
+    int flagged, reload_thr, freeze;
+    int held, resolved;
+    int labelled;
+    int level[4];
+    int64_t x[MAX_P];
+    int8_t d[MAX_P];
+    int8_t label[MAX_P];
+    int8_t adapt_symbol[MAX_P];  /* as sent to adaptation, filled when resolved */
+    int32_t adapt_error[MAX_P];
+};
+
+struct hist_image {
+    long long cycle;
+    uint32_t word[HIST_INDEXES];
 };
 
 struct staged_write {
@@ -326,11 +399,26 @@ static struct {
     uint32_t block_bits[8];
 
     /* threshold control */
-    int atc_thr[3];
-    int atc_open;
-    long long atc_wait;
+    int atc_open, atc_open_before, atc_kind, atc_opened_labelled;
     int64_t atc_symbols;
-    uint32_t hist[3][BIN_COUNT];
+    uint32_t below[3][BIN_COUNT], above[3][BIN_COUNT];
+    int occupied[3];
+    long long atc_last_close, atc_busy_from, atc_busy_until, atc_last_counted;
+    long long atc_closes, atc_labelled_closes, atc_switches, atc_counted_words;
+    long long last_flag_arrival;
+    int atc_close_valid, atc_close_thr[3], atc_close_level[4];
+    int64_t level_error_sum[4];   /* S_l of the open window */
+    int level_mean[4];            /* D_l in use */
+    int level_mean_next[4];
+    long long level_mean_from;    /* arrival cycle of the first word that uses level_mean_next */
+    struct atc_word atc_queue[ATC_QUEUE];
+    int atc_queue_head, atc_queue_count;
+    uint32_t hist_live[HIST_INDEXES];
+    struct hist_image hist_version[4];    /* latest contents by first cycle, for reads two cycles back */
+    int hist_versions;
+    int held_next;
+    long long held_cycle[4];
+    int held_value[4];
     int atc_result;        /* not yet taken by a block */
     int atc_result_slicer; /* not yet taken by the slicer */
     long long atc_result_cycle;
@@ -359,6 +447,20 @@ static struct {
     struct pending_word deferred[DEFERRED_MAX];
     int deferred_head, deferred_count;
 
+    /* start-point search, in word order at the slicer */
+    int search_cur, search_count, search_tried, search_last, search_fresh, search_pending;
+    int prev_lock, prev_loss, prev_search, prev_point;
+    int owner_point;
+    long long search_loads;
+    int lock_load_cur;  /* current point just before the latest lock load */
+    int lock_event, loss_event;
+
+    /* levels at the slicer for the threshold clamp */
+    struct level_mark level_marks[LEVEL_HISTORY];
+    int level_mark_count;
+    int atc_result_clamp;
+    int atc_result_pam4;
+
     /* queues */
     struct vector consumer_queue;  /* struct publish, by word cycle */
     struct vector publish_queue;   /* struct publish, by publish cycle */
@@ -366,11 +468,14 @@ static struct {
     struct vector los_queue;       /* struct los_change */
     struct vector block_queue;     /* struct block */
     struct vector train_queue;     /* struct train_change */
+    struct vector search_queue;    /* struct search_change */
+    struct vector hist_queue;      /* struct hist_image */
 
     /* measurements */
     struct vector errors;      /* int16_t per decided symbol */
     struct vector decisions;   /* int8_t per decided symbol */
     struct vector true_errors; /* int32_t per decided symbol against the transmitted symbol */
+    struct vector gain_scale;  /* float per decided symbol, nominal over used outer level swing */
     struct vector inputs;      /* int16_t slicer input per decided symbol */
     struct vector transmitted; /* int8_t per transmitted symbol */
 } m;
@@ -427,6 +532,29 @@ static void build_reset_image(void)
         PLACE(4096, TME_EDC_TRAIN_WORDS);
     img[reg_index(TME_EDC_PRBS_POLY_OFFSET)] = TME_EDC_PRBS_POLY_PRBS31;
     img[reg_index(TME_EDC_RELOCK_OFFSET)] = PLACE(16, TME_EDC_RELOCK_WIN) | PLACE(400, TME_EDC_RELOCK_LIMIT);
+
+    /* start points */
+    img[reg_index(TME_EDC_SEARCH_OFFSET)] = PLACE(6, TME_EDC_SEARCH_POINTS) | PLACE(64, TME_EDC_SEARCH_HOLD);
+    for (int q = 0; q < SEARCH_ENTRIES; q++) {
+        static const int table[6][SEARCH_SPAN + 1] = {
+            {0, 0, 1024, 0, 0, 0},
+            {8, -87, 1009, 94, -9, 95},
+            {19, -146, 1083, 149, -22, 144},
+            {46, -250, 1210, 242, -52, 212},
+            {105, -431, 1397, 390, -118, 300},
+            {-57, -166, 1719, 71, -30, 432},
+        };
+        const int *entry = table[q < 6 ? q : 0];
+        int value[SEARCH_SPAN];
+        for (int d = 0; d < SEARCH_SPAN; d++)
+            value[d] = (int)floor_shift(entry[d], 12 - m.coef_w);
+        img[reg_index(TME_EDC_SP_OFFSET(q, 0))] = place_signed(value[0], TME_EDC_HALF_MASK(0), 0) |
+            place_signed(value[1], TME_EDC_HALF_MASK(1), 16);
+        img[reg_index(TME_EDC_SP_OFFSET(q, 1))] = place_signed(value[2], TME_EDC_HALF_MASK(0), 0) |
+            place_signed(value[3], TME_EDC_HALF_MASK(1), 16);
+        img[reg_index(TME_EDC_SP_OFFSET(q, 2))] = place_signed(value[4], TME_EDC_HALF_MASK(0), 0) |
+            place_signed(entry[SEARCH_SPAN], TME_EDC_HALF_MASK(1), 16);
+    }
 }
 
 static void decode_config(const uint32_t *img, struct config *cfg)
@@ -476,6 +604,9 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     cfg->atc_bin = FIELD(atc, TME_EDC_ATC_BIN);
     cfg->atc_smooth = FIELD(atc, TME_EDC_ATC_SMOOTH);
     cfg->atc_step = FIELD(atc, TME_EDC_ATC_STEP);
+    cfg->atc_label = !FIELD(atc, TME_EDC_ATC_NO_LABEL);
+    cfg->atc_dd = !FIELD(atc, TME_EDC_ATC_LABEL_ONLY);
+    cfg->atc_margin = FIELD(img[reg_index(TME_EDC_ATC_MARGIN_OFFSET)], TME_EDC_ATC_MARGIN);
     for (int j = 0; j < m.ntaps; j++)
         cfg->coef_init[j] = (int)field_signed(img[reg_index(TME_EDC_COEF_INIT_OFFSET(j))],
             TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT);
@@ -486,10 +617,20 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     cfg->poly = FIELD(img[reg_index(TME_EDC_PRBS_POLY_OFFSET)], TME_EDC_PRBS_POLY_TAPS);
     cfg->relock_win = FIELD(relock, TME_EDC_RELOCK_WIN);
     cfg->relock_limit = FIELD(relock, TME_EDC_RELOCK_LIMIT);
+
+    cfg->search_en = FIELD(img[reg_index(TME_EDC_SEARCH_OFFSET)], TME_EDC_SEARCH_EN);
+    cfg->search_points = FIELD(img[reg_index(TME_EDC_SEARCH_OFFSET)], TME_EDC_SEARCH_POINTS);
+    cfg->search_hold = FIELD(img[reg_index(TME_EDC_SEARCH_OFFSET)], TME_EDC_SEARCH_HOLD);
+    for (int q = 0; q < SEARCH_ENTRIES; q++) {
+        for (int d = 0; d < SEARCH_SPAN; d++)
+            cfg->sp[q][d] = (int)field_signed(img[reg_index(TME_EDC_SP_OFFSET(q, d / 2))], TME_EDC_HALF_MASK(d),
+                TME_EDC_HALF_SHIFT(d));
+        cfg->spb[q] = (int)field_signed(img[reg_index(TME_EDC_SP_OFFSET(q, 2))], TME_EDC_HALF_MASK(1), 16);
+    }
 }
 
 /* ADDRESS MAP */
-enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER };
+enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER, HIST_CTRL };
 
 static enum kind classify(unsigned addr)
 {
@@ -529,9 +670,14 @@ static enum kind classify(unsigned addr)
     case TME_EDC_TRAIN_OFFSET:
     case TME_EDC_PRBS_POLY_OFFSET:
     case TME_EDC_RELOCK_OFFSET:
+    case TME_EDC_SEARCH_OFFSET:
+    case TME_EDC_ATC_MARGIN_OFFSET:
         return SHADOW;
+    case TME_EDC_HIST_CTRL_OFFSET:
+        return HIST_CTRL;
     case TME_EDC_PRBS_ERRORS_OFFSET:
     case TME_EDC_PRBS_BITS_OFFSET:
+    case TME_EDC_SEARCH_STATUS_OFFSET:
         return COUNTER;
     case TME_EDC_SNAP_OFFSET:
         return SNAP;
@@ -548,6 +694,10 @@ static enum kind classify(unsigned addr)
         return SHADOW;
     if (addr >= TME_EDC_COEF_RB_OFFSET(0) && addr < TME_EDC_COEF_RB_OFFSET(m.ntaps))
         return READBACK;
+    if (addr >= TME_EDC_SP_OFFSET(0, 0) && addr < TME_EDC_SP_OFFSET(SEARCH_ENTRIES, 0) && (addr & 0xFu) != 0xCu)
+        return SHADOW;
+    if (addr >= TME_EDC_HIST_OFFSET(0) && addr <= TME_EDC_HIST_OFFSET(HIST_INDEXES - 1))
+        return COUNTER;
     return UNMAPPED;
 }
 
@@ -592,7 +742,10 @@ static uint32_t defined_bits(unsigned addr)
     case TME_EDC_LOS_DEASSERT_OFFSET:
         return TME_EDC_LOS_DEASSERT_COUNT_MASK;
     case TME_EDC_ATC_OFFSET:
-        return TME_EDC_ATC_WIN_MASK | TME_EDC_ATC_BIN_MASK | TME_EDC_ATC_SMOOTH_MASK | TME_EDC_ATC_STEP_MASK;
+        return TME_EDC_ATC_WIN_MASK | TME_EDC_ATC_BIN_MASK | TME_EDC_ATC_SMOOTH_MASK | TME_EDC_ATC_STEP_MASK |
+            TME_EDC_ATC_NO_LABEL_MASK | TME_EDC_ATC_LABEL_ONLY_MASK;
+    case TME_EDC_ATC_MARGIN_OFFSET:
+        return TME_EDC_ATC_MARGIN_MASK;
     case TME_EDC_TRAIN_OFFSET:
         return TME_EDC_TRAIN_EN_MASK | TME_EDC_TRAIN_HOLD_MASK | TME_EDC_TRAIN_LOCK_RUN_MASK |
             TME_EDC_TRAIN_WORDS_MASK;
@@ -600,7 +753,11 @@ static uint32_t defined_bits(unsigned addr)
         return TME_EDC_PRBS_POLY_TAPS_MASK;
     case TME_EDC_RELOCK_OFFSET:
         return TME_EDC_RELOCK_WIN_MASK | TME_EDC_RELOCK_LIMIT_MASK;
+    case TME_EDC_SEARCH_OFFSET:
+        return TME_EDC_SEARCH_EN_MASK | TME_EDC_SEARCH_POINTS_MASK | TME_EDC_SEARCH_HOLD_MASK;
     default:
+        if (addr >= TME_EDC_SP_OFFSET(0, 0))
+            return TME_EDC_HALF_MASK(0) | TME_EDC_HALF_MASK(1);
         return TME_EDC_COEF_INIT_VALUE_MASK;
     }
 }
@@ -608,6 +765,11 @@ static uint32_t defined_bits(unsigned addr)
 static int step_legal(uint32_t value)
 {
     return value >= TME_EDC_STEP_MIN && value <= TME_EDC_STEP_MAX;
+}
+
+static int hold_min(uint32_t lock_run)
+{
+    return SEARCH_HOLD_LOOP + (int)((lock_run + (uint32_t)m.p - 1u) / (uint32_t)m.p);
 }
 
 static int shadow_legal(unsigned addr, uint32_t value)
@@ -619,6 +781,7 @@ static int shadow_legal(unsigned addr, uint32_t value)
     case TME_EDC_MODE_OFFSET:
     case TME_EDC_GAIN_OFFSET:
     case TME_EDC_LOS_DEASSERT_OFFSET:
+    case TME_EDC_ATC_MARGIN_OFFSET:
         return 1;
     case TME_EDC_STEP_OFFSET:
         leak = FIELD(value, TME_EDC_STEP_LEAK);
@@ -664,12 +827,23 @@ static int shadow_legal(unsigned addr, uint32_t value)
             FIELD(value, TME_EDC_ATC_STEP) >= TME_EDC_ATC_STEP_MIN;
     case TME_EDC_TRAIN_OFFSET:
         return FIELD(value, TME_EDC_TRAIN_LOCK_RUN) >= TME_EDC_LOCK_RUN_MIN &&
-            FIELD(value, TME_EDC_TRAIN_LOCK_RUN) <= TME_EDC_LOCK_RUN_MAX;
+            FIELD(value, TME_EDC_TRAIN_LOCK_RUN) <= TME_EDC_LOCK_RUN_MAX &&
+            (int)FIELD(reg[reg_index(TME_EDC_SEARCH_OFFSET)], TME_EDC_SEARCH_HOLD) >=
+                hold_min(FIELD(value, TME_EDC_TRAIN_LOCK_RUN));
+    case TME_EDC_SEARCH_OFFSET:
+        return FIELD(value, TME_EDC_SEARCH_POINTS) >= 1 && FIELD(value, TME_EDC_SEARCH_POINTS) <= SEARCH_ENTRIES &&
+            (int)FIELD(value, TME_EDC_SEARCH_HOLD) >= hold_min(FIELD(reg[reg_index(TME_EDC_TRAIN_OFFSET)],
+                TME_EDC_TRAIN_LOCK_RUN));
     case TME_EDC_PRBS_POLY_OFFSET:
         return FIELD(value, TME_EDC_PRBS_POLY_TAPS) != 0;
     case TME_EDC_RELOCK_OFFSET:
         return FIELD(value, TME_EDC_RELOCK_WIN) >= TME_EDC_RELOCK_WIN_MIN;
     default:
+        if (addr >= TME_EDC_SP_OFFSET(0, 0)) {
+            int tap_half = (addr & 0xFu) == 0x8u;
+            return signed_field_legal(value, TME_EDC_HALF_MASK(0), 0, m.coef_w) &&
+                signed_field_legal(value, TME_EDC_HALF_MASK(1), 16, tap_half ? B_W : m.coef_w);
+        }
         return signed_field_legal(value, TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT, m.coef_w);
     }
 }
@@ -682,6 +856,7 @@ static void state_from_owner(struct adaptive *state)
     state->tap = (int)floor_shift(m.wb, AF);
     for (int l = 0; l < 4; l++)
         state->level[l] = (int)floor_shift(m.wl[l], AF);
+    state->point = m.owner_point;
 }
 
 static void load_ffe(const struct config *cfg)
@@ -723,6 +898,21 @@ static void checker_restart(long long t)
     m.restart_cycle = t;
 }
 
+/* START-POINT SEARCH RESTART */
+static void search_reset(void)
+{
+    m.search_cur = 0;
+    m.search_count = 0;
+    m.search_tried = 0;
+    m.search_last = 0;
+    m.search_fresh = 1;
+    m.search_pending = 0;
+    m.prev_lock = 0;
+    m.prev_loss = 0;
+    m.prev_search = 0;
+    m.prev_point = 0;
+}
+
 /* DATAPATH RESET */
 static void datapath_reset(void)
 {
@@ -742,12 +932,31 @@ static void datapath_reset(void)
     initial_state(&m.cfg, &m.consumer);
     memcpy(m.block_thr, m.cfg.thr, sizeof m.block_thr);
     memset(m.block_bits, 0, sizeof m.block_bits);
-    memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
     memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
     m.atc_open = 0;
-    m.atc_wait = NONE;
+    m.atc_open_before = 0;
+    m.atc_kind = 0;
+    m.atc_opened_labelled = 0;
     m.atc_symbols = 0;
-    memset(m.hist, 0, sizeof m.hist);
+    memset(m.below, 0, sizeof m.below);
+    memset(m.above, 0, sizeof m.above);
+    memset(m.occupied, 0, sizeof m.occupied);
+    m.atc_last_close = NONE;
+    m.atc_busy_from = NONE;
+    m.atc_busy_until = NONE;
+    m.atc_last_counted = NONE;
+    m.last_flag_arrival = NONE;
+    m.atc_close_valid = 0;
+    memset(m.level_error_sum, 0, sizeof m.level_error_sum);
+    memset(m.level_mean, 0, sizeof m.level_mean);
+    m.level_mean_from = NONE;
+    m.atc_queue_head = 0;
+    m.atc_queue_count = 0;
+    memset(m.hist_live, 0, sizeof m.hist_live);
+    vector_clear(&m.hist_queue);
+    m.hist_versions = 0;
+    memset(m.held_cycle, 0xFF, sizeof m.held_cycle);
+    m.held_next = 0;
     m.atc_result = 0;
     m.atc_result_slicer = 0;
     m.atc_result_cycle = NONE;
@@ -764,6 +973,12 @@ static void datapath_reset(void)
     m.restart_slicer = m.now + 1;
     m.deferred_head = 0;
     m.deferred_count = 0;
+    search_reset();
+    m.lock_load_cur = -1;
+    m.owner_point = 0;
+    m.level_mark_count = 0;
+    m.atc_result_clamp = 0;
+    vector_clear(&m.gain_scale);
 }
 
 /* Registers at their presetn values. */
@@ -781,10 +996,11 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 {
     struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
                                &m.block_queue, &m.errors, &m.decisions, &m.transmitted,
-                               &m.true_errors, &m.inputs, &m.train_queue};
+                               &m.true_errors, &m.inputs, &m.train_queue, &m.search_queue, &m.gain_scale, &m.hist_queue};
     size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
                       sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
-                      sizeof(int8_t), sizeof(int32_t), sizeof(int16_t), sizeof(struct train_change)};
+                      sizeof(int8_t), sizeof(int32_t), sizeof(int16_t), sizeof(struct train_change),
+                      sizeof(struct search_change), sizeof(float), sizeof(struct hist_image)};
 
     for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
         vector_init(queues[i], sizes[i]);
@@ -822,6 +1038,8 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.dd_now_cycle = NONE;
     m.locks = m.losses = 0;
     m.total_errors = m.total_bits = 0;
+    m.search_loads = 0;
+    m.atc_closes = m.atc_labelled_closes = m.atc_switches = m.atc_counted_words = 0;
     datapath_reset();
     initial_state(&m.reset_cfg, &m.latest);
     memset(&m.cur.snap, 0, sizeof m.cur.snap);
@@ -832,6 +1050,9 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 }
 
 static void resolve_words(long long now);
+static void atc_finalize(long long now);
+static void atc_slicer(long long c);
+static void held_record(long long c, int value);
 
 /* CYCLE SEQUENCING */
 static void thr_queue_push(long long cycle, const int *thr, int window)
@@ -925,6 +1146,7 @@ static void finish_cycle(void)
         m.cur.training = 0;
         m.cur.prbs_errors = 0;
         m.cur.prbs_bits = 0;
+        m.cur.search_status = 0;
     }
     m.irq_line = irq_next;
 
@@ -949,6 +1171,7 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         drop_from(&m.publish_queue, c);
         drop_from(&m.thr_queue, c);
         drop_from(&m.train_queue, c);
+        drop_from(&m.search_queue, c);
         drop_from(&m.los_queue, c + 1);
         change = vector_push(&m.los_queue);
         change->cycle = c + 1;
@@ -995,6 +1218,16 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         m.events |= change->irq;
         vector_pop_front(&m.train_queue);
     }
+    while (m.search_queue.count > 0) {
+        struct search_change *change = vector_at(&m.search_queue, 0);
+        if (change->cycle > c)
+            break;
+        m.cur.search_status = change->value;
+        vector_pop_front(&m.search_queue);
+    }
+    held_record(c, m.rst_n && m.held_next);
+    atc_slicer(c);
+    atc_finalize(c);
 
     m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.take_cycle + IN_FLIGHT_END;
 }
@@ -1024,75 +1257,315 @@ static int active_threshold(int i)
     return m.cfg.pam4 || i == 1;
 }
 
-static void valley_search(int *result)
+static int word_active(const struct config *cfg, int i)
 {
-    int width = m.cfg.atc_smooth;
-    int bin = m.cfg.atc_bin;
+    return cfg->pam4 || i == 1;
+}
 
+static int hist_hold(void)
+{
+    return (m.cur.reg[reg_index(TME_EDC_HIST_CTRL_OFFSET)] & TME_EDC_HIST_CTRL_HOLD_MASK) != 0;
+}
+
+/* Bins, flags and the last close, as the readback shows them once the words counted so far have landed. */
+static void hist_content(uint32_t *word)
+{
+    memset(word, 0, sizeof(uint32_t) * HIST_INDEXES);
     for (int i = 0; i < 3; i++) {
-        int64_t best_sum = 0;
-        int best = -1;
-        int64_t move;
-
-        result[i] = m.atc_thr[i];
-        if (!active_threshold(i))
-            continue;
-        for (int b = width; b <= BIN_COUNT - 1 - width; b++) {
-            int64_t sum = 0;
-            int distance, best_distance;
-            for (int k = -width; k <= width; k++)
-                sum += m.hist[i][b + k];
-            distance = abs(b - BIN_COUNT / 2);
-            best_distance = abs(best - BIN_COUNT / 2);
-            if (best < 0 || sum < best_sum || (sum == best_sum && distance < best_distance)) {
-                best = b;
-                best_sum = sum;
-            }
+        for (int b = 0; b < BIN_COUNT; b++) {
+            word[TME_EDC_HIST_BELOW_INDEX(i, b)] = m.below[i][b];
+            word[TME_EDC_HIST_ABOVE_INDEX(i, b)] = m.above[i][b];
         }
-        move = shift_left(best - BIN_COUNT / 2, bin);
-        if (move > m.cfg.atc_step)
-            move = m.cfg.atc_step;
-        if (move < -m.cfg.atc_step)
-            move = -m.cfg.atc_step;
-        result[i] = (int)saturate(m.atc_thr[i] + move, m.y_w);
+        if (m.occupied[i])
+            word[TME_EDC_HIST_STATUS_INDEX] |= 1u << (TME_EDC_HIST_OCCUPIED_SHIFT + i);
     }
-
-    if (m.cfg.pam4) {
-        int spacing = 1 << bin;
-        if (result[1] - result[0] < spacing || result[2] - result[1] < spacing)
-            memcpy(result, m.atc_thr, 3 * sizeof(int));
+    if (m.atc_opened_labelled)
+        word[TME_EDC_HIST_STATUS_INDEX] |= TME_EDC_HIST_LABELLED_MASK;
+    if (m.atc_close_valid) {
+        for (int i = 0; i < 3; i++)
+            word[TME_EDC_HIST_THR_INDEX(i)] = (uint32_t)m.atc_close_thr[i];
+        for (int l = 0; l < 4; l++)
+            word[TME_EDC_HIST_LEVEL_INDEX(l)] = (uint32_t)m.atc_close_level[l];
     }
 }
 
-static void atc_count(long long t, const int64_t *x, int freeze)
+static void hist_publish(long long cycle)
 {
-    if (!m.cfg.atc_en || freeze || t < m.atc_wait)
-        return;
-    if (!m.atc_open) {
-        memset(m.hist, 0, sizeof m.hist);
-        m.atc_symbols = 0;
-        m.atc_open = 1;
+    struct hist_image *image = vector_push(&m.hist_queue);
+    image->cycle = cycle;
+    hist_content(image->word);
+}
+
+/* Error-count search of one threshold over the edges strictly between its levels. */
+static int edge_search(const struct config *cfg, int i, const int *thr, const int *level)
+{
+    int lo = cfg->pam4 ? i : 0;
+    int hi = cfg->pam4 ? i + 1 : 3;
+    int width = 1 << cfg->atc_bin;
+    int64_t estimate = 0, best_value = 0;
+    int first = -1, last = -1, best;
+    int64_t move;
+
+    if (!m.occupied[i])
+        return thr[i];
+    for (int e = 0; e < BIN_COUNT; e++) {
+        int64_t value = estimate;
+        int64_t edge = (int64_t)thr[i] + (int64_t)(e - BIN_COUNT / 2) * width;
+        if (e == BIN_COUNT / 2)
+            value -= cfg->atc_margin;
+        if (edge > level[lo] && edge < level[hi]) {
+            if (first < 0 || value < best_value) {
+                first = e;
+                last = e;
+                best_value = value;
+            } else if (value == best_value) {
+                last = e;
+            }
+        }
+        estimate += (int64_t)m.above[i][e] - (int64_t)m.below[i][e];
     }
-    for (int i = 0; i < 3; i++) {
-        if (!active_threshold(i))
-            continue;
-        for (int k = 0; k < m.p; k++) {
-            int64_t bin = floor_shift(x[k] - m.atc_thr[i], m.cfg.atc_bin) + BIN_COUNT / 2;
-            if (bin >= 0 && bin < BIN_COUNT && m.hist[i][bin] < (1u << HIST_W) - 1u)
-                m.hist[i][bin]++;
+    if (first < 0)
+        return thr[i];
+
+    /* middle of the first and last lowest edge, an odd sum rounded toward 32 */
+    best = (first + last) / 2;
+    if ((first + last) % 2 != 0 && abs(best + 1 - BIN_COUNT / 2) < abs(best - BIN_COUNT / 2))
+        best++;
+    move = (int64_t)(best - BIN_COUNT / 2) * width;
+    if (move > cfg->atc_step)
+        move = cfg->atc_step;
+    if (move < -cfg->atc_step)
+        move = -cfg->atc_step;
+    return (int)saturate(thr[i] + move, m.y_w);
+}
+
+static void atc_close(const struct atc_word *w, const int *thr, long long c)
+{
+    const struct config *cfg = &w->cfg;
+    int result[3];
+
+    memcpy(m.atc_close_thr, thr, sizeof m.atc_close_thr);
+    memcpy(m.atc_close_level, w->level, sizeof m.atc_close_level);
+    m.atc_close_valid = 1;
+
+    /* level means for the words from t_j + 22 at the slicer */
+    for (int l = 0; l < 4; l++)
+        m.level_mean_next[l] = (int)saturate(floor_shift(m.level_error_sum[l], cfg->atc_win - (cfg->pam4 ? 2 : 1)),
+            m.y_w);
+    m.level_mean_from = w->cycle + ATC_MEAN_LAG;
+    for (int i = 0; i < 3; i++)
+        result[i] = word_active(cfg, i) ? edge_search(cfg, i, thr, w->level) : thr[i];
+    if (cfg->pam4 && (result[1] - result[0] < (1 << cfg->atc_bin) || result[2] - result[1] < (1 << cfg->atc_bin)))
+        memcpy(result, thr, sizeof result);
+
+    m.atc_open = 0;
+    m.atc_last_close = w->cycle;
+    m.atc_busy_from = c + 1;
+    m.atc_busy_until = w->cycle + AT_THR_PUBLISH;
+    m.atc_result_cycle = w->cycle;
+    m.atc_result_generation = w->generation;
+    m.atc_result_pam4 = cfg->pam4;
+    memcpy(m.atc_result_thr, result, sizeof result);
+    m.atc_closes++;
+    m.atc_labelled_closes += w->labelled;
+
+    /* a flagged word that arrived since the close drops the search */
+    if (m.last_flag_arrival != NONE && m.last_flag_arrival > w->cycle) {
+        m.atc_result = 0;
+        m.atc_result_slicer = 0;
+        m.atc_result_clamp = 0;
+        return;
+    }
+    m.atc_result = 1;
+    m.atc_result_slicer = 1;
+    if (cfg->search_en)
+        m.atc_result_clamp = 1;
+    else
+        thr_queue_push(w->cycle + AT_THR_PUBLISH, result, 1);
+}
+
+/* One word at the slicer, in cycle c = t_n + 17. */
+static void atc_slicer_word(struct atc_word *w, long long c)
+{
+    const struct config *cfg = &w->cfg;
+    const int *thr = w->flagged && w->reload_thr ? cfg->thr : m.slicer_thr;
+    int bin = cfg->atc_bin;
+    int eligible, counted = 0;
+    int centre[4];
+
+    if (!w->resolved)
+        abort();
+    if (m.level_mean_from != NONE && w->cycle >= m.level_mean_from) {
+        memcpy(m.level_mean, m.level_mean_next, sizeof m.level_mean);
+        m.level_mean_from = NONE;
+    }
+    for (int l = 0; l < 4; l++)
+        centre[l] = (int)saturate((int64_t)w->level[l] - m.level_mean[l], m.y_w);
+    m.atc_open_before = m.atc_open;
+    if (w->flagged) {
+        m.atc_open = 0;
+        m.atc_last_close = NONE;
+    }
+    eligible = cfg->atc_en && !w->freeze && !w->held && (w->labelled || cfg->atc_dd) &&
+        (w->flagged || m.atc_last_close == NONE || w->cycle >= m.atc_last_close + THR_LAG);
+    if (eligible) {
+        if (!hist_hold() && (!m.atc_open || w->flagged || w->labelled != m.atc_kind)) {
+            if (m.atc_open && !w->flagged)
+                m.atc_switches++;
+            for (int i = 0; i < 3; i++) {
+                if (!word_active(cfg, i))
+                    continue;
+                memset(m.below[i], 0, sizeof m.below[i]);
+                memset(m.above[i], 0, sizeof m.above[i]);
+                m.occupied[i] = 0;
+            }
+            m.atc_symbols = 0;
+            memset(m.level_error_sum, 0, sizeof m.level_error_sum);
+            m.atc_open = 1;
+            m.atc_kind = w->labelled;
+            m.atc_opened_labelled = w->labelled;
+            counted = 1;
+        } else if (m.atc_open && w->labelled == m.atc_kind) {
+            counted = 1;
         }
     }
-    m.atc_symbols += m.p;
-    if (m.atc_symbols >= (INT64_C(1) << m.cfg.atc_win)) {
-        valley_search(m.atc_result_thr);
-        m.atc_result = 1;
-        m.atc_result_slicer = 1;
-        m.atc_result_cycle = t;
-        m.atc_result_generation = m.generation;
-        m.atc_open = 0;
-        m.atc_wait = t + THR_LAG;
-        thr_queue_push(t + AT_THR_PUBLISH, m.atc_result_thr, 1);
+    if (!counted)
+        return;
+
+    for (int i = 0; i < 3; i++) {
+        int lo = cfg->pam4 ? i : 0;
+        int hi = cfg->pam4 ? i + 1 : 3;
+        if (!word_active(cfg, i))
+            continue;
+        for (int k = 0; k < m.p; k++) {
+            int64_t x = w->x[k];
+            int64_t offset;
+            uint32_t *array;
+            int64_t b = floor_shift(x - thr[i], bin) + BIN_COUNT / 2;
+            if (b >= 0 && b < BIN_COUNT)
+                m.occupied[i] = 1;
+            if (w->labelled) {
+                offset = x - thr[i];
+                array = w->label[k] > i ? m.above[i] : m.below[i];
+            } else if (w->d[k] == lo) {
+                offset = 2 * (int64_t)centre[lo] - thr[i] - x;
+                array = m.below[i];
+            } else if (w->d[k] == hi) {
+                offset = 2 * (int64_t)centre[hi] - thr[i] - x;
+                array = m.above[i];
+            } else {
+                continue;
+            }
+            b = floor_shift(offset, bin) + BIN_COUNT / 2;
+            if (b >= 0 && b < BIN_COUNT && array[b] < (1u << HIST_W) - 1u)
+                array[b]++;
+        }
     }
+    for (int k = 0; k < m.p; k++)
+        m.level_error_sum[w->adapt_symbol[k]] += w->adapt_error[k];
+    m.atc_symbols += m.p;
+    m.atc_counted_words++;
+    m.atc_last_counted = c;
+    if (m.atc_symbols >= (INT64_C(1) << cfg->atc_win))
+        atc_close(w, thr, c);
+    hist_publish(c + AT_HIST_LAND);
+}
+
+static void atc_slicer(long long c)
+{
+    int open_at_c;
+
+    m.atc_open_before = m.atc_open;
+    while (m.atc_queue_count > 0) {
+        struct atc_word *w = &m.atc_queue[m.atc_queue_head];
+        if (w->cycle + AT_SLICER > c)
+            break;
+        atc_slicer_word(w, c);
+        m.atc_queue_head = (m.atc_queue_head + 1) % ATC_QUEUE;
+        m.atc_queue_count--;
+    }
+    open_at_c = m.atc_open_before;
+
+    /* held in the next cycle */
+    m.held_next = hist_hold() && !open_at_c && !(c >= m.atc_busy_from && c <= m.atc_busy_until) &&
+        !(m.atc_last_counted != NONE && m.atc_last_counted >= c - 2);
+
+    while (m.hist_queue.count > 0) {
+        struct hist_image *image = vector_at(&m.hist_queue, 0);
+        if (image->cycle > c)
+            break;
+        memcpy(m.hist_live, image->word, sizeof m.hist_live);
+        m.hist_version[m.hist_versions % 4] = *image;
+        m.hist_versions++;
+        vector_pop_front(&m.hist_queue);
+    }
+}
+
+static void held_record(long long c, int value)
+{
+    m.cur.hist_held = value;
+    m.held_cycle[c & 3] = c;
+    m.held_value[c & 3] = value;
+}
+
+/* Readback index as it stood in cycle c. */
+static uint32_t hist_word(long long c, unsigned index)
+{
+    uint32_t value = 0;
+    for (int k = m.hist_versions - 1; k >= 0 && k >= m.hist_versions - 4; k--) {
+        if (m.hist_version[k % 4].cycle <= c) {
+            value = m.hist_version[k % 4].word[index];
+            break;
+        }
+    }
+    if (index == TME_EDC_HIST_STATUS_INDEX) {
+        value &= ~TME_EDC_HIST_HELD_MASK;
+        if (m.held_cycle[c & 3] == c && m.held_value[c & 3])
+            value |= TME_EDC_HIST_HELD_MASK;
+    }
+    return value;
+}
+
+static struct atc_word *atc_enqueue(void)
+{
+    if (m.atc_queue_count == ATC_QUEUE)
+        abort();
+    m.atc_queue_count++;
+    return &m.atc_queue[(m.atc_queue_head + m.atc_queue_count - 1) % ATC_QUEUE];
+}
+
+/* A window closed with SEARCH.EN set keeps every active threshold between its
+   two levels, as the slicer held them some cycles after the close. */
+static void atc_finalize(long long now)
+{
+    const int *level = m.reset_cfg.level;
+    int first = m.level_mark_count > LEVEL_HISTORY ? m.level_mark_count - LEVEL_HISTORY : 0;
+
+    if (!m.atc_result_clamp || now < m.atc_result_cycle + ATC_CLAMP_READY)
+        return;
+    m.atc_result_clamp = 0;
+    if (!m.atc_result_slicer)
+        return;
+    for (int k = m.level_mark_count - 1; k >= first; k--) {
+        const struct level_mark *mark = &m.level_marks[k % LEVEL_HISTORY];
+        if (mark->cycle <= m.atc_result_cycle + ATC_LEVEL_LAG) {
+            level = mark->level;
+            break;
+        }
+    }
+    for (int i = 0; i < 3; i++) {
+        int low = m.atc_result_pam4 ? level[i] + 1 : level[0] + 1;
+        int high = m.atc_result_pam4 ? level[i + 1] - 1 : level[3] - 1;
+        int value = m.atc_result_thr[i];
+        if (!(m.atc_result_pam4 || i == 1))
+            continue;
+        if (value < low)
+            value = low;
+        if (value > high)
+            value = high;
+        m.atc_result_thr[i] = value;
+    }
+    thr_queue_push(m.atc_result_cycle + AT_THR_PUBLISH, m.atc_result_thr, 1);
 }
 
 /* WORD PROCESSING */
@@ -1117,7 +1590,9 @@ static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_
     *reload_lvl = m.reload_lvl || *mod_change;
     *train_restart = *mod_change || cfg->train_en != old.train_en || cfg->hold != old.hold ||
         cfg->lock_run != old.lock_run || cfg->train_words != old.train_words || cfg->poly != old.poly ||
-        cfg->relock_win != old.relock_win || cfg->relock_limit != old.relock_limit;
+        cfg->relock_win != old.relock_win || cfg->relock_limit != old.relock_limit ||
+        cfg->search_en != old.search_en || cfg->search_points != old.search_points ||
+        cfg->search_hold != old.search_hold;
 }
 
 /* Reload, tap mask and epoch start of every unit at a flagged word. */
@@ -1126,6 +1601,7 @@ static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_cha
     struct adaptive initial;
 
     initial_state(&m.cfg, &initial);
+    initial.point = m.consumer.point;
     if (reload_ffe)
         memcpy(m.consumer.coef, initial.coef, sizeof initial.coef);
     for (int j = m.cfg.nact; j < MAX_TAPS; j++)
@@ -1133,15 +1609,13 @@ static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_cha
     if (reload_lvl) {
         m.consumer.tap = initial.tap;
         memcpy(m.consumer.level, initial.level, sizeof initial.level);
-        memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
         memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
         thr_queue_push(t + AT_THR_RELOAD, m.cfg.thr, 0);
     }
     vector_clear(&m.consumer_queue);
     m.los_count = 0;
     m.los_words = 0;
-    m.atc_open = 0;
-    m.atc_wait = NONE;
+    m.last_flag_arrival = t;
     if (mod_change)
         m.carry = 0;
 }
@@ -1277,6 +1751,9 @@ static int prbs_word(long long t, long long n, const int *decision, int *ref_sym
     uint8_t bits[2 * MAX_P], ref[2 * MAX_P];
     struct train_change change = no_change(t + AT_TRAIN_STATUS);
 
+    m.lock_event = 0;
+    m.loss_event = 0;
+
     /* decided bits in rx_bits order */
     for (int p = 0; p < m.p; p++) {
         if (cfg->pam4) {
@@ -1336,6 +1813,7 @@ static int prbs_word(long long t, long long n, const int *decision, int *ref_sym
         m.ref_last = n + 1;
         m.check_run = 0;
         m.losses++;
+        m.loss_event = 1;
         change.locked = 0;
         change.irq = TME_EDC_IRQ_LOCK_LOST_MASK;
     }
@@ -1351,6 +1829,7 @@ static int prbs_word(long long t, long long n, const int *decision, int *ref_sym
         m.window_words = 0;
         m.window_errors = 0;
         m.locks++;
+        m.lock_event = 1;
         change.locked = 1;
         change.irq = TME_EDC_IRQ_LOCK_MASK;
     }
@@ -1390,18 +1869,83 @@ static void resolve_words(long long now)
         const int *decision = w->decision;
         int previous = w->previous;
         int freeze = w->freeze;
-        int ended, training;
+        int ended, training, restart_word;
+        int search, load = -1;
 
+        restart_word = w->restart || w->restart_seen;
         if (w->restart) {
             m.trained_words = 0;
             m.count_ended = 0;
             m.restart_slicer = w->cycle + AT_SLICER;
             w->restart = 0;
+            w->restart_seen = 1;
         }
         ended = m.count_ended || (m.dd_now_cycle != NONE && m.dd_now_cycle + AT_DD_NOW >= m.restart_slicer);
         training = cfg->train_en && !ended;
         if (training && now < w->cycle + DD_NOW_LAG)
             break;
+
+        /* start-point search */
+        if (restart_word) {
+            m.search_cur = 0;
+            m.search_count = 0;
+            m.search_tried = 0;
+            m.search_last = 0;
+            m.search_pending = 0;
+            m.search_fresh = 1;
+        } else if (w->flagged) {
+            m.search_fresh = 1;
+        }
+        if (!restart_word) {
+            if (m.prev_lock && m.prev_search) {
+                m.search_pending = 1;
+                m.search_last = m.prev_point;
+            }
+            if (m.prev_loss) {
+                m.search_cur = m.search_last;
+                m.search_fresh = 1;
+            }
+        }
+        search = cfg->search_en && training && cfg->hold && !w->uses_ref && !w->locked_before;
+        if (m.search_pending) {
+            m.lock_load_cur = m.search_cur;
+            load = m.search_last;
+            m.search_cur = m.search_last;
+            m.search_pending = 0;
+            search = 0;
+        } else if (search && m.search_fresh) {
+            load = m.search_cur;
+            m.search_fresh = 0;
+            m.search_count = 0;
+        } else if (search && m.search_count + 1 >= cfg->search_hold) {
+            m.search_cur = (m.search_cur + 1) % cfg->search_points;
+            load = m.search_cur;
+            m.search_count = 0;
+        } else if (search) {
+            m.search_count++;
+        }
+        if (search && load >= 0 && m.search_tried < 255)
+            m.search_tried++;
+        m.prev_lock = w->lock_event;
+        m.prev_loss = w->loss_event;
+        m.prev_search = search;
+        m.prev_point = w->point;
+        {
+            struct search_change *change = vector_push(&m.search_queue);
+            change->cycle = w->cycle + AT_SEARCH_STATUS;
+            change->value = (uint32_t)(w->point & 7) | (uint32_t)(m.search_last & 7) << 4 |
+                (uint32_t)m.search_tried << 8 | (uint32_t)search << 16 | (uint32_t)w->locked_after << 17;
+        }
+        {
+            struct atc_word *slot = &m.atc_queue[w->atc_slot];
+            int trained = training && w->uses_ref;
+            slot->held = training && cfg->hold && !w->uses_ref;
+            for (int p = 0; p < m.p; p++) {
+                slot->adapt_symbol[p] = (int8_t)(trained ? w->ref_symbol[p] : w->decision[p]);
+                slot->adapt_error[p] = (int32_t)(trained ? w->ref_error[p] : w->error[p]);
+            }
+            slot->resolved = 1;
+        }
 
         if (w->flagged)
             owner_epoch_start(cfg, w->reload_ffe, w->reload_lvl);
@@ -1419,8 +1963,19 @@ static void resolve_words(long long now)
         } else if (training && cfg->hold) {
             freeze = 1;
         }
+        if (load >= 0)
+            freeze = 1;
         if (!freeze)
             adapt(cfg, w->regressor, error, decision, previous);
+        if (load >= 0) {
+            for (int j = 0; j < MAX_TAPS; j++) {
+                int d = j - cfg->cursor;
+                m.w[j] = d >= -2 && d <= 2 && j < cfg->nact ? shift_left(cfg->sp[load][d + 2], AF) : 0;
+            }
+            m.wb = shift_left(cfg->spb[load], AF);
+            m.owner_point = load;
+            m.search_loads++;
+        }
 
         /* publish */
         {
@@ -1485,11 +2040,10 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         thr_queue_remove_window(m.atc_result_cycle + AT_THR_PUBLISH);
         m.atc_result_slicer = 0;
         m.atc_result = 0;
+        m.atc_result_clamp = 0;
     }
-    if (m.atc_result_slicer && t + AT_SLICER >= m.atc_result_cycle + AT_THR_PUBLISH) {
-        memcpy(m.atc_thr, m.atc_result_thr, sizeof m.atc_thr);
+    if (m.atc_result_slicer && t + AT_SLICER >= m.atc_result_cycle + AT_THR_PUBLISH)
         m.atc_result_slicer = 0;
-    }
     if (m.atc_result && block_start && t >= m.atc_result_cycle + THR_LAG) {
         if (m.atc_result_generation == m.generation)
             memcpy(m.decision_thr, m.atc_result_thr, sizeof m.decision_thr);
@@ -1586,7 +2140,21 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         change.training = cfg->train_en;
         train_push(&change);
     }
+    pending->point = m.consumer.point;
+    pending->locked_before = m.check_locked;
     pending->uses_ref = prbs_word(t, n, decision, pending->ref_symbol, &pending->ref_previous);
+    pending->locked_after = m.check_locked;
+    pending->lock_event = m.lock_event;
+    pending->loss_event = m.loss_event;
+    pending->restart_seen = 0;
+
+    /* levels at the slicer */
+    {
+        struct level_mark *mark = &m.level_marks[m.level_mark_count % LEVEL_HISTORY];
+        mark->cycle = t;
+        memcpy(mark->level, m.consumer.level, sizeof mark->level);
+        m.level_mark_count++;
+    }
     for (int p = 0; p < m.p; p++) {
         pending->ref_error[p] = pending->uses_ref ? saturate(m.consumer.level[pending->ref_symbol[p]] - x[p], m.y_w)
                                                   : 0;
@@ -1624,11 +2192,34 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         *dec = (int8_t)decision[p];
         *input = (int16_t)x[p];
         *true_error = sent >= 0 ? (int32_t)(m.consumer.level[sent] - x[p]) : INT32_MIN;
+        {
+            float *scale = vector_push(&m.gain_scale);
+            int swing = m.consumer.level[3] - m.consumer.level[0];
+            *scale = swing != 0 ? (float)(cfg->level[3] - cfg->level[0]) / (float)swing : 1.0f;
+        }
     }
     tme_wiener_word(u_word, symbols);
 
     /* threshold control */
-    atc_count(t, x, freeze);
+    {
+        struct atc_word *slot = atc_enqueue();
+        slot->cycle = t;
+        slot->generation = m.generation;
+        slot->cfg = *cfg;
+        slot->flagged = flagged;
+        slot->reload_thr = reload_lvl;
+        slot->freeze = freeze;
+        slot->held = 0;
+        slot->resolved = 0;
+        slot->labelled = cfg->atc_label && pending->uses_ref;
+        memcpy(slot->level, m.consumer.level, sizeof slot->level);
+        for (int p = 0; p < m.p; p++) {
+            slot->x[p] = x[p];
+            slot->d[p] = (int8_t)decision[p];
+            slot->label[p] = (int8_t)(slot->labelled ? pending->ref_symbol[p] : 0);
+        }
+        pending->atc_slot = (int)(slot - m.atc_queue);
+    }
 
     /* adaptation and publish */
     pending->cycle = t;
@@ -1704,6 +2295,12 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
             m.staged_go_lvl = FIELD(merged, TME_EDC_COMMIT_RELOAD_LVL);
         }
         return 0;
+    case HIST_CTRL:
+        if (m.view.rst_low)
+            return 1;
+        old = m.cur.reg[reg_index(addr)];
+        stage_write(addr, ((old & ~mask) | (wdata & mask)) & TME_EDC_HIST_CTRL_HOLD_MASK);
+        return 0;
     case SNAP:
         if (m.view.rst_low)
             return 1;
@@ -1747,8 +2344,17 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     *rdata = 0;
     if (kind == UNMAPPED)
         return 1;
-    if ((kind == SNAP || kind == READBACK || kind == COUNTER) && v->rst_low)
+    if ((kind == SNAP || kind == READBACK || kind == COUNTER || kind == HIST_CTRL) && v->rst_low)
         return 1;
+    if (addr >= TME_EDC_HIST_OFFSET(0)) {
+        *rdata = hist_word(m.now - 2, (addr - TME_EDC_HIST_OFFSET(0)) / 4u);
+        return 0;
+    }
+    if (kind == HIST_CTRL) {
+        *rdata = (v->reg[reg_index(addr)] & TME_EDC_HIST_CTRL_HOLD_MASK) |
+            (v->hist_held ? TME_EDC_HIST_CTRL_HELD_MASK : 0u);
+        return 0;
+    }
 
     switch (addr) {
     case TME_EDC_ID_OFFSET:
@@ -1764,13 +2370,16 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         *rdata = PLACE(v->pending, TME_EDC_STATUS_PENDING) | PLACE(v->in_flight, TME_EDC_STATUS_IN_FLIGHT) |
             PLACE(v->los, TME_EDC_STATUS_LOS) | PLACE(v->rst_low, TME_EDC_STATUS_RESET) |
             PLACE(v->epoch, TME_EDC_STATUS_EPOCH) | PLACE(v->locked, TME_EDC_STATUS_LOCKED) |
-            PLACE(v->training, TME_EDC_STATUS_TRAINING);
+            PLACE(v->training, TME_EDC_STATUS_TRAINING) | (v->hist_held ? TME_EDC_STATUS_HIST_HELD_MASK : 0u);
         return 0;
     case TME_EDC_PRBS_ERRORS_OFFSET:
         *rdata = v->prbs_errors;
         return 0;
     case TME_EDC_PRBS_BITS_OFFSET:
         *rdata = v->prbs_bits;
+        return 0;
+    case TME_EDC_SEARCH_STATUS_OFFSET:
+        *rdata = v->search_status;
         return 0;
     case TME_EDC_SNAP_OFFSET:
         *rdata = PLACE(v->snap_done, TME_EDC_SNAP_DONE);
@@ -1865,10 +2474,11 @@ void tme_model_stats(long long from_symbol, double *mse, long long *symbol_error
     for (long long k = from_symbol; k < (long long)m.errors.count; k++) {
         int32_t e = *(int32_t *)vector_at(&m.true_errors, (size_t)k);
         int8_t d = *(int8_t *)vector_at(&m.decisions, (size_t)k);
+        double scale = *(float *)vector_at(&m.gain_scale, (size_t)k);
         long long q = k - m.dsym;
         if (e == INT32_MIN)
             continue;
-        square += (double)e * (double)e;
+        square += (double)e * (double)e * scale * scale;
         counted++;
         if (q >= 0 && q < (long long)m.transmitted.count) {
             int8_t s = *(int8_t *)vector_at(&m.transmitted, (size_t)q);
@@ -1974,7 +2584,7 @@ void tme_model_state(int *coef, int *tap, int *levels, int *thresholds)
     for (int l = 0; l < 4; l++)
         levels[l] = state.level[l];
     for (int i = 0; i < 3; i++)
-        thresholds[i] = m.atc_result_slicer ? m.atc_result_thr[i] : m.atc_thr[i];
+        thresholds[i] = m.slicer_thr[i];
 }
 
 void tme_model_train_state(int *locked, int *training, long long *locks, long long *losses, long long *trained_words,
@@ -1988,4 +2598,24 @@ void tme_model_train_state(int *locked, int *training, long long *locks, long lo
     *trained_words = m.trained_words;
     *errors = m.total_errors;
     *bits = m.total_bits;
+}
+
+void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cur_at_lock, long long *loads)
+{
+    *point = m.consumer.point;
+    *cur = m.search_cur;
+    *cur_at_lock = m.lock_load_cur;
+    *last = m.search_last;
+    *tried = m.search_tried;
+    *loads = m.search_loads;
+}
+
+void tme_model_atc_stats(long long *closes, long long *labelled_closes, long long *switches, long long *counted_words,
+                         int *kind)
+{
+    *closes = m.atc_closes;
+    *labelled_closes = m.atc_labelled_closes;
+    *switches = m.atc_switches;
+    *counted_words = m.atc_counted_words;
+    *kind = m.atc_open ? 1 + m.atc_kind : 0;
 }
