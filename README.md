@@ -106,7 +106,7 @@ each runs.
 | thresholds against the ideal error-count search after 8 windows | within 2 bins | t_0 4 bins, t_1 1, t_2 2 (known issue) | `make test` (`atc_asym`) |
 | synthesis, P = 100, 31 taps | 1882 ps | met, 5 ps to spare by the layout estimate, 1,185,979 cells | `make synth` |
 | synthesis, P = 8, 31 taps | 1882 ps | met, 14 ps to spare by the layout estimate, 287,472 cells | `make synth` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 14 ps to spare by the layout estimate, 573,729 cells | `make synth-mlse-p8` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 33 ps to spare by the layout estimate, 657,752 cells | `make synth-mlse-p8` |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. Measured below the Wiener figure means the adapted inner levels
@@ -129,12 +129,12 @@ P = 100 (`make synth-mlse-p100`) has not been synthesized yet.
 
 | unit | P = 8 |
 |---|---|
-| tme_ingress | 3,142 |
-| tme_ffe | 65,925 |
-| tme_mlse | 277,807 |
-| tme_slicer | 73,209 |
-| tme_adapt | 143,033 |
-| tme_mon_csr | 10,590 |
+| tme_ingress | 3,198 |
+| tme_ffe | 65,883 |
+| tme_mlse | 277,636 |
+| tme_slicer | 142,767 |
+| tme_adapt | 146,202 |
+| tme_mon_csr | 22,031 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
 At P = 8 the FFE, slicer and adaptation each exceed 40,000 cells, so a layout
