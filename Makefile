@@ -57,7 +57,7 @@ test-units:
 	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \
 	  > $(BUILD_DIR)/units/dfe_prefix.log 2>&1 || { tail -20 $(BUILD_DIR)/units/dfe_prefix.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/dfe_prefix.log
-	$(call SIM_UNIT,tb_tme_mon_snr,rtl/tme_pkg.sv rtl/tme_mon_snr.sv dv/tb/tb_tme_mon_snr.sv) \
+	$(call SIM_UNIT,tb_tme_mon_snr,rtl/tme_pkg.sv rtl/tme_slicer_sum_tree.sv rtl/tme_mon_snr.sv dv/tb/tb_tme_mon_snr.sv) \
 	  > $(BUILD_DIR)/units/mon_snr.log 2>&1 || { tail -20 $(BUILD_DIR)/units/mon_snr.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/mon_snr.log
 	$(call SIM_UNIT,tb_tme_slicer_search,rtl/tme_pkg.sv rtl/tme_slicer_search.sv dv/tb/tb_tme_slicer_search.sv) \

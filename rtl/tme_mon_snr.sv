@@ -135,11 +135,21 @@ module tme_mon_snr #(
     assign square[k] = square_of(error[k*Y_W+:Y_W]);
   end
 
-  always_comb begin
-    symbols = '0;
-    for (int k = 0; k < P; k++) begin
-      symbols[decision[2*k+:2]] = symbols[decision[2*k+:2]] + 1'b1;
+  for (genvar l = 0; l < 4; l++) begin : g_symbols
+    logic [P-1:0] match;
+
+    for (genvar k = 0; k < P; k++) begin : g_match
+      assign match[k] = (decision[2*k+:2] == 2'(l));
     end
+
+    tme_slicer_sum_tree #(
+        .N    (P),
+        .IN_W (1),
+        .OUT_W(CNT_W)
+    ) u_count (
+        .operand(match),
+        .sum    (symbols[l])
+    );
   end
 
   logic                    a_valid_q;
@@ -167,14 +177,25 @@ module tme_mon_snr #(
   logic [G1-1:0][  G1_W-1:0] group1;
   logic [   3:0][WORD_W-1:0] product;
 
-  always_comb begin
-    group1 = '0;
-    for (int k = 0; k < P; k++) begin
-      group1[k/GROUP] = group1[k/GROUP] + G1_W'(a_square_q[k]);
+  for (genvar g = 0; g < G1; g++) begin : g_group1
+    logic [GROUP-1:0][SQ_W-1:0] operand;
+
+    for (genvar m = 0; m < GROUP; m++) begin : g_operand
+      assign operand[m] = (GROUP * g + m < P) ? a_square_q[GROUP*g+m] : '0;
     end
-    for (int l = 0; l < 4; l++) begin
-      product[l] = WORD_W'(a_symbols_q[l]) * WORD_W'(level_square_q[l]);
-    end
+
+    tme_slicer_sum_tree #(
+        .N    (GROUP),
+        .IN_W (SQ_W),
+        .OUT_W(G1_W)
+    ) u_sum (
+        .operand(operand),
+        .sum    (group1[g])
+    );
+  end
+
+  for (genvar l = 0; l < 4; l++) begin : g_product
+    assign product[l] = WORD_W'(a_symbols_q[l]) * WORD_W'(level_square_q[l]);
   end
 
   logic                      b_valid_q;
@@ -202,16 +223,24 @@ module tme_mon_snr #(
   logic [    G2-1:0][G2_W-1:0] group2;
   logic [WORD_W-1:0]           word_signal;
 
-  always_comb begin
-    group2 = '0;
-    for (int g = 0; g < G1; g++) begin
-      group2[g/GROUP] = group2[g/GROUP] + G2_W'(b_group_q[g]);
+  for (genvar g = 0; g < G2; g++) begin : g_group2
+    logic [GROUP-1:0][G1_W-1:0] operand;
+
+    for (genvar m = 0; m < GROUP; m++) begin : g_operand
+      assign operand[m] = (GROUP * g + m < G1) ? b_group_q[GROUP*g+m] : '0;
     end
-    word_signal = '0;
-    for (int l = 0; l < 4; l++) begin
-      word_signal = word_signal + b_product_q[l];
-    end
+
+    tme_slicer_sum_tree #(
+        .N    (GROUP),
+        .IN_W (G1_W),
+        .OUT_W(G2_W)
+    ) u_sum (
+        .operand(operand),
+        .sum    (group2[g])
+    );
   end
+
+  assign word_signal = (b_product_q[0] + b_product_q[1]) + (b_product_q[2] + b_product_q[3]);
 
   logic                        c_valid_q;
   logic                        c_first_q;
@@ -237,12 +266,14 @@ module tme_mon_snr #(
   // ERROR TREE, LAST LEVEL
   logic [WORD_W-1:0] word_error;
 
-  always_comb begin
-    word_error = '0;
-    for (int g = 0; g < G2; g++) begin
-      word_error = word_error + WORD_W'(c_group_q[g]);
-    end
-  end
+  tme_slicer_sum_tree #(
+      .N    (G2),
+      .IN_W (G2_W),
+      .OUT_W(WORD_W)
+  ) u_word_error (
+      .operand(c_group_q),
+      .sum    (word_error)
+  );
 
   logic              d_valid_q;
   logic              d_first_q;
@@ -299,28 +330,49 @@ module tme_mon_snr #(
   end
 
   // LEADING ONE AND TABLE INDEX
-  function automatic logic [K_W-1:0] leading_one(input logic [ACC_W-1:0] value);
-    logic [K_W-1:0] position;
-    position = '0;
-    for (int b = 0; b < ACC_W; b++) begin
-      if (value[b]) begin
-        position = K_W'(b);
-      end
-    end
-    return position;
-  endfunction
+  // Leading zeros are found by halving shifts, so the normalized value comes with
+  // them and the index is its five bits under the leading one.
+  localparam int NORM_W = 64;
 
-  // The bits below the leading one, with zeros shifted in under bit 0.
-  function automatic logic [INDEX_W-1:0] table_index(input logic [ACC_W-1:0] value,
-                                                     input logic [K_W-1:0] position);
-    return INDEX_W'((value << (K_W'(ACC_W - 1) - position)) >> (ACC_W - 1 - INDEX_W));
+  function automatic logic [K_W+INDEX_W-1:0] normalize(input logic [ACC_W-1:0] value);
+    logic [NORM_W-1:0] norm;
+    logic [     K_W:0] zeros;
+    norm  = NORM_W'(value);
+    zeros = '0;
+    if (norm[63:32] == '0) begin
+      norm  = norm << 32;
+      zeros = zeros + 7'd32;
+    end
+    if (norm[63:48] == '0) begin
+      norm  = norm << 16;
+      zeros = zeros + 7'd16;
+    end
+    if (norm[63:56] == '0) begin
+      norm  = norm << 8;
+      zeros = zeros + 7'd8;
+    end
+    if (norm[63:60] == '0) begin
+      norm  = norm << 4;
+      zeros = zeros + 7'd4;
+    end
+    if (norm[63:62] == '0) begin
+      norm  = norm << 2;
+      zeros = zeros + 7'd2;
+    end
+    if (!norm[63]) begin
+      norm  = norm << 1;
+      zeros = zeros + 7'd1;
+    end
+    return {K_W'(7'd63 - zeros), norm[NORM_W-2-:INDEX_W]};
   endfunction
 
   logic [K_W-1:0] signal_k;
   logic [K_W-1:0] error_k;
+  logic [INDEX_W-1:0] signal_index;
+  logic [INDEX_W-1:0] error_index;
 
-  assign signal_k = leading_one(e_signal_q);
-  assign error_k  = leading_one(e_error_q);
+  assign {signal_k, signal_index} = normalize(e_signal_q);
+  assign {error_k, error_index}   = normalize(e_error_q);
 
   logic               f_valid_q;
   logic               f_signal_zero_q;
@@ -345,8 +397,8 @@ module tme_mon_snr #(
     f_error_zero_q   <= (e_error_q == '0);
     f_signal_k_q     <= signal_k;
     f_error_k_q      <= error_k;
-    f_signal_index_q <= table_index(e_signal_q, signal_k);
-    f_error_index_q  <= table_index(e_error_q, error_k);
+    f_signal_index_q <= signal_index;
+    f_error_index_q  <= error_index;
     f_signal_high_q  <= e_signal_q[ACC_W-1:16];
     f_error_high_q   <= e_error_q[ACC_W-1:16];
   end
