@@ -23,11 +23,8 @@ in SystemVerilog for ASAP7.
  APB4 ◄──────► shadow and active registers, commit, snapshot, irq
 ```
 
-Only the DFE build ships in this release. The MLSE build and the start-point
-search of PRBS training are specified in part and not built. The monitors
-(SNR, pseudo-error and bit counters, counter loads, histogram readback
-registers) are built, and the slicer side of the histogram readback is tied
-to zero until threshold control drives it.
+Only the DFE build ships in this release. The MLSE build is specified in part
+and not built.
 
 ## Features
 
@@ -144,9 +141,7 @@ would have to take them one by one or at reduced sizes; no layout was run.
 - `atc_asym`: with strongly asymmetric noise the valley of the smoothed
   histogram sits nearer the level midpoint than the minimum-error threshold,
   so t_0 ends 4 bins from the ideal against a limit of 2.
-- Not built: the MLSE build and the start-point search of training. The
-  histogram readback reads zero and never shows the bins as held, because
-  the slicer side of its interface is tied off in `rtl/tme_edc.sv`.
+- Not built: the MLSE build.
 - Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
   netlist simulation, and line and branch coverage.
 - The DFE proof takes each word's settings from the unit's own selection and
