@@ -41,19 +41,26 @@ package tme_mlse_pkg;
   endfunction
 
   // LOWEST METRIC
-  // One-hot pick of the lowest active value, the lowest index on a tie. All
-  // pairs are compared at once so that the pick is two gate levels past the
-  // comparators.
+  // One-hot pick of the lowest active value, the lowest index on a tie. The
+  // six pairs are compared at once, each by one comparator, so that the pick
+  // is two gate levels past the comparators.
   function automatic logic [STATES-1:0] pick_lowest(input metric_set_t value,
                                                     input logic [STATES-1:0] active);
-    logic [STATES-1:0] pick;
+    logic [STATES-1:0][STATES-1:0] first_wins;  // [i][other], for i below other
+    logic [STATES-1:0]             pick;
+    first_wins = '0;
+    for (int i = 0; i < STATES; i++) begin
+      for (int other = i + 1; other < STATES; other++) begin
+        first_wins[i][other] = value[i] <= value[other];
+      end
+    end
     for (int i = 0; i < STATES; i++) begin
       pick[i] = active[i];
       for (int other = 0; other < STATES; other++) begin
         if (other < i) begin
-          pick[i] &= !active[other] || (value[i] < value[other]);
+          pick[i] &= !active[other] || !first_wins[other][i];
         end else if (other > i) begin
-          pick[i] &= !active[other] || (value[i] <= value[other]);
+          pick[i] &= !active[other] || first_wins[i][other];
         end
       end
     end
