@@ -2,13 +2,16 @@
 module tme_csr_regs
   import tme_csr_pkg::*;
 #(
-    parameter int P       = 100,
-    parameter int NTAPS   = 31,
-    parameter int ADC_W   = 8,
-    parameter int COEF_W  = 12,
-    parameter int SPS     = 1,
-    parameter int MAX_POS = 8,
-    parameter int BUILD   = tme_pkg::BUILD_DFE
+    parameter int P          = 100,
+    parameter int NTAPS      = 31,
+    parameter int ADC_W      = 8,
+    parameter int COEF_W     = 12,
+    parameter int SPS        = 1,
+    parameter int MAX_POS    = 8,
+    parameter int BUILD      = tme_pkg::BUILD_DFE,
+    parameter int MLSE_BLOCK = tme_pkg::MLSE_BLOCK_DEFAULT,
+    parameter int MLSE_ACQ   = tme_pkg::MLSE_ACQ_DEFAULT,
+    parameter int MLSE_TB    = tme_pkg::MLSE_TB_DEFAULT
 ) (
     input logic clk,
     input logic presetn,
@@ -22,21 +25,25 @@ module tme_csr_regs
     output logic [DATA_W-1:0] read_data,
     output logic              read_error,
 
-    input  logic                                 pending,
-    input  logic                                 in_flight,
-    input  logic          [tme_pkg::EPOCH_W-1:0] epoch,
-    input  logic                                 los,
-    output logic                                 commit_go,
-    output logic                                 commit_reload_ffe,
-    output logic                                 commit_reload_lvl,
-    output tme_pkg::cfg_t                        shadow,
-    output logic                                 freeze,
-    output logic                                 dd_now,  // CTRL.DD_NOW written the cycle before
+    input logic pending,
+    input logic in_flight,
+    input logic [tme_pkg::EPOCH_W-1:0] epoch,
+    input logic los,
+    output logic commit_go,
+    output logic commit_reload_ffe,
+    output logic commit_reload_lvl,
+    output tme_pkg::cfg_t shadow,
+    output logic freeze,
+    output logic dd_now,  // CTRL.DD_NOW written the cycle before
 
     input logic              train_locked,
     input logic              train_training,
     input logic [DATA_W-1:0] prbs_errors,
     input logic [DATA_W-1:0] prbs_bits,
+    input logic [       2:0] search_point,
+    input logic [       2:0] search_last,
+    input logic [       7:0] search_tried,
+    input logic              search_word,
 
     input  logic [IRQ_W-1:0] irq_status,
     input  logic [IRQ_W-1:0] irq_enable,
@@ -49,7 +56,21 @@ module tme_csr_regs
     input  logic [NTAPS*COEF_W-1:0] snap_coef,
     input  logic [tme_pkg::B_W-1:0] snap_tap,
     input  logic [ 4*(ADC_W+4)-1:0] snap_level,
-    input  logic [ 3*(ADC_W+4)-1:0] snap_thr
+    input  logic [ 3*(ADC_W+4)-1:0] snap_thr,
+
+    input  logic                snr_valid,
+    input  logic [SNR_DB_W-1:0] snr_db,
+    input  logic [  DATA_W-1:0] snr_signal,
+    input  logic [  DATA_W-1:0] snr_error,
+    input  logic [  DATA_W-1:0] pe_errors,
+    input  logic [  DATA_W-1:0] pe_bits,
+    input  logic                counter_saturated,
+    output logic [COUNTERS-1:0] count_load,         // load lands at the end of this cycle
+    output logic [  DATA_W-1:0] count_value,
+    output logic                hist_hold,
+    input  logic                hist_held,
+    input  logic [  DATA_W-1:0] hist_data,
+    input  logic [16*(ADC_W+4)-1:0] snap_table
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -72,6 +93,20 @@ module tme_csr_regs
     value[BUILD_MLSE_BIT] = (BUILD == tme_pkg::BUILD_MLSE);
     return value;
   endfunction
+
+  // MLSE_CFG REGISTER
+  function automatic logic [DATA_W-1:0] mlse_cfg_value();
+    logic [DATA_W-1:0] value;
+    value = '0;
+    if (BUILD == tme_pkg::BUILD_MLSE) begin
+      value[MLSE_BLOCK_LSB+:MLSE_BLOCK_W] = MLSE_BLOCK_W'(MLSE_BLOCK);
+      value[MLSE_ACQ_LSB+:MLSE_ACQ_W] = MLSE_ACQ_W'(MLSE_ACQ);
+      value[MLSE_TB_LSB+:MLSE_TB_W] = MLSE_TB_W'(MLSE_TB);
+    end
+    return value;
+  endfunction
+
+  localparam logic [DATA_W-1:0] MLSE_CFG_VALUE = mlse_cfg_value();
 
   // FIELD HELPERS
   function automatic logic fits_signed(input logic [DATA_W-1:0] value, input int width,
@@ -96,26 +131,51 @@ module tme_csr_regs
     return (int'(step) >= STEP_MIN) && (int'(step) <= STEP_MAX);
   endfunction
 
-  tme_pkg::cfg_t                   shadow_q;
-  logic                            freeze_q;
-  logic                            dd_now_q;
-  logic                            array_aligned;
-  logic          [    INDEX_W-1:0] index;
-  logic                            coef_init_hit;
-  logic                            coef_rb_hit;
-  logic                            mapped;
-  logic                            read_only;
-  logic                            shadow_register;
-  logic                            window;
-  logic                            readback;
-  logic                            commit_register;
-  logic                            go_bit;
-  logic                            legal;
-  logic                            write_accept;
-  logic          [     DATA_W-1:0] register_value;
-  logic          [     DATA_W-1:0] merged;
-  logic          [FFE_FIELD_W-1:0] new_nact;
-  logic          [FFE_FIELD_W-1:0] new_cursor;
+  tme_pkg::cfg_t                     shadow_q;
+  logic                              freeze_q;
+  logic                              dd_now_q;
+  logic                              array_aligned;
+  logic          [      INDEX_W-1:0] index;
+  logic                              coef_init_hit;
+  logic                              coef_rb_hit;
+  logic                              mapped;
+  logic                              read_only;
+  logic                              shadow_register;
+  logic                              window;
+  logic                              readback;
+  logic                              commit_register;
+  logic                              go_bit;
+  logic                              legal;
+  logic                              write_accept;
+  logic          [       DATA_W-1:0] register_value;
+  logic          [       DATA_W-1:0] merged;
+  logic          [  FFE_FIELD_W-1:0] new_nact;
+  logic          [  FFE_FIELD_W-1:0] new_cursor;
+
+  // START-POINT SEARCH DECODE
+  // Each point takes 16 bytes, and the fourth word of a point is not mapped.
+  logic                              search_table_hit;
+  logic          [              2:0] search_entry;
+  logic          [              1:0] search_field;
+  logic          [SEARCH_HOLD_W-1:0] hold_min_shadow;
+
+  function automatic logic [SEARCH_HOLD_W-1:0] hold_min(input logic [TRAIN_LOCK_RUN_W-1:0] run);
+    return SEARCH_HOLD_W'(SEARCH_HOLD_BASE + (int'(run) + P - 1) / P);
+  endfunction
+
+  assign search_table_hit = (address[WORD_LSB-1:0] == '0) && (address >= SEARCH_TABLE_BASE)
+      && (address < SEARCH_TABLE_END) && (address[3:2] != 2'd3);
+  assign search_entry = address[6:4];
+  assign search_field = address[3:2];
+  assign hold_min_shadow = hold_min(shadow_q.lock_run);
+
+  // MONITOR REGISTERS
+  logic                            hist_hit;
+  logic                            counter_register;
+  logic          [   COUNTERS-1:0] counter_select;
+  logic                            hist_hold_q;
+  logic          [   COUNTERS-1:0] count_load_q;
+  logic          [     DATA_W-1:0] count_value_q;
 
   // ARRAY DECODE
   assign array_aligned = (address[WORD_LSB-1:0] == '0);
@@ -124,6 +184,35 @@ module tme_csr_regs
       && (address[ADDR_W-1:ARRAY_LSB] == COEF_INIT_BASE[ADDR_W-1:ARRAY_LSB]);
   assign coef_rb_hit = array_aligned && (int'(index) < NTAPS)
       && (address[ADDR_W-1:ARRAY_LSB] == COEF_RB_BASE[ADDR_W-1:ARRAY_LSB]);
+  assign hist_hit = array_aligned && (address >= HIST_BASE);
+
+  always_comb begin
+    counter_select = '0;
+    unique case (address)
+      PRBS_ERRORS_OFFSET: counter_select[COUNT_PRBS_ERRORS] = 1'b1;
+      PRBS_BITS_OFFSET:   counter_select[COUNT_PRBS_BITS] = 1'b1;
+      PE_ERRORS_OFFSET:   counter_select[COUNT_PE_ERRORS] = 1'b1;
+      PE_BITS_OFFSET:     counter_select[COUNT_PE_BITS] = 1'b1;
+      default:            counter_select = '0;
+    endcase
+  end
+
+  assign counter_register = |counter_select;
+
+  // MLSE TABLE DECODE
+  // Both tables are unmapped in the DFE build.
+  logic table_init_hit;
+  logic table_rb_hit;
+
+  if (BUILD == tme_pkg::BUILD_MLSE) begin : g_table_decode
+    assign table_init_hit = array_aligned && (int'(index) < tme_pkg::TABLE_ENTRIES)
+        && (address[ADDR_W-1:ARRAY_LSB] == TABLE_INIT_BASE[ADDR_W-1:ARRAY_LSB]);
+    assign table_rb_hit = array_aligned && (int'(index) < tme_pkg::TABLE_ENTRIES)
+        && (address[ADDR_W-1:ARRAY_LSB] == TABLE_RB_BASE[ADDR_W-1:ARRAY_LSB]);
+  end else begin : g_no_table_decode
+    assign table_init_hit = 1'b0;
+    assign table_rb_hit   = 1'b0;
+  end
 
   // READ VALUES AND ACCESS CLASS
   always_comb begin
@@ -154,6 +243,9 @@ module tme_csr_regs
         register_value[STATUS_EPOCH_LSB+:tme_pkg::EPOCH_W] = epoch;
         register_value[STATUS_LOCKED_BIT] = train_locked;
         register_value[STATUS_TRAINING_BIT] = train_training;
+        register_value[STATUS_SNR_VALID_BIT] = snr_valid;
+        register_value[STATUS_CNT_SAT_BIT] = counter_saturated;
+        register_value[STATUS_HIST_HELD_BIT] = hist_held;
         read_only = 1'b1;
       end
       IRQ_STATUS_OFFSET: register_value[IRQ_W-1:0] = irq_status;
@@ -253,6 +345,12 @@ module tme_csr_regs
         register_value[ATC_BIN_LSB+:ATC_BIN_W] = shadow_q.atc_bin;
         register_value[ATC_SMOOTH_LSB+:ATC_SMOOTH_W] = shadow_q.atc_smooth;
         register_value[ATC_STEP_LSB+:ATC_STEP_W] = shadow_q.atc_step;
+        register_value[ATC_NO_LABEL_BIT] = shadow_q.atc_no_label;
+        register_value[ATC_LABEL_ONLY_BIT] = shadow_q.atc_label_only;
+        shadow_register = 1'b1;
+      end
+      ATC_MARGIN_OFFSET: begin
+        register_value[ATC_MARGIN_LSB+:ATC_MARGIN_W] = shadow_q.atc_margin;
         shadow_register = 1'b1;
       end
       TRAIN_OFFSET: begin
@@ -302,16 +400,71 @@ module tme_csr_regs
         read_only = 1'b1;
         readback = 1'b1;
       end
-      PRBS_ERRORS_OFFSET: begin
-        register_value = prbs_errors;
+      PRBS_ERRORS_OFFSET: register_value = prbs_errors;
+      PRBS_BITS_OFFSET: register_value = prbs_bits;
+      SNR_CFG_OFFSET: begin
+        register_value[SNR_EN_BIT] = shadow_q.snr_en;
+        register_value[SNR_WIN_LSB+:SNR_WIN_W] = shadow_q.snr_win;
+        shadow_register = 1'b1;
+      end
+      PE_MARGIN_OFFSET: begin
+        register_value[FIELD_LOW_LSB+:FIELD_W] = shadow_q.pe_margin;
+        shadow_register = 1'b1;
+      end
+      HIST_CTRL_OFFSET: begin
+        register_value[HIST_HOLD_BIT] = hist_hold_q;
+        register_value[HIST_HELD_BIT] = hist_held;
+      end
+      SNR_DB_OFFSET: begin
+        register_value[SNR_DB_W-1:0] = snr_db;
         read_only = 1'b1;
       end
-      PRBS_BITS_OFFSET: begin
-        register_value = prbs_bits;
+      SNR_SIGNAL_OFFSET: begin
+        register_value = snr_signal;
+        read_only = 1'b1;
+      end
+      SNR_ERROR_OFFSET: begin
+        register_value = snr_error;
+        read_only = 1'b1;
+      end
+      PE_ERRORS_OFFSET: register_value = pe_errors;
+      PE_BITS_OFFSET: register_value = pe_bits;
+      SEARCH_OFFSET: begin
+        register_value[SEARCH_EN_BIT] = shadow_q.search_en;
+        register_value[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] = shadow_q.search_points;
+        register_value[SEARCH_HOLD_LSB+:SEARCH_HOLD_W] = shadow_q.search_hold;
+        shadow_register = 1'b1;
+      end
+      SEARCH_STATUS_OFFSET: begin
+        register_value[SEARCH_POINT_LSB+:3] = search_point;
+        register_value[SEARCH_LAST_LSB+:3] = search_last;
+        register_value[SEARCH_TRIED_LSB+:8] = search_tried;
+        register_value[SEARCH_WORD_BIT] = search_word;
+        register_value[SEARCH_LOCKED_BIT] = train_locked;
+        read_only = 1'b1;
+      end
+      MLSE_CFG_OFFSET: begin
+        register_value = MLSE_CFG_VALUE;
         read_only = 1'b1;
       end
       default: begin
-        if (coef_init_hit) begin
+        if (search_table_hit) begin
+          unique case (search_field)
+            2'd0: begin
+              register_value[FIELD_LOW_LSB+:FIELD_W]  = shadow_q.search_coef[search_entry][0];
+              register_value[FIELD_HIGH_LSB+:FIELD_W] = shadow_q.search_coef[search_entry][1];
+            end
+            2'd1: begin
+              register_value[FIELD_LOW_LSB+:FIELD_W]  = shadow_q.search_coef[search_entry][2];
+              register_value[FIELD_HIGH_LSB+:FIELD_W] = shadow_q.search_coef[search_entry][3];
+            end
+            default: begin
+              register_value[FIELD_LOW_LSB+:FIELD_W]  = shadow_q.search_coef[search_entry][4];
+              register_value[FIELD_HIGH_LSB+:FIELD_W] = shadow_q.search_tap[search_entry];
+            end
+          endcase
+          shadow_register = 1'b1;
+        end else if (coef_init_hit) begin
           for (int tap = 0; tap < NTAPS; tap++) begin
             if (int'(index) == tap) begin
               register_value[FIELD_LOW_LSB+:FIELD_W] = shadow_q.coef_init[tap];
@@ -323,6 +476,25 @@ module tme_csr_regs
             if (int'(index) == tap) begin
               register_value[FIELD_LOW_LSB+:FIELD_W] =
                   extend_field(DATA_W'(snap_coef[tap*COEF_W+:COEF_W]), COEF_W);
+            end
+          end
+          read_only = 1'b1;
+          readback  = 1'b1;
+        end else if (hist_hit) begin
+          register_value = hist_data;
+          read_only = 1'b1;
+        end else if (table_init_hit) begin
+          for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+            if (int'(index) == entry) begin
+              register_value[FIELD_LOW_LSB+:FIELD_W] = shadow_q.table_init[entry];
+            end
+          end
+          shadow_register = 1'b1;
+        end else if (table_rb_hit) begin
+          for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+            if (int'(index) == entry) begin
+              register_value[FIELD_LOW_LSB+:FIELD_W] =
+                  extend_field(DATA_W'(snap_table[entry*Y_W+:Y_W]), Y_W);
             end
           end
           read_only = 1'b1;
@@ -340,7 +512,8 @@ module tme_csr_regs
     end
   end
 
-  assign window = mapped && (address >= WINDOW_BASE);
+  // TABLE_INIT and the start-point table lie above the window base but are shadow registers.
+  assign window = mapped && (address >= WINDOW_BASE) && !search_table_hit && !table_init_hit;
   assign commit_register = (address == COMMIT_OFFSET);
 
   // BYTE MERGE
@@ -399,12 +572,27 @@ module tme_csr_regs
             && (int'(merged[ATC_BIN_LSB+:ATC_BIN_W]) <= ATC_BIN_MAX)
             && (int'(merged[ATC_STEP_LSB+:ATC_STEP_W]) >= ATC_STEP_MIN);
       end
-      TRAIN_OFFSET: legal = (int'(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]) >= LOCK_RUN_MIN);
+      TRAIN_OFFSET: begin
+        legal = (int'(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]) >= LOCK_RUN_MIN)
+            && (shadow_q.search_hold >= hold_min(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]));
+      end
+      SNR_CFG_OFFSET: legal = (int'(merged[SNR_WIN_LSB+:SNR_WIN_W]) <= SNR_WIN_MAX);
+      PE_MARGIN_OFFSET: legal = (int'(merged[FIELD_LOW_LSB+:FIELD_W]) <= ETH_MAX);
       PRBS_POLY_OFFSET: legal = (merged[PRBS_POLY_LSB+:PRBS_POLY_W] != '0);
       RELOCK_OFFSET: legal = (merged[RELOCK_WIN_LSB+:RELOCK_WIN_W] != '0);
+      SEARCH_OFFSET: begin
+        legal = (merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] != '0)
+            && (int'(merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W]) <= tme_pkg::SEARCH_POINTS)
+            && (merged[SEARCH_HOLD_LSB+:SEARCH_HOLD_W] >= hold_min_shadow);
+      end
       default: begin
-        if (coef_init_hit) begin
+        if (search_table_hit) begin
+          legal = fits_signed(merged >> FIELD_LOW_LSB, COEF_W, FIELD_W) && fits_signed(
+              merged >> FIELD_HIGH_LSB, (search_field == 2'd2) ? tme_pkg::B_W : COEF_W, FIELD_W);
+        end else if (coef_init_hit) begin
           legal = fits_signed(merged >> FIELD_LOW_LSB, COEF_W, FIELD_W);
+        end else if (table_init_hit) begin
+          legal = fits_signed(merged >> FIELD_LOW_LSB, Y_W, FIELD_W);
         end
       end
     endcase
@@ -492,6 +680,8 @@ module tme_csr_regs
           shadow_q.atc_bin <= merged[ATC_BIN_LSB+:ATC_BIN_W];
           shadow_q.atc_smooth <= merged[ATC_SMOOTH_LSB+:ATC_SMOOTH_W];
           shadow_q.atc_step <= merged[ATC_STEP_LSB+:ATC_STEP_W];
+          shadow_q.atc_no_label <= merged[ATC_NO_LABEL_BIT];
+          shadow_q.atc_label_only <= merged[ATC_LABEL_ONLY_BIT];
         end
         TRAIN_OFFSET: begin
           shadow_q.train_en <= merged[TRAIN_EN_BIT];
@@ -501,14 +691,47 @@ module tme_csr_regs
         end
         PRBS_POLY_OFFSET: shadow_q.prbs_poly <= merged[PRBS_POLY_LSB+:PRBS_POLY_W];
         RELOCK_OFFSET: begin
-          shadow_q.relock_win <= merged[RELOCK_WIN_LSB+:RELOCK_WIN_W];
+          shadow_q.relock_win   <= merged[RELOCK_WIN_LSB+:RELOCK_WIN_W];
           shadow_q.relock_limit <= merged[RELOCK_LIMIT_LSB+:RELOCK_LIMIT_W];
         end
+        SNR_CFG_OFFSET: begin
+          shadow_q.snr_en  <= merged[SNR_EN_BIT];
+          shadow_q.snr_win <= merged[SNR_WIN_LSB+:SNR_WIN_W];
+        end
+        PE_MARGIN_OFFSET: shadow_q.pe_margin <= merged[FIELD_LOW_LSB+:FIELD_W];
+        SEARCH_OFFSET: begin
+          shadow_q.search_en <= merged[SEARCH_EN_BIT];
+          shadow_q.search_points <= merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W];
+          shadow_q.search_hold <= merged[SEARCH_HOLD_LSB+:SEARCH_HOLD_W];
+        end
+        ATC_MARGIN_OFFSET: shadow_q.atc_margin <= merged[ATC_MARGIN_LSB+:ATC_MARGIN_W];
         default: begin
-          if (coef_init_hit) begin
+          if (search_table_hit) begin
+            unique case (search_field)
+              2'd0: begin
+                shadow_q.search_coef[search_entry][0] <= merged[FIELD_LOW_LSB+:FIELD_W];
+                shadow_q.search_coef[search_entry][1] <= merged[FIELD_HIGH_LSB+:FIELD_W];
+              end
+              2'd1: begin
+                shadow_q.search_coef[search_entry][2] <= merged[FIELD_LOW_LSB+:FIELD_W];
+                shadow_q.search_coef[search_entry][3] <= merged[FIELD_HIGH_LSB+:FIELD_W];
+              end
+              default: begin
+                shadow_q.search_coef[search_entry][4] <= merged[FIELD_LOW_LSB+:FIELD_W];
+                shadow_q.search_tap[search_entry] <= merged[FIELD_HIGH_LSB+:FIELD_W];
+              end
+            endcase
+          end else if (coef_init_hit) begin
             for (int tap = 0; tap < NTAPS; tap++) begin
               if (int'(index) == tap) begin
                 shadow_q.coef_init[tap] <= merged[FIELD_LOW_LSB+:FIELD_W];
+              end
+            end
+          end
+          if (table_init_hit) begin
+            for (int entry = 0; entry < tme_pkg::TABLE_ENTRIES; entry++) begin
+              if (int'(index) == entry) begin
+                shadow_q.table_init[entry] <= merged[FIELD_LOW_LSB+:FIELD_W];
               end
             end
           end
@@ -523,6 +746,35 @@ module tme_csr_regs
       dd_now_q <= 1'b0;
     end else begin
       dd_now_q <= write_accept && (address == CTRL_OFFSET) && merged[CTRL_DD_NOW_BIT];
+    end
+  end
+
+  // HISTOGRAM HOLD
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      hist_hold_q <= 1'b0;
+    end else if (write_accept && (address == HIST_CTRL_OFFSET)) begin
+      hist_hold_q <= merged[HIST_HOLD_BIT];
+    end
+  end
+
+  // COUNTER LOADS
+  // A load is registered here and lands in the counters one cycle after the write.
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      count_load_q <= '0;
+    end else if (write_accept && (address == CTRL_OFFSET) && merged[CTRL_CNT_CLEAR_BIT]) begin
+      count_load_q <= '1;
+    end else if (write_accept && counter_register) begin
+      count_load_q <= counter_select;
+    end else begin
+      count_load_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_accept) begin
+      count_value_q <= (address == CTRL_OFFSET) ? '0 : merged;
     end
   end
 
@@ -542,5 +794,8 @@ module tme_csr_regs
   assign shadow = shadow_q;
   assign freeze = freeze_q;
   assign dd_now = dd_now_q;
+  assign hist_hold = hist_hold_q;
+  assign count_load = count_load_q;
+  assign count_value = count_value_q;
 
 endmodule

@@ -1,7 +1,8 @@
 // Slicer error, Gray demapping, NRZ block packing, threshold control and PRBS training.
 module tme_slicer #(
     parameter int P     = 8,
-    parameter int ADC_W = 8
+    parameter int ADC_W = 8,
+    parameter int BUILD = tme_pkg::BUILD_DFE
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -11,6 +12,8 @@ module tme_slicer #(
            tme_error_if.source            err,
            tme_thr_if.source              thr,
            tme_train_if.source            train,
+           tme_mon_if.source              mon,
+           tme_hist_if.slicer             hist,
     output logic                [2*P-1:0] rx_bits,
     output logic                          rx_valid
 );
@@ -47,37 +50,47 @@ module tme_slicer #(
   logic               atc_en_q;
   logic [        4:0] atc_win_q;
   logic [        2:0] atc_bin_q;
-  logic [        1:0] atc_smooth_q;
   logic [        7:0] atc_step_q;
+  logic               atc_no_label_q;
+  logic               atc_label_only_q;
+  logic [       15:0] atc_margin_q;
   logic [EPOCH_W-1:0] epoch_q;
 
   logic               pam4;
   logic               atc_en;
   logic [        4:0] atc_win;
   logic [        2:0] atc_bin;
+  logic               atc_no_label;
+  logic               atc_label_only;
 
   assign pam4 = restart ? cfg.active.pam4 : pam4_q;
   assign atc_en = restart ? cfg.active.atc_en : atc_en_q;
   assign atc_win = restart ? cfg.active.atc_win : atc_win_q;
   assign atc_bin = restart ? cfg.active.atc_bin : atc_bin_q;
+  assign atc_no_label = restart ? cfg.active.atc_no_label : atc_no_label_q;
+  assign atc_label_only = restart ? cfg.active.atc_label_only : atc_label_only_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pam4_q       <= DEFAULTS.pam4;
-      atc_en_q     <= DEFAULTS.atc_en;
-      atc_win_q    <= DEFAULTS.atc_win;
-      atc_bin_q    <= DEFAULTS.atc_bin;
-      atc_smooth_q <= DEFAULTS.atc_smooth;
-      atc_step_q   <= DEFAULTS.atc_step;
-      epoch_q      <= '0;
+      pam4_q           <= DEFAULTS.pam4;
+      atc_en_q         <= DEFAULTS.atc_en;
+      atc_win_q        <= DEFAULTS.atc_win;
+      atc_bin_q        <= DEFAULTS.atc_bin;
+      atc_step_q       <= DEFAULTS.atc_step;
+      atc_no_label_q   <= DEFAULTS.atc_no_label;
+      atc_label_only_q <= DEFAULTS.atc_label_only;
+      atc_margin_q     <= DEFAULTS.atc_margin;
+      epoch_q          <= '0;
     end else if (restart) begin
-      pam4_q       <= cfg.active.pam4;
-      atc_en_q     <= cfg.active.atc_en;
-      atc_win_q    <= cfg.active.atc_win;
-      atc_bin_q    <= cfg.active.atc_bin;
-      atc_smooth_q <= cfg.active.atc_smooth;
-      atc_step_q   <= cfg.active.atc_step;
-      epoch_q      <= in.tag.epoch;
+      pam4_q           <= cfg.active.pam4;
+      atc_en_q         <= cfg.active.atc_en;
+      atc_win_q        <= cfg.active.atc_win;
+      atc_bin_q        <= cfg.active.atc_bin;
+      atc_step_q       <= cfg.active.atc_step;
+      atc_no_label_q   <= cfg.active.atc_no_label;
+      atc_label_only_q <= cfg.active.atc_label_only;
+      atc_margin_q     <= cfg.active.atc_margin;
+      epoch_q          <= in.tag.epoch;
     end
   end
 
@@ -138,21 +151,52 @@ module tme_slicer #(
     end
   end
 
+  // LEVEL TARGETS
+  // The MLSE build takes the table diagonal that came with the word, so the
+  // level publish path above is left unloaded there.
+  logic [3:0][Y_W-1:0] level_target;
+
+  if (BUILD == BUILD_MLSE) begin : g_word_level
+    assign level_target = in.level;
+  end else begin : g_published_level
+    // verilator lint_off UNUSEDSIGNAL
+    logic [4*Y_W-1:0] unused_word_level;  // equal to level_now, kept for the MLSE build
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_word_level = in.level;
+    assign level_target = level_now;
+  end
+
+  // THRESHOLD-CONTROL LABELS
+  // In the MLSE build every symbol is labelled with its decision.
+  logic [2*P-1:0] atc_label;
+  logic           atc_label_valid;
+
+  if (BUILD == BUILD_MLSE) begin : g_mlse_label
+    assign atc_label = in.decision;
+    assign atc_label_valid = 1'b1;
+  end else begin : g_no_label
+    assign atc_label = '0;
+    assign atc_label_valid = 1'b0;
+  end
+
   // TRAINING
-  logic [    2*P-1:0]   gray_bits;
-  logic [      P-1:0]   nrz_bits;
-  logic                 train_restart;
-  logic [    2*P-1:0]   decided_bits;
-  logic                 train_word;
-  logic                 hold_word;
-  logic [P-1:0][1:0]    reference_symbols;
-  logic [      1:0]     reference_previous;
-  logic [    2*P-1:0]   decision_used;
-  logic [      1:0]     previous_used;
-  tag_t                 tag_used;
+  logic [2*P-1:0]      gray_bits;
+  logic [  P-1:0]      nrz_bits;
+  logic                train_restart;
+  logic [2*P-1:0]      decided_bits;
+  logic                train_word;
+  logic                hold_word;
+  logic                locked_after;
+  logic [  P-1:0][1:0] reference_symbols;
+  logic                reference_valid;
+  logic [    1:0]      reference_previous;
+  logic [2*P-1:0]      decision_used;
+  logic [    1:0]      previous_used;
+  tag_t                tag_used;
 
   assign train_restart = restart && cfg.active.train_restart;
-  assign decided_bits = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
+  assign decided_bits  = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
 
   tme_slicer_train #(
       .P(P)
@@ -175,7 +219,43 @@ module tme_slicer #(
       .hold_word         (hold_word),
       .reference_symbols (reference_symbols),
       .reference_previous(reference_previous),
+      .count_load        (mon.count_load[1:0]),
+      .count_value       (mon.count_value),
+      .locked_after      (locked_after),
+      .reference_valid   (reference_valid),
       .train             (train)
+  );
+
+  // START-POINT SEARCH
+  logic       search_en;
+  logic       load;
+  logic [2:0] load_point;
+
+  tme_slicer_start #(
+      .LEVEL_DELAY(LEVEL_DELAY)
+  ) u_search (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .word_valid        (in.valid),
+      .flag              (restart),
+      .restart           (train_restart),
+      .new_en            (cfg.active.search_en),
+      .new_points        (cfg.active.search_points),
+      .new_hold          (cfg.active.search_hold),
+      .hold_word         (hold_word),
+      .locked_after      (locked_after),
+      .lock_event        (train.lock_event),
+      .loss_event        (train.loss_event),
+      .publish_point     (level.point),
+      .arrival           (arrival),
+      .swap              (swap),
+      .search_en         (search_en),
+      .load              (load),
+      .load_point        (load_point),
+      .status_point      (train.search_point),
+      .status_last       (train.search_last),
+      .status_tried      (train.search_tried),
+      .status_search_word(train.search_word)
   );
 
   // A trained word is judged against the reference symbols, and a held word is frozen.
@@ -183,7 +263,7 @@ module tme_slicer #(
     decision_used = train_word ? reference_symbols : in.decision;
     previous_used = train_word ? reference_previous : in.previous;
     tag_used = in.tag;
-    tag_used.freeze = in.tag.freeze || hold_word;
+    tag_used.freeze = in.tag.freeze || hold_word || load;
   end
 
   // ERRORS AND BITS PER SYMBOL
@@ -197,7 +277,7 @@ module tme_slicer #(
 
     assign decision = in.decision[2*k+:2];
     assign sample = in.slicer_in[k*X_W+:X_W];
-    assign target = level_now[decision_used[2*k+:2]];
+    assign target = level_target[decision_used[2*k+:2]];
     assign difference = (X_W + 1)'(target) - (X_W + 1)'(sample);
 
     always_comb begin
@@ -221,6 +301,8 @@ module tme_slicer #(
   logic [  2*P-1:0] err_decision_q;
   logic [      1:0] err_previous_q;
   logic [P*Y_W-1:0] err_error_q;
+  logic             err_load_q;
+  logic [      2:0] err_load_point_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -237,11 +319,18 @@ module tme_slicer #(
     err_error_q    <= error_now;
   end
 
+  always_ff @(posedge clk) begin
+    err_load_q       <= load;
+    err_load_point_q <= load_point;
+  end
+
   assign err.valid = err_valid_q;
   assign err.tag = err_tag_q;
   assign err.decision = err_decision_q;
   assign err.previous = err_previous_q;
   assign err.error = err_error_q;
+  assign err.load = err_load_q;
+  assign err.load_point = err_load_point_q;
 
   // GRAY STAGE
   logic           bits_valid_q;
@@ -304,14 +393,21 @@ module tme_slicer #(
   assign rx_valid = rx_valid_q && rst_n;
 
   // THRESHOLD CONTROL
+  // Labels come from the PRBS reference first and from the label port otherwise. Words
+  // that training holds are not counted, as their decisions come from an unlocked eye.
   logic [        2:0][Y_W-1:0] reload_threshold;
   logic [        2:0][Y_W-1:0] threshold;
   logic                        publish;
   logic [EPOCH_W-1:0]          publish_epoch;
+  logic                        labelled;
+  logic [    2*P-1:0]          atc_label_symbols;
 
   for (genvar i = 0; i < 3; i++) begin : g_threshold
     assign reload_threshold[i] = cfg.active.thr[i][Y_W-1:0];
   end
+
+  assign labelled = !atc_no_label && (reference_valid || atc_label_valid);
+  assign atc_label_symbols = reference_valid ? reference_symbols : atc_label;
 
   tme_slicer_atc #(
       .P(P),
@@ -326,21 +422,59 @@ module tme_slicer #(
       .word_valid      (in.valid),
       .restart         (restart),
       .reload          (reload),
-      .freeze          (in.tag.freeze),
+      .freeze          (in.tag.freeze || hold_word),
       .slicer_in       (in.slicer_in),
+      .decision        (in.decision),
+      .label           (atc_label_symbols),
+      .labelled        (labelled),
+      .level           (level_now),
+      .level_error     (error_now),
+      .level_symbol    (decision_used),
       .pam4            (pam4),
       .enable          (atc_en),
+      .dd_enable       (!atc_label_only),
       .window          (atc_win),
       .bin_shift       (atc_bin),
       .held_pam4       (pam4_q),
       .held_bin_shift  (atc_bin_q),
-      .held_smooth     (atc_smooth_q),
       .held_step       (atc_step_q),
+      .held_margin     (atc_margin_q),
       .epoch           (epoch_q),
+      .clamp           (search_en),
+      .clamp_level     (level_q),
       .reload_threshold(reload_threshold),
       .threshold       (threshold),
       .publish         (publish),
-      .publish_epoch   (publish_epoch)
+      .publish_epoch   (publish_epoch),
+      .hist_hold       (hist.hold),
+      .hist_addr       (hist.addr),
+      .hist_held       (hist.held),
+      .hist_data       (hist.data)
+  );
+
+  // PSEUDO-ERRORS
+  logic [2:0][Y_W-1:0] binned_threshold;
+
+  assign binned_threshold = reload ? reload_threshold : threshold;
+
+  tme_slicer_pseudo #(
+      .P           (P),
+      .X_W         (X_W),
+      .Y_W         (Y_W),
+      .RESET_MARGIN(DEFAULTS.pe_margin[Y_W-2:0])
+  ) u_pseudo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .word_valid (in.valid),
+      .restart    (restart),
+      .new_margin (cfg.active.pe_margin[Y_W-2:0]),
+      .pam4       (pam4),
+      .slicer_in  (in.slicer_in),
+      .threshold  (binned_threshold),
+      .count_load (mon.count_load[3:2]),
+      .count_value(mon.count_value),
+      .pe_errors  (mon.pe_errors),
+      .pe_bits    (mon.pe_bits)
   );
 
   assign thr.valid = publish && rst_n;

@@ -1,5 +1,7 @@
 // Protocol and commit assertions for the register block.
-module tme_mon_csr_checker (
+module tme_mon_csr_checker #(
+    parameter int BUILD = tme_pkg::BUILD_DFE
+) (
     input logic clk,
     input logic rst_n,
     input logic presetn,
@@ -11,7 +13,7 @@ module tme_mon_csr_checker (
     input logic        pwrite,
     input logic [31:0] pwdata,
     // verilator lint_off UNUSEDSIGNAL
-    input logic [ 3:0] pstrb,   // only lane 0 holds bits that are checked
+    input logic [ 3:0] pstrb,    // only lane 0 holds bits that are checked
     // verilator lint_on UNUSEDSIGNAL
     input logic [31:0] prdata,
     input logic        pready,
@@ -31,10 +33,16 @@ module tme_mon_csr_checker (
     input logic dd_now,
     input logic lock_event,
     input logic loss_event,
+    input logic snr_done,
+    input logic counter_event,
+    input logic [3:0] count_load,
 
     input logic [tme_csr_pkg::IRQ_W-1:0] irq_status,
     input logic [tme_csr_pkg::IRQ_W-1:0] irq_enable,
-    input logic                          irq
+    input logic                          irq,
+
+    input logic                        coef_valid,  // adaptation publish
+    input logic [tme_pkg::EPOCH_W-1:0] coef_epoch
 );
 
   localparam int GAP = tme_pkg::COMMIT_GAP;
@@ -44,7 +52,9 @@ module tme_mon_csr_checker (
       || (shadow.train_hold != active.train_hold) || (shadow.lock_run != active.lock_run)
       || (shadow.train_words != active.train_words) || (shadow.prbs_poly != active.prbs_poly)
       || (shadow.relock_win != active.relock_win) || (shadow.relock_limit != active.relock_limit)
-      || (shadow.pam4 != active.pam4);
+      || (shadow.pam4 != active.pam4) || (shadow.search_en != active.search_en)
+      || (shadow.search_points != active.search_points)
+      || (shadow.search_hold != active.search_hold);
 
   logic word;
   assign word = adc_valid & rst_n;
@@ -73,9 +83,7 @@ module tme_mon_csr_checker (
   else $error("transfer did not complete in its second access cycle");
 
   a_after_access :
-  assert property (@(posedge clk) psel && penable && pready |-> $past(
-      psel && penable && presetn
-  ))
+  assert property (@(posedge clk) psel && penable && pready |-> $past(psel && penable && presetn))
   else $error("transfer completed without a judged access cycle");
 
   a_read_data_zero :
@@ -87,18 +95,37 @@ module tme_mon_csr_checker (
   assert property (@(posedge clk) take |-> word && block_start && pending && presetn)
   else $error("commit taken outside a valid block start with a pending commit");
 
-  a_take_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* GAP - 1])
-  else $error("commits closer than the commit gap");
+  if (BUILD == tme_pkg::BUILD_DFE) begin : g_dfe_gap
+    a_take_gap :
+    assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* GAP - 1])
+    else $error("commits closer than the commit gap");
+
+    a_in_flight_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take |=> in_flight [* GAP - 1] ##1 !in_flight)
+    else $error("in-flight window is not the commit gap");
+  end else begin : g_mlse_flight
+    // MLSE build: the flight ends with the first publish of the new epoch.
+    logic flag_publish;
+    assign flag_publish = in_flight && coef_valid && (coef_epoch == epoch);
+
+    a_in_flight_until_publish :
+    assert property (@(posedge clk) disable iff (!rst_n) in_flight && !flag_publish |=> in_flight)
+    else $error("flag in flight ended before the flagged word's publish");
+
+    a_in_flight_ends_at_publish :
+    assert property (@(posedge clk) disable iff (!rst_n) flag_publish |=> !in_flight)
+    else $error("flag still in flight after the flagged word's publish");
+
+    a_take_starts_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) take |=> in_flight)
+    else $error("commit taken without a flag in flight");
+  end
 
   a_take_not_in_flight :
   assert property (@(posedge clk) in_flight |-> !take)
   else $error("commit taken while a flag is in flight");
 
-  a_in_flight_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take |=> in_flight [* GAP - 1] ##1 !in_flight)
-  else $error("in-flight window is not the commit gap");
 
   a_pending_from_go :
   assert property (@(posedge clk) !pending ##1 pending |-> $past(commit_go))
@@ -163,6 +190,28 @@ module tme_mon_csr_checker (
       presetn && loss_event |=> irq_status[tme_csr_pkg::IRQ_LOCK_LOST_BIT])
   else $error("loss of lock did not set its interrupt bit");
 
+  // MONITORS
+  logic counter_address;
+  assign counter_address = (paddr == tme_csr_pkg::PRBS_ERRORS_OFFSET)
+      || (paddr == tme_csr_pkg::PRBS_BITS_OFFSET) || (paddr == tme_csr_pkg::PE_ERRORS_OFFSET)
+      || (paddr == tme_csr_pkg::PE_BITS_OFFSET);
+
+  a_snr_sets_irq :
+  assert property (@(posedge clk) presetn && snr_done |=> irq_status[tme_csr_pkg::IRQ_SNR_BIT])
+  else $error("SNR window did not set its interrupt bit");
+
+  a_saturation_sets_irq :
+  assert property (@(posedge clk)
+      presetn && counter_event |=> irq_status[tme_csr_pkg::IRQ_CNT_SAT_BIT])
+  else $error("counter saturation did not set its interrupt bit");
+
+  a_load_from_write :
+  assert property (@(posedge clk) presetn |=> (|count_load) == $past(
+      pready && pwrite && !pslverr && (counter_address || ((paddr == tme_csr_pkg::CTRL_OFFSET)
+      && pstrb[0] && pwdata[tme_csr_pkg::CTRL_CNT_CLEAR_BIT]))
+  ))
+  else $error("counter load is not the cycle after a counter write or CNT_CLEAR");
+
   // INTERRUPT LINE
   a_irq_registered :
   assert property (@(posedge clk) presetn |=> irq == $past(|(irq_status & irq_enable)))
@@ -170,34 +219,41 @@ module tme_mon_csr_checker (
 
 endmodule
 
-bind tme_mon_csr tme_mon_csr_checker u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .presetn    (presetn),
-    .adc_valid  (adc_valid),
-    .paddr      (paddr),
-    .psel       (psel),
-    .penable    (penable),
-    .pwrite     (pwrite),
-    .pwdata     (pwdata),
-    .pstrb      (pstrb),
-    .prdata     (prdata),
-    .pready     (pready),
-    .pslverr    (pslverr),
-    .commit_go  (commit_go),
-    .pending    (pending),
-    .in_flight  (in_flight),
-    .epoch      (epoch),
-    .shadow     (shadow),
-    .take       (take),
-    .block_start(cfg.block_start),
-    .block_end  (cfg.block_end),
-    .word_epoch (cfg.epoch),
-    .active     (cfg.active),
-    .dd_now     (cfg.dd_now),
-    .lock_event (train.lock_event),
-    .loss_event (train.loss_event),
-    .irq_status (irq_status),
-    .irq_enable (irq_enable),
-    .irq        (irq)
+bind tme_mon_csr tme_mon_csr_checker #(
+    .BUILD(BUILD)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .presetn      (presetn),
+    .adc_valid    (adc_valid),
+    .paddr        (paddr),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .prdata       (prdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .commit_go    (commit_go),
+    .pending      (pending),
+    .in_flight    (in_flight),
+    .epoch        (epoch),
+    .shadow       (shadow),
+    .take         (take),
+    .block_start  (cfg.block_start),
+    .block_end    (cfg.block_end),
+    .word_epoch   (cfg.epoch),
+    .active       (cfg.active),
+    .dd_now       (cfg.dd_now),
+    .lock_event   (train.lock_event),
+    .loss_event   (train.loss_event),
+    .snr_done     (snr_done),
+    .counter_event(counter_event),
+    .count_load   (count_load),
+    .coef_valid   (coef.valid),
+    .coef_epoch   (coef.epoch),
+    .irq_status   (irq_status),
+    .irq_enable   (irq_enable),
+    .irq          (irq)
 );

@@ -23,9 +23,11 @@ in SystemVerilog for ASAP7.
  APB4 ◄──────► shadow and active registers, commit, snapshot, irq
 ```
 
-Only the DFE build ships in this release. The MLSE build, the start-point
-search of PRBS training and the monitors (SNR, histogram readback,
-pseudo-error counter) are specified in part and not built.
+Only the DFE build ships in this release. The MLSE build and the start-point
+search of PRBS training are specified in part and not built. The monitors
+(SNR, pseudo-error and bit counters, counter loads, histogram readback
+registers) are built, and the slicer side of the histogram readback is tied
+to zero until threshold control drives it.
 
 ## Features
 
@@ -49,6 +51,11 @@ pseudo-error counter) are specified in part and not built.
   many mismatches in a window, counts PRBS bit errors, and hands over to
   decision-directed adaptation after a programmed number of words or on
   command.
+- A start-point search before the first lock: while adaptation is held, the
+  FFE taps around the cursor and the DFE tap step through a table of up to
+  eight points, each held for a programmed number of words, and training
+  starts from the point whose decisions locked. The reset table is derived
+  from the channel model by `dv/scripts/tme_start_points.py`.
 - Automatic threshold control from 64-bin histograms of every symbol, windows
   of 2^12 to 2^20 symbols, a pipelined valley search with smoothing and a step
   limit.
@@ -64,10 +71,10 @@ and the verification notes are `doc/verification.rst`.
 ## Running
 
 `make ci` is the test command. It runs `lint` (Verilator `-Wall` and slang on
-three builds), `test` (the C model self-test, two unit testbenches and the
-top-level suite of `dv/tests/tests.toml` against the bit-exact model),
-`elab` (no latch, loop, undriven or multiply driven net) and `mutants` (the
-deliberate test bugs of `dv/mutants.tsv`). Other targets:
+three configurations of each build), `test` (the C model self-test, two unit
+testbenches and the top-level suite of `dv/tests/tests.toml` against the
+bit-exact model), `elab` (no latch, loop, undriven or multiply driven net)
+and `mutants` (the deliberate test bugs of `dv/mutants.tsv`). Other targets:
 
 | target | what it runs |
 |---|---|
@@ -75,7 +82,7 @@ deliberate test bugs of `dv/mutants.tsv`). Other targets:
 | `make test-long` | the 2^18-symbol convergence runs |
 | `make test-verilator` | four tests built with Verilator |
 | `make formal` | the P = 4 proof of the parallel DFE against a serial DFE |
-| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner |
+| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`) |
 
 The commands of the simulator, synthesis, the router and the equivalence
 checker are kept in `tools/`, whose README lists their versions and the step
@@ -94,6 +101,7 @@ each runs.
 | thresholds against the ideal error-count search after 8 windows | within 2 bins | t_0 4 bins, t_1 1, t_2 2 (known issue) | `make test` (`atc_asym`) |
 | synthesis, P = 100, 31 taps | 1882 ps | met, 5 ps to spare by the layout estimate, 1,185,979 cells | `make synth` |
 | synthesis, P = 8, 31 taps | 1882 ps | met, 14 ps to spare by the layout estimate, 287,472 cells | `make synth` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 14 ps to spare by the layout estimate, 573,729 cells | `make synth-mlse-p8` |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. Measured below the Wiener figure means the adapted inner levels
@@ -110,22 +118,45 @@ Cells per unit at P = 8 and P = 100 (`make synth`, units kept as modules):
 | tme_adapt | 125,170 | 133,958 |
 | tme_mon_csr | 8,391 | 8,450 |
 
+The MLSE build at P = 8, with MLSE_BLOCK, MLSE_ACQ and MLSE_TB of 4, 16 and
+16, has the cells per unit below (`make synth-mlse-p8`). The MLSE build at
+P = 100 (`make synth-mlse-p100`) has not been synthesized yet.
+
+| unit | P = 8 |
+|---|---|
+| tme_ingress | 3,142 |
+| tme_ffe | 65,925 |
+| tme_mlse | 277,807 |
+| tme_slicer | 73,209 |
+| tme_adapt | 143,033 |
+| tme_mon_csr | 10,590 |
+
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
 At P = 8 the FFE, slicer and adaptation each exceed 40,000 cells, so a layout
 would have to take them one by one or at reduced sizes; no layout was run.
 
 ## Known issues
 
-- `converge_d1` and `converge_d1_train`: at a differential delay of one
-  symbol, half of the decisions from a unity tap are wrong, so
-  decision-directed adaptation does not converge and the PRBS checker never
-  sees a run long enough to lock. It needs the start-point search that
-  `doc/interface.rst` specifies, which is not built.
+- `converge_d1`: at a differential delay of one symbol, half of the
+  decisions from a unity tap are wrong, so decision-directed adaptation does
+  not converge.
+- `converge_d1_train`: the start-point search is built, but this test does
+  not enable it yet, so the PRBS checker never locks. With `SEARCH.EN` set in
+  the test (`make test-long`, `converge_d1_train`, model with the search) the
+  checker locks on entry 5 of the reset table and the MSE ends 6.73 dB above
+  the Wiener MMSE. The Wiener figure assumes ideal DFE feedback, while the
+  measured slicer input carries the decided previous symbol. On a
+  2^16-symbol record of the same case, the least-squares 31-tap FFE and DFE
+  tap make 18% symbol errors with decided feedback, and their MSE is 4.2 dB
+  above the ideal-feedback figure (`dv/scripts/tme_start_points.py
+  --feedback-check 1`, not a make target), so the 1 dB limit looks out of
+  reach for a one-tap DFE on this record.
 - `atc_asym`: with strongly asymmetric noise the valley of the smoothed
   histogram sits nearer the level midpoint than the minimum-error threshold,
   so t_0 ends 4 bins from the ideal against a limit of 2.
-- Not built: the MLSE build, the start-point search of training, and the
-  monitors (SNR, histogram readback, pseudo-error counter).
+- Not built: the MLSE build and the start-point search of training. The
+  histogram readback reads zero and never shows the bins as held, because
+  the slicer side of its interface is tied off in `rtl/tme_edc.sv`.
 - Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
   netlist simulation, and line and branch coverage.
 - The DFE proof takes each word's settings from the unit's own selection and
@@ -138,7 +169,7 @@ would have to take them one by one or at reduced sizes; no layout was run.
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL and the file list `tme_edc_dfe.f` |
+| `rtl/` | the RTL and the file lists `tme_edc_dfe.f` and `tme_edc_mlse.f` |
 | `dv/` | model, testbench, checkers, tests, channel records, proofs, scripts |
 | `doc/` | specification, design review, verification notes |
 | `syn/` | timing constraints |
