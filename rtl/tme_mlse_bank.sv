@@ -62,6 +62,8 @@ module tme_mlse_bank
   logic [         ENTRIES-1:0][   Y_W-1:0] write_table;
 
   // WORD SETTINGS
+  // The commit rule leaves a free bank for every reload. Were none free, the
+  // flagged word would keep the current bank.
   assign flag = in_valid && in_flag;
   assign reload = flag && (cfg.active.reload_lvl || cfg.active.mod_change) && (free != '0);
   assign epoch_now = flag ? in_epoch : epoch_q;
