@@ -23,8 +23,9 @@ in SystemVerilog for ASAP7.
  APB4 ◄──────► shadow and active registers, commit, snapshot, irq
 ```
 
-Only the DFE build ships in this release. The MLSE build and the start-point
-search of PRBS training are specified in part and not built. The monitors
+The DFE build and the MLSE build (`BUILD` = 1, a four-state Viterbi detector
+with an adaptive 16-entry table in place of the DFE) ship from one top module.
+The start-point search of PRBS training is specified in part and not built. The monitors
 (SNR, pseudo-error and bit counters, counter loads, histogram readback
 registers) are built, and the slicer side of the histogram readback is tied
 to zero until threshold control drives it.
@@ -45,6 +46,10 @@ to zero until threshold control drives it.
   (saturated cube), sign-sign or error-threshold LMS, steps of 2^-4 to 2^-20,
   leakage, freeze, saturating accumulators, and adaptation of the DFE tap and
   the inner levels.
+- MLSE build: the 16-entry table adapts from the error of each branch pair,
+  with the swing `T[0][3] - T[0][0]` held as gain reference, and is
+  published once per word to the detector's table banks. The regressor FIFO
+  is indexed by word, so it follows the detector's variable decision latency.
 - PRBS training with a programmable polynomial of degree up to 31: a
   self-synchronizing checker seeds a free-running generator that produces a
   word of reference bits per cycle through jump matrices, relocks after too
@@ -157,8 +162,7 @@ would have to take them one by one or at reduced sizes; no layout was run.
 - `atc_asym`: with strongly asymmetric noise the valley of the smoothed
   histogram sits nearer the level midpoint than the minimum-error threshold,
   so t_0 ends 4 bins from the ideal against a limit of 2.
-- Not built: the MLSE build. The histogram readback reads zero and never
-  shows the bins as held, because the slicer side of its interface is tied
+- The histogram readback reads zero and never shows the bins as held, because the slicer side of its interface is tied
   off in `rtl/tme_edc.sv`.
 - Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
   netlist simulation, and line and branch coverage.
