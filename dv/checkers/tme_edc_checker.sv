@@ -5,7 +5,8 @@ module tme_edc_checker #(
     parameter int ADC_W   = 8,
     parameter int COEF_W  = 12,
     parameter int SPS     = 1,
-    parameter int MAX_POS = 8
+    parameter int MAX_POS = 8,
+    parameter int BUILD   = tme_pkg::BUILD_DFE
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -90,6 +91,168 @@ module tme_edc_checker #(
       presetn && psel && !penable ##1 presetn && access |-> !pready ##1 (!presetn || pready))
     else $error("transfer did not complete in its second access cycle");
 
+  // EPOCHS AND BLOCKS FROM THE PORTS
+  // The commit sequencer and the block phase are followed from the APB
+  // transfers and the valid words alone. Every derived block carries its epoch
+  // and the word whose adaptation publish it must use (-1 for the state held at
+  // the epoch start), and the reference model's blocks are checked against it.
+  import "DPI-C" function int tme_model_block_info(input longint cycle, output int epoch,
+                                                   output longint set_word);
+
+  localparam int RECEIVE_LAG = 20;
+  localparam int PUBLISH_LAG = 24;
+  localparam int COMMIT_GAP = 27;
+  localparam int IN_FLIGHT_END = 26;
+  localparam int AGE_MAX = 63;
+  localparam logic [11:0] ADDR_COMMIT = 12'h00C;
+  localparam logic [11:0] ADDR_STATUS = 12'h010;
+  localparam logic [11:0] ADDR_MODE = 12'h020;
+
+  longint cycle = -1;  // the testbench counts the cycle that ends at the second edge as 0
+  logic   shadow_pam4 = 1'b1;
+  logic   pending = 1'b0;
+  logic   active_pam4 = 1'b1;
+  logic   nrz_second = 1'b0;
+  logic   [1:0] epoch = '0;
+  int     take_age = AGE_MAX;
+  longint words_since_reset = 0;
+  logic   [PUBLISH_LAG-2:0] recent_valid = '0;  // bit k: a word of this epoch k+1 cycles back
+  longint recent_word[PUBLISH_LAG-1];
+  longint aged_word = -1;  // latest word of this epoch at least PUBLISH_LAG cycles back
+  int     block_epoch;
+  longint block_set;
+
+  // status during the previous cycle, which a read samples
+  logic   pending_q = 1'b0;
+  logic   in_flight_q = 1'b0;
+  logic   rst_low_q = 1'b0;
+  logic   [1:0] epoch_q = '0;
+
+  logic word;
+  logic block_start;
+  logic take;
+  logic word_pam4;
+  logic block_end;
+  logic in_flight;
+  logic go_write;
+  logic go_refused;
+  logic mode_write;
+
+  assign word = rst_n && adc_valid === 1'b1;
+  assign block_start = !nrz_second;
+  assign take = word && block_start && pending && presetn && take_age >= COMMIT_GAP;
+  assign word_pam4 = take ? shadow_pam4 : active_pam4;
+  assign block_end = word && (word_pam4 || !block_start);
+  assign in_flight = take_age >= 1 && take_age <= IN_FLIGHT_END;
+  assign go_write = access_done && pwrite && paddr == ADDR_COMMIT && pstrb[0] && pwdata[0];
+  assign go_refused = pending_q || rst_low_q;
+  assign mode_write = access_done && pwrite && paddr == ADDR_MODE && !pending_q;
+
+  // expected outputs, by output cycle
+  typedef struct {
+    longint cycle;
+    int     epoch;
+    longint set_word;
+  } block_t;
+  block_t blocks[$];
+
+  always @(posedge clk) begin
+    int model_epoch;
+    longint model_set;
+    if (word && block_start) begin
+      block_epoch = take ? int'(2'(epoch + 2'd1)) : int'(epoch);
+      block_set = take ? -1 : aged_word;
+    end
+    if (block_end) blocks.push_back('{cycle + RECEIVE_LAG, block_epoch, block_set});
+    if (!rst_n) blocks.delete();
+
+    // outputs in order, at their cycle in the DFE build
+    if (rst_seen && rst_n && rx_valid === 1'b1) begin
+      if (blocks.size() == 0) begin
+        $error("rx_valid with no block derived from the input words and commits");
+      end else if (BUILD == tme_pkg::BUILD_DFE && blocks[0].cycle != cycle) begin
+        $error("rx_valid at cycle %0d, the next derived block is due at cycle %0d", cycle,
+               blocks[0].cycle);
+      end else begin
+        if (BUILD == tme_pkg::BUILD_DFE) begin
+          if (tme_model_block_info(cycle, model_epoch, model_set) == 0) begin
+            $error("cycle %0d: the reference model made no block for this cycle", cycle);
+          end else if (model_epoch != blocks[0].epoch || model_set != blocks[0].set_word) begin
+            $error("cycle %0d: block of epoch %0d using the publish of word %0d, the model used epoch %0d word %0d",
+                   cycle, blocks[0].epoch, blocks[0].set_word, model_epoch, model_set);
+          end
+        end
+        void'(blocks.pop_front());
+      end
+    end
+    if (BUILD == tme_pkg::BUILD_DFE && rst_seen && rst_n && blocks.size() > 0
+        && blocks[0].cycle < cycle) begin
+      $error("block due at cycle %0d did not come out", blocks[0].cycle);
+      void'(blocks.pop_front());
+    end
+
+    // register side
+    if (access_done && !pwrite && !pslverr && (paddr == ADDR_STATUS || paddr == ADDR_COMMIT)) begin
+      if (prdata[0] !== pending_q || prdata[1] !== in_flight_q) begin
+        $error("read 0x%03h: pending %b in flight %b, derived %b %b", paddr, prdata[0], prdata[1],
+               pending_q, in_flight_q);
+      end
+      if (paddr == ADDR_STATUS && (prdata[3] !== rst_low_q || prdata[5:4] !== epoch_q)) begin
+        $error("STATUS: rst_n low %b epoch %0d, derived %b %0d", prdata[3], prdata[5:4], rst_low_q,
+               epoch_q);
+      end
+    end
+    if (go_write && presetn_seen && pslverr !== go_refused) begin
+      $error("COMMIT.GO write: pslverr %b, expected %b", pslverr, go_refused);
+    end
+
+    pending_q <= pending;
+    in_flight_q <= in_flight;
+    rst_low_q <= !rst_n;
+    epoch_q <= epoch;
+
+    // next state
+    if (mode_write && pstrb[0]) shadow_pam4 <= pwdata[0];
+    if (go_write && !go_refused && rst_n) pending <= 1'b1;
+    if (take) pending <= 1'b0;
+    if (take) begin
+      epoch <= epoch + 2'd1;
+      active_pam4 <= shadow_pam4;
+      take_age <= 1;
+    end else if (take_age < AGE_MAX) begin
+      take_age <= take_age + 1;
+    end
+    if (word) nrz_second <= !word_pam4 && block_start;
+
+    if (take) begin
+      recent_valid <= '0;
+      recent_valid[0] <= 1'b1;
+      aged_word <= -1;
+    end else begin
+      recent_valid <= {recent_valid[PUBLISH_LAG-3:0], word};
+      if (recent_valid[PUBLISH_LAG-2]) aged_word <= recent_word[PUBLISH_LAG-2];
+    end
+    for (int k = PUBLISH_LAG - 2; k > 0; k--) recent_word[k] <= recent_word[k-1];
+    recent_word[0] <= words_since_reset;
+    if (word) words_since_reset <= words_since_reset + 1;
+
+    if (!presetn) begin
+      shadow_pam4 <= 1'b1;
+      pending <= 1'b0;
+    end
+    if (!rst_n) begin
+      pending <= 1'b0;
+      epoch <= '0;
+      active_pam4 <= 1'b1;
+      nrz_second <= 1'b0;
+      take_age <= AGE_MAX;
+      words_since_reset <= 0;
+      recent_valid <= '0;
+      aged_word <= -1;
+    end
+    cycle <= cycle + 1;
+  end
+
 endmodule
 
 bind tme_edc tme_edc_checker #(
@@ -98,7 +261,8 @@ bind tme_edc tme_edc_checker #(
     .ADC_W  (ADC_W),
     .COEF_W (COEF_W),
     .SPS    (SPS),
-    .MAX_POS(MAX_POS)
+    .MAX_POS(MAX_POS),
+    .BUILD  (BUILD)
 ) u_tme_edc_checker (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -208,6 +208,7 @@ struct publish {
     long long cycle;  /* word cycle in the consumer queue, publish cycle in the snapshot queue */
     long long generation;
     struct adaptive state;
+    long long word;   /* index of the publishing word since rst_n */
 };
 
 struct thr_change {
@@ -224,7 +225,11 @@ struct los_change {
 struct block {
     long long cycle;
     uint32_t bits[8];
+    int epoch;
+    long long set_word;  /* word whose publish the block uses, -1 for the state held at the epoch start */
 };
+
+#define BLOCK_LOG 64
 
 /* Changes of STATUS[7:6], the PRBS counters and their interrupts; -1 keeps a bit */
 struct train_change {
@@ -321,6 +326,10 @@ static struct {
     int64_t wb;
     int64_t wl[4];
     struct adaptive consumer;
+    long long consumer_word;
+    int block_epoch;
+    struct block block_log[BLOCK_LOG];  /* recent blocks by output cycle */
+    int block_log_next;
     int block_thr[3];
     int decision_thr[3];  /* held by the blocks until a result of their own epoch */
     uint32_t block_bits[8];
@@ -740,6 +749,7 @@ static void datapath_reset(void)
     load_ffe(&m.cfg);
     load_levels(&m.cfg);
     initial_state(&m.cfg, &m.consumer);
+    m.consumer_word = -1;
     memcpy(m.block_thr, m.cfg.thr, sizeof m.block_thr);
     memset(m.block_bits, 0, sizeof m.block_bits);
     memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
@@ -811,6 +821,8 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.presetn = 0;
     memset(&m.cur, 0, sizeof m.cur);
     register_reset();
+    memset(m.block_log, 0, sizeof m.block_log);
+    m.block_log_next = 0;
     m.take_cycle = NONE;
     m.snap_at = NONE;
     m.staged_count = 0;
@@ -1427,6 +1439,7 @@ static void resolve_words(long long now)
             struct publish *entry = vector_push(&m.consumer_queue);
             entry->cycle = w->cycle;
             entry->generation = w->generation;
+            entry->word = w->n;
             state_from_owner(&entry->state);
             struct publish *snap = vector_push(&m.publish_queue);
             snap->cycle = w->cycle + AT_PUBLISH;
@@ -1542,11 +1555,16 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
                 struct publish *entry = vector_at(&m.consumer_queue, 0);
                 if (entry->cycle > t - PUBLISH_LAG)
                     break;
-                if (entry->generation == m.generation)
+                if (entry->generation == m.generation) {
                     m.consumer = entry->state;
+                    m.consumer_word = entry->word;
+                }
                 vector_pop_front(&m.consumer_queue);
             }
+        } else {
+            m.consumer_word = -1;
         }
+        m.block_epoch = (m.cur.epoch + flagged) & 3;
         memcpy(m.block_thr, m.decision_thr, sizeof m.block_thr);
         memset(m.block_bits, 0, sizeof m.block_bits);
     }
@@ -1608,6 +1626,10 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         struct block *out = vector_push(&m.block_queue);
         out->cycle = t + AT_RECEIVE;
         memcpy(out->bits, m.block_bits, sizeof out->bits);
+        out->epoch = m.block_epoch;
+        out->set_word = m.consumer_word;
+        m.block_log[m.block_log_next] = *out;
+        m.block_log_next = (m.block_log_next + 1) % BLOCK_LOG;
     }
     m.nrz_second = !cfg->pam4 && block_start;
 
@@ -1835,6 +1857,21 @@ int tme_model_pop_block(long long *cycle, unsigned int *bits)
         bits[i] = out->bits[i];
     vector_pop_front(&m.block_queue);
     return 1;
+}
+
+int tme_model_block_info(long long cycle, int *epoch, long long *set_word)
+{
+    for (int i = 0; i < BLOCK_LOG; i++) {
+        const struct block *entry = &m.block_log[i];
+        if (entry->cycle == cycle && entry->cycle > 0) {
+            *epoch = entry->epoch;
+            *set_word = entry->set_word;
+            return 1;
+        }
+    }
+    *epoch = -1;
+    *set_word = -2;
+    return 0;
 }
 
 int tme_model_los(long long cycle)

@@ -12,6 +12,9 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols);
 int tme_model_apb(long long cycle, int write, int addr, unsigned int wdata, int strb,
                   unsigned int *rdata);
 int tme_model_pop_block(long long *cycle, unsigned int *bits);
+/* Epoch and adaptation set of the block due at an output cycle, kept for the
+   last 64 blocks. Returns 0 when no such block was made. */
+int tme_model_block_info(long long cycle, int *epoch, long long *set_word);
 int tme_model_los(long long cycle);
 int tme_model_irq(long long cycle);
 void tme_model_stats(long long from_symbol, double *mse, long long *symbol_errors,
