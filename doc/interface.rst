@@ -413,6 +413,114 @@ recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
   use the reference, counted from the lock. When ``DD_NOW`` and a restart reach
   the slicer in the same cycle, training ends.
 
+Monitors
+~~~~~~~~
+
+The monitors measure the link without touching the datapath. Their settings
+(``SNR_CFG``, ``PE_MARGIN``) are shadow registers, so they take effect through a
+commit, and each monitor takes them from the active copy when the flagged word
+reaches it. After ``rst_n`` every monitor starts from the default settings and
+empty results.
+
+Error-variance SNR. The SNR monitor reads the error word that goes to
+adaptation, at cycle ``t_n + 18`` for word n, and with it the symbols the error
+was taken against (the decisions, or the reference symbols of a trained word).
+For every valid word it forms two sums over the word's P symbols::
+
+    S_n = sum LEVEL(d_k)**2
+    E_n = sum e_k**2
+
+where ``d_k`` is the symbol of the error word and ``LEVEL(d)`` is the signed
+``Y_W``-bit value of register ``LEVEL_d`` in the active configuration of the
+word's epoch (the nominal level power, not the adapted levels). In NRZ the
+symbols are 0 and 3, so only ``LEVEL_0`` and ``LEVEL_3`` enter. Both sums
+are exact.
+
+A window is ``2**SNR_CFG.WIN`` consecutive valid words, frozen words
+included. The first valid word
+after ``rst_n`` and every flagged word start a window, and the word after a
+closing word starts the next. While ``SNR_CFG.EN`` of the word's epoch is
+clear, words are not counted and the partial window is dropped. When the
+window's last word j arrives, the window sums ``S`` and ``E`` (each below
+``2**48``) give the result::
+
+    lg(v)  = 1024*k + T[i]         for v >= 1, k the index of the leading one of v,
+                                   i = floor(v * 32 / 2**k) - 32
+    D      = lg(S) - lg(E)
+    SNR_DB = sat_16((D * 49321 + 2**15) >>> 16)
+
+``lg`` is log2 in units of ``2**-10``, and 49321 is ``10*log10(2)`` with 14
+fraction bits, so ``SNR_DB`` is ``10*log10(S/E)`` in units of ``2**-8`` dB.
+When ``E`` is zero ``SNR_DB`` is 32767, and when ``S`` is zero and ``E`` is not
+it is -32768. The table holds ``T[i] = round(1024*log2(1 + (2i+1)/64))``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - T[i]
+   * - 0 to 7
+     - 23, 68, 111, 153, 194, 234, 273, 311
+   * - 8 to 15
+     - 348, 384, 419, 454, 487, 520, 552, 584
+   * - 16 to 23
+     - 614, 644, 674, 703, 731, 759, 787, 813
+   * - 24 to 31
+     - 840, 866, 891, 916, 941, 965, 989, 1012
+
+``SNR_DB``, ``SNR_SIGNAL`` (``S >> 16``), ``SNR_ERROR`` (``E >> 16``) and
+``STATUS.SNR_VALID`` take the values of the window closed by word j at the
+end of cycle ``t_j + 27``, and interrupt bit 6 is set at the end of the same
+cycle. A transfer whose first access cycle is ``t_j + 28`` or later reads
+them. ``rst_n`` clears the results and ``STATUS.SNR_VALID``, and drops the
+window in progress.
+
+Pseudo-errors. Symbol k of a valid word is a pseudo-error when
+``t_i - M <= x_k < t_i + M`` for at least one active threshold (all three in
+PAM4, ``t_1`` in NRZ, after the word's modulation). ``M`` is
+``PE_MARGIN`` of the word's epoch, so a margin of zero counts none. The
+thresholds are those the word is binned against by threshold control: the
+slicer's values during cycle ``t_n + 17``, or the reloaded values for a flagged
+word that reloads them. Every valid word, frozen or not, adds its number of
+pseudo-errors to
+``PE_ERRORS`` and its decided bits (2P in PAM4, P in NRZ) to ``PE_BITS`` at the
+end of cycle ``t_n + 19``, so a transfer whose first access cycle is
+``t_n + 20`` or later reads them. ``PRBS_ERRORS`` and ``PRBS_BITS`` change at the
+end of cycle ``t_n + 18`` as stated under training.
+
+Counters. ``PRBS_ERRORS``, ``PRBS_BITS``, ``PE_ERRORS`` and ``PE_BITS`` are
+32 bits and saturate at ``2**32 - 1``. ``rst_n`` clears them. The host can load
+them:
+
+- A write of 1 to ``CTRL.CNT_CLEAR`` loads all four with zero.
+- A write to one counter register loads that counter with the written value,
+  merged by ``pstrb`` with the value read in the first access cycle. This is
+  how software and tests bring a counter near saturation.
+
+For a write that completes at ``t_w`` the load takes place at the end of cycle
+``t_w + 1``, and an increment due at the end of that same cycle is dropped.
+Increments from the end of cycle ``t_w + 2`` on add to the loaded value.
+
+Interrupt bit 7 is set at the end of cycle ``u + 1`` when an increment at the
+end of cycle ``u`` brings a counter from below ``2**32 - 1`` to ``2**32 - 1``. A
+load never sets it. ``STATUS.CNT_SAT`` is set while any of the four counters
+reads ``2**32 - 1``.
+
+Histogram readback. The 512 words from 0x800 to 0xFFC read the histogram of
+threshold control. Word index ``(paddr - 0x800) / 4`` is driven to the slicer
+in every cycle, and a read returns the slicer's value for the index as it
+stood in the cycle before the first access cycle. What each index holds is
+given under threshold control. ``HIST_CTRL.HOLD`` asks the histogram to hold
+its bins after the current window, from the cycle after the write completes,
+and clearing it releases them. ``HIST_CTRL.HELD`` and ``STATUS.HIST_HELD`` show
+that the bins are held, so a read sequence started after ``HELD`` is seen sees
+one window. Bins read while ``HELD`` is clear are live and can change between
+reads.
+
+Snapshot. A ``SNAP`` write captures the coefficients, the tap, the levels and
+the thresholds in one cycle (see the register map), so the readback registers
+always show one coherent set until the next snapshot.
+
 Configuration, commit and epochs
 --------------------------------
 
@@ -468,13 +576,17 @@ and the commit sequencer return to defaults. A pending commit is cancelled.
 The active configuration returns to its defaults, so the adaptive state starts
 from the default initial values. The shadow registers are kept, so one commit
 restores the host's settings. A word at the first cycle with ``rst_n`` high is
-accepted. APB accesses to ``COMMIT`` (write), ``SNAP`` and the readback
-registers complete with ``PSLVERR`` while ``rst_n`` is low.
+accepted. APB accesses to ``COMMIT`` (write) and to every register at 0x200
+and above (the datapath windows, counters and histogram included) complete
+with ``PSLVERR`` while ``rst_n`` is low. ``CTRL.CNT_CLEAR`` is accepted, and the
+counters stay at zero until ``rst_n`` rises.
 
 ``presetn`` resets the APB slave, the shadow registers, ``CTRL``, the interrupt
-registers and cancels a pending commit. The datapath runs on with its active
-configuration. While ``presetn`` is low ``pready`` is low, so no transfer
-completes. A transfer in progress completes normally after reset ends.
+registers and ``HIST_CTRL``, and cancels a pending commit. The datapath runs on
+with its active configuration, and the counters and the SNR results are kept.
+While ``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing
+is judged or written. A transfer in progress is judged in its first access
+cycle after reset ends and completes normally in the next.
 
 APB4
 ----
@@ -519,7 +631,8 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
    * - 0x008
      - ``CTRL``
      - RW
-     - [0] FREEZE, reset 0. [1] DD_NOW, write 1 to end training, reads 0
+     - [0] FREEZE, reset 0. [1] DD_NOW, write 1 to end training, reads 0.
+       [2] CNT_CLEAR, write 1 to clear the counters, reads 0
    * - 0x00C
      - ``COMMIT``
      - RW
@@ -529,12 +642,14 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``STATUS``
      - RO
      - [0] commit pending, [1] flag in flight, [2] los, [3] ``rst_n`` low,
-       [5:4] active epoch, [6] PRBS locked, [7] training
+       [5:4] active epoch, [6] PRBS locked, [7] training, [8] SNR_VALID,
+       [9] CNT_SAT, [10] HIST_HELD
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
      - [0] commit taken, [1] los set, [2] los cleared, [3] window done,
-       [4] PRBS lock, [5] PRBS lock lost
+       [4] PRBS lock, [5] PRBS lock lost, [6] SNR window done, [7] counter
+       saturated
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
@@ -633,6 +748,16 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - RW
      - [15:0] WIN in words, 1 to 65535, reset 16. [31:16] LIMIT in bits,
        reset 400
+   * - 0x080
+     - ``SNR_CFG`` S
+     - RW
+     - [0] EN, reset 0. [12:8] WIN, window of ``2**WIN`` words, 0 to 16,
+       reset 10
+   * - 0x084
+     - ``PE_MARGIN`` S
+     - RW
+     - [15:0] M, 0 to ``2**(Y_W-1)-1``, reset 32 (scaled by
+       ``2**(ADC_W-8)``)
    * - 0x100 + 4j
      - ``COEF_INIT_j`` S
      - RW
@@ -662,18 +787,49 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``THR2_RB``
      - RO
      - t_2
+   * - 0x218
+     - ``HIST_CTRL``
+     - RW
+     - [0] HOLD, reset 0 by ``presetn``. [1] HELD, read only
    * - 0x280 + 4j
      - ``COEF_RB_j``
      - RO
      - coefficient j, j below NTAPS
    * - 0x300
      - ``PRBS_ERRORS``
-     - RO
-     - [31:0] mismatched bits against the PRBS reference, saturating
+     - RW
+     - [31:0] mismatched bits against the PRBS reference, saturating. A write
+       loads it
    * - 0x304
      - ``PRBS_BITS``
+     - RW
+     - [31:0] bits compared against the PRBS reference, saturating. A write
+       loads it
+   * - 0x310
+     - ``SNR_DB``
      - RO
-     - [31:0] bits compared against the PRBS reference, saturating
+     - [15:0] signed SNR of the last window in ``2**-8`` dB, sign-extended
+   * - 0x314
+     - ``SNR_SIGNAL``
+     - RO
+     - [31:0] ``S >> 16`` of the last window
+   * - 0x318
+     - ``SNR_ERROR``
+     - RO
+     - [31:0] ``E >> 16`` of the last window
+   * - 0x320
+     - ``PE_ERRORS``
+     - RW
+     - [31:0] pseudo-errors, saturating. A write loads it
+   * - 0x324
+     - ``PE_BITS``
+     - RW
+     - [31:0] decided bits of the words examined for pseudo-errors,
+       saturating. A write loads it
+   * - 0x800 + 4i
+     - ``HIST_i``
+     - RO
+     - histogram word i, i below 512
 
 Every signed field is sign-extended on read. A value outside a field's range
 is illegal. The registers at 0x200 and above are datapath windows. A snapshot
@@ -688,8 +844,9 @@ Interrupts
 ----------
 
 ``IRQ_STATUS`` bits are set at the end of the cycle of their event: the cycle
-a commit is taken, the first cycle in which ``los`` shows a new value, and ``t_j + 40``
-of a threshold-control window. A write of 1 clears a bit. A set and a clear in
+a commit is taken, the first cycle in which ``los`` shows a new value, ``t_j + 40``
+of a threshold-control window, and the cycles given under monitors for an SNR
+window and a counter that saturates. A write of 1 clears a bit. A set and a clear in
 the same cycle leave the bit set. ``irq`` is the registered OR of the enabled
 bits, one cycle after them.
 

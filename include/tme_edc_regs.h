@@ -28,6 +28,8 @@
 #define TME_EDC_CTRL_FREEZE_SHIFT        0
 #define TME_EDC_CTRL_DD_NOW_MASK         0x00000002u  /* write 1, reads 0 */
 #define TME_EDC_CTRL_DD_NOW_SHIFT        1
+#define TME_EDC_CTRL_CNT_CLEAR_MASK      0x00000004u  /* write 1, reads 0 */
+#define TME_EDC_CTRL_CNT_CLEAR_SHIFT     2
 
 #define TME_EDC_COMMIT_OFFSET            0x00Cu
 #define TME_EDC_COMMIT_GO_MASK           0x00000001u
@@ -56,6 +58,12 @@
 #define TME_EDC_STATUS_LOCKED_SHIFT      6
 #define TME_EDC_STATUS_TRAINING_MASK     0x00000080u
 #define TME_EDC_STATUS_TRAINING_SHIFT    7
+#define TME_EDC_STATUS_SNR_VALID_MASK    0x00000100u  /* an SNR window has closed */
+#define TME_EDC_STATUS_SNR_VALID_SHIFT   8
+#define TME_EDC_STATUS_CNT_SAT_MASK      0x00000200u  /* a counter is saturated */
+#define TME_EDC_STATUS_CNT_SAT_SHIFT     9
+#define TME_EDC_STATUS_HIST_HELD_MASK    0x00000400u
+#define TME_EDC_STATUS_HIST_HELD_SHIFT   10
 
 /* INTERRUPTS */
 #define TME_EDC_IRQ_STATUS_OFFSET        0x014u
@@ -72,7 +80,11 @@
 #define TME_EDC_IRQ_LOCK_SHIFT           4
 #define TME_EDC_IRQ_LOCK_LOST_MASK       0x00000020u
 #define TME_EDC_IRQ_LOCK_LOST_SHIFT      5
-#define TME_EDC_IRQ_ALL_MASK             0x0000003Fu
+#define TME_EDC_IRQ_SNR_MASK             0x00000040u
+#define TME_EDC_IRQ_SNR_SHIFT            6
+#define TME_EDC_IRQ_CNT_SAT_MASK         0x00000080u
+#define TME_EDC_IRQ_CNT_SAT_SHIFT        7
+#define TME_EDC_IRQ_ALL_MASK             0x000000FFu
 
 /* SHADOW CONFIGURATION */
 #define TME_EDC_MODE_OFFSET              0x020u
@@ -209,6 +221,18 @@
 
 #define TME_EDC_LOCK_GAP                 512  /* cycles from a restart before a lock */
 
+/* MONITORS */
+#define TME_EDC_SNR_CFG_OFFSET           0x080u
+#define TME_EDC_SNR_CFG_EN_MASK          0x00000001u
+#define TME_EDC_SNR_CFG_EN_SHIFT         0
+#define TME_EDC_SNR_CFG_WIN_MASK         0x00001F00u  /* log2 words */
+#define TME_EDC_SNR_CFG_WIN_SHIFT        8
+#define TME_EDC_SNR_WIN_MAX              16u
+
+#define TME_EDC_PE_MARGIN_OFFSET         0x084u
+#define TME_EDC_PE_MARGIN_M_MASK         0x0000FFFFu
+#define TME_EDC_PE_MARGIN_M_SHIFT        0
+
 #define TME_EDC_COEF_INIT_OFFSET(j)      (0x100u + 4u * (unsigned)(j))
 #define TME_EDC_COEF_INIT_VALUE_MASK     0x0000FFFFu
 #define TME_EDC_COEF_INIT_VALUE_SHIFT    0
@@ -234,8 +258,39 @@
 #define TME_EDC_COEF_RB_VALUE_MASK       0x0000FFFFu
 #define TME_EDC_COEF_RB_VALUE_SHIFT      0
 
-/* Saturating 32-bit counts, cleared by rst_n */
+/* Saturating 32-bit counts, cleared by rst_n and CTRL.CNT_CLEAR, loaded by a write */
 #define TME_EDC_PRBS_ERRORS_OFFSET       0x300u
 #define TME_EDC_PRBS_BITS_OFFSET         0x304u
+
+/* HISTOGRAM READBACK */
+#define TME_EDC_HIST_CTRL_OFFSET         0x218u
+#define TME_EDC_HIST_CTRL_HOLD_MASK      0x00000001u
+#define TME_EDC_HIST_CTRL_HOLD_SHIFT     0
+#define TME_EDC_HIST_CTRL_HELD_MASK      0x00000002u  /* read only */
+#define TME_EDC_HIST_CTRL_HELD_SHIFT     1
+#define TME_EDC_HIST_OFFSET(i)           (0x800u + 4u * (unsigned)(i))
+#define TME_EDC_HIST_WORDS               512
+
+/* SNR RESULT, signed 2**-8 dB, and the window sums above bit 15 */
+#define TME_EDC_SNR_DB_OFFSET            0x310u
+#define TME_EDC_SNR_DB_VALUE_MASK        0x0000FFFFu
+#define TME_EDC_SNR_DB_VALUE_SHIFT       0
+#define TME_EDC_SNR_DB_MAX               32767
+#define TME_EDC_SNR_DB_MIN               (-32768)
+#define TME_EDC_SNR_SIGNAL_OFFSET        0x314u
+#define TME_EDC_SNR_ERROR_OFFSET         0x318u
+#define TME_EDC_SNR_SUM_SHIFT            16
+#define TME_EDC_SNR_LOG_FRACTION         10
+#define TME_EDC_SNR_DB_SCALE             49321  /* 10*log10(2) * 2**14 */
+#define TME_EDC_SNR_LOG_TABLE_SIZE       32
+#define TME_EDC_SNR_LOG_TABLE { \
+      23,   68,  111,  153,  194,  234,  273,  311, \
+     348,  384,  419,  454,  487,  520,  552,  584, \
+     614,  644,  674,  703,  731,  759,  787,  813, \
+     840,  866,  891,  916,  941,  965,  989, 1012 }
+
+/* Saturating 32-bit counts, cleared by rst_n and CTRL.CNT_CLEAR, loaded by a write */
+#define TME_EDC_PE_ERRORS_OFFSET         0x320u
+#define TME_EDC_PE_BITS_OFFSET           0x324u
 
 #endif
