@@ -329,40 +329,242 @@ commits below).
 Threshold control
 ~~~~~~~~~~~~~~~~~
 
-With ``ATC.EN`` set, the slicer keeps, for each active threshold (three in
-PAM4, ``t_1`` in NRZ), 64 histogram bins of width ``2**ATC.BIN`` y units
-centred on the threshold's current value. Every symbol of every counted word
-enters: bin ``((x_k - t_i) >>> ATC.BIN) + 32`` is incremented when it lies in
-0 to 63. Bin counters are 21 bits and saturate. Words with the freeze tag are
-not counted.
+With ``ATC.EN`` set, the slicer moves each active threshold (three in PAM4,
+``t_1`` in NRZ) to the edge with the lowest estimated error count over a
+window of symbols. We estimate the error count from two arrays of 64 bins per
+threshold, ``below`` and ``above``, as in the lead paper, Section 2.4. A window
+is labelled when its symbols carry a reference symbol that does not depend on
+the thresholds, and decision-directed otherwise. Both kinds of window feed the
+same search and differ only in how a symbol is binned.
 
-A window closes with the first counted word that brings the number of counted
-symbols (P per word) to ``2**ATC.WIN`` or more. Then, for each threshold:
+Each active threshold i has a lower level ``lo(i)`` and an upper level
+``hi(i)``. In PAM4 they are ``i`` and ``i+1``. In NRZ, ``t_1`` has levels 0
+and 3. ``w = 2**ATC.BIN`` is the bin width in y units.
 
-- Smooth over ``W = ATC.SMOOTH`` bins on each side:
-  ``s_b = sum h_(b+k)`` for k from -W to W, for every b in [W, 63-W].
-- Pick the minimum ``s_b``. Ties go to the b nearest 32, and of two equally
-  near, to the lower b. So a flat or empty histogram keeps the threshold.
-- Move ``m = (b - 32) * 2**ATC.BIN``, clamped to ``±ATC.STEP``, and saturate to
-  ``Y_W`` bits.
+Labels
+^^^^^^
 
-In PAM4 the three moved thresholds are kept only if each neighbour pair stays
-at least ``2**ATC.BIN`` apart. Otherwise all three keep their old values. The
-result is published at cycle ``t_j + 40`` for the closing word j, tagged with
-the epoch of word j, and the slicer's own thresholds take it in that cycle. A
-block that starts with word m uses it when ``t_m >= t_j + 30`` and m is of the
-same epoch as j. The next window starts with the first counted word m with
-``t_m >= t_j + 30``. Words in between are not counted.
+A word carries a label symbol ``a_k`` for each of its symbols when
+``ATC.LABEL`` is set and one of these holds, the first that applies:
 
-A symbol is binned against the slicer's thresholds in the cycle its word
-reaches the slicer (``t_n + 17``), so a window that spans a change of the
-slicer's thresholds is binned against both. A flagged word restarts the
-window, including during the uncounted words after a close, and is the first
-word of the new window when it is counted. A search whose closing word j has a
-flagged word f with ``t_f - t_j <= 22`` is dropped and publishes nothing.
-A later flagged word leaves the search to finish, and its result is published
-but used only by blocks of its own epoch. When the flagged word reloads the
-thresholds, it is binned against the reloaded values.
+- The word uses the PRBS reference (see training below, from word n+2 after a
+  lock until word w+1 after a loss), whether or not training is enabled or has
+  ended. ``a_k`` is the reference symbol, the same one training uses.
+- In the MLSE build, every word carries its MLSE decisions as labels.
+
+Otherwise the word has no label. A label is taken in the cycle its word
+reaches the slicer (``t_n + 17``), together with the word, so it adds no
+delay. The slicer has a label port for this (``label_valid``, ``label``, one
+2-bit symbol per symbol in the order of the decisions), sampled in the same
+cycle as the decision interface. The MLSE build drives ``label_valid`` with
+the word's valid and ``label`` with the word's MLSE decisions. The DFE build
+ties ``label_valid`` low. A slicer decision of the DFE build is never used as
+a label, because the running sum built from it always has its minimum at the
+current threshold.
+
+Counting
+^^^^^^^^
+
+Every symbol of a counted word (see windows below) is binned for every
+active threshold. With
+``x_k`` the slicer input, ``d_k`` the decision from the DFE or MLSE, ``t_i``
+the slicer's threshold and ``L_l`` the level targets that the slicer uses for
+the word's errors, all in the cycle ``t_n + 17``:
+
+- Labelled word. ``off = x_k - t_i``. The symbol goes to ``above`` when
+  ``a_k > i`` and to ``below`` otherwise.
+- Decision-directed word with ``d_k = lo(i)``. ``off = (2*L_lo(i) - t_i) -
+  x_k``, and the symbol goes to ``below``.
+- Decision-directed word with ``d_k = hi(i)``. ``off = (2*L_hi(i) - t_i) -
+  x_k``, and the symbol goes to ``above``.
+- Decision-directed word with any other decision. The symbol is not binned
+  for threshold i.
+
+The bin is ``b = (off >>> ATC.BIN) + 32`` and the symbol is counted only when
+b lies in 0 to 63. Bin counters are 21 bits and saturate. The symbols of a
+counted word are in the bins from cycle ``t_n + 21``.
+
+Apart from the arrays, each threshold has an occupied flag per window. It is
+set by any symbol of a counted word, whatever its label or decision, with
+``((x_k - t_i) >>> ATC.BIN) + 32`` in 0 to 63.
+
+For a decision-directed word, the two arrays hold each adjacent level's spread
+reflected about its level target. ``below`` holds the symbols decided as the
+lower level that lie below ``L_lo``, placed at their mirror image
+``2*L_lo - x`` above it, and ``above`` holds the upper level's symbols above
+``L_hi`` at their mirror image below it. So each array estimates that level's
+tail on the threshold side from its other side, where the neighbouring level
+and the decision errors do not reach. The search below then finds the edge
+where the two reflected tails cross, which is where the two level densities
+are equal. The minimum of the plain histogram lies where the sum of the two
+densities is flat instead, which is nearer the wider level when the noise is
+signal-dependent. We chose the reflection because it needs only a different
+bin centre per symbol, no divider and no table, and it uses the search of the
+labelled windows unchanged. It assumes that each level's own spread is
+symmetric about its level target. ``L_0`` and ``L_3`` do not adapt, so an
+error of the gain reference shifts the estimate of ``t_0`` and ``t_2`` by
+twice the error, and the skew of square-law beat noise biases it slightly
+toward the wider level.
+
+Windows
+^^^^^^^
+
+A window takes the kind of its opening word, labelled or decision-directed.
+A valid word is eligible when ``ATC.EN`` is set, its freeze tag is clear,
+training does not hold it (the Hold rule below), it is labelled or ``ATC.DD``
+is set, and it is flagged, or no window has closed since ``rst_n`` or since
+the last flagged word, or ``t_n >= t_j + 30`` for the last closing word j.
+Then:
+
+- A flagged word abandons the open window, whether or not it is eligible.
+- An eligible word opens a window when the readback ``hold`` (below) is low
+  and no window is open, or the word is flagged, or its kind differs from the
+  open window's. The opening word clears the bins, the occupied flags and the
+  symbol count before its own symbols enter.
+- Any other eligible word is counted into the open window when its kind
+  matches. Otherwise it is not counted and the window stays open.
+
+A window closes with the first counted word j that brings the number of
+counted symbols (P per word, the opening word included) to ``2**ATC.WIN`` or
+more. No window is open after it. Then, for each active threshold, in the
+cycles that follow:
+
+- Error estimate per edge. Edge e, for e from 0 to 63, lies at
+  ``p_e = t_i + (e - 32)*w``. ``E(e) = sum over b < e of (above_b -
+  below_b)``, so ``E(0) = 0``. ``E(e)`` differs by a constant from the number
+  of symbols that a threshold at ``p_e`` would decide against their label.
+- Margin. ``E(32)`` is reduced by ``ATC_MARGIN.MARGIN`` before the compare.
+- Allowed edges. Edge e is allowed when ``L_lo(i) < p_e < L_hi(i)``, with the
+  levels and thresholds that the closing word j was binned with.
+- Pick the allowed edge with the lowest value. Ties go to the edge nearest 32,
+  and of two equally near, to the lower e.
+- Move ``m = (e - 32)*w``, clamped to ``±ATC.STEP``, and saturate
+  ``t_i + m`` to ``Y_W`` bits. The threshold keeps its value (``m = 0``) when
+  no edge is allowed or when the threshold's occupied flag is clear.
+
+So a flat or empty labelled window keeps every threshold, and the search only
+moves a threshold toward an edge strictly between its two level targets. In
+PAM4 the three moved thresholds are kept only if each neighbour pair stays at
+least ``w`` apart. Otherwise all three keep their old values. ``ATC.SMOOTH``
+has no effect on the search.
+
+The result is published at cycle ``t_j + 40`` for the closing word j, tagged
+with the epoch of word j, and the slicer's own thresholds take it in that
+cycle. A block that starts with word m uses it when ``t_m >= t_j + 30`` and m
+is of the same epoch as j. The next window opens with the first eligible
+word after the close.
+
+A symbol is binned against the slicer's thresholds and levels in the cycle
+its word reaches the slicer (``t_n + 17``), so a window that spans a change of
+either is binned against both. A search whose closing word j has a flagged word f with
+``t_f - t_j <= 22`` is dropped and publishes nothing. A later flagged word
+leaves the search to finish, and its result is published but used only by
+blocks of its own epoch. When the flagged word reloads the thresholds or the
+levels, it is binned against the reloaded values.
+
+Histogram readback
+^^^^^^^^^^^^^^^^^^
+
+The monitors read the bins through a readback port of the slicer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - ``hold``
+     - to the slicer
+     - 1
+     - level, asks the slicer to hold the bins after the open window
+   * - ``held``
+     - from the slicer
+     - 1
+     - the bins are held and will not change
+   * - ``addr``
+     - to the slicer
+     - 9
+     - word index, ``(paddr - 0x800) / 4``
+   * - ``data``
+     - from the slicer
+     - 32
+     - the value of index ``addr`` of the previous cycle
+
+``data`` in cycle c+1 is the value that index ``addr(c)`` had in cycle c, so
+it is ready in the access cycle of an APB transfer. The index layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - value
+   * - ``128*i + b``
+     - [20:0] ``below_b`` of threshold i, b from 0 to 63
+   * - ``128*i + 64 + b``
+     - [20:0] ``above_b`` of threshold i
+   * - 384
+     - [0] ``held``, [1] the last opened window is labelled, [4:2] occupied
+       flags of ``t_0``, ``t_1``, ``t_2``
+   * - 385 to 387
+     - ``t_0``, ``t_1``, ``t_2`` that the last closing word was binned
+       against, signed, sign-extended
+   * - 388 to 391
+     - ``L_0`` to ``L_3`` that the last closing word was binned with, signed,
+       sign-extended
+   * - 392 to 511
+     - zero
+
+A counted word changes the readback from cycle ``t_n + 21``, its bins, its
+occupied flags, bit [1] of index 384 when it opens a window, and indices 385
+to 391 when it closes one. Indices 385 to 391 are zero until the first window
+closes after ``rst_n``. The bins and the flag of a threshold that is not active
+keep their values. ``rst_n`` clears every index.
+
+``hold`` is sampled in the cycle a word reaches the slicer (``t_n + 17``).
+While it is high no window opens, so a window that is already open goes on
+counting and closes as usual, and its search runs and publishes as usual. A
+flagged word while ``hold`` is high abandons the open window without opening
+another one, so the bins keep that window's partial counts. ``held`` is high
+in cycle c+1 exactly when, in cycle c, ``hold`` is high, no window is open, no
+search is in progress and no counted word reached the slicer in cycles c-2 to
+c. A window is open from the cycle after its opening word reaches the slicer
+to the cycle in which its closing word or a flagged word reaches it,
+inclusive. A search is in progress from the cycle after its closing word
+reaches the slicer (``t_j + 18``) to its publish cycle (``t_j + 40``), whether
+or not it is dropped. While ``held`` is high nothing but ``rst_n`` changes the
+bins, the flags, bit [1] of index 384 or indices 385 to 391. After
+``hold`` falls, the next eligible word opens a window.
+
+Registers
+^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - range
+     - reset
+     - meaning
+   * - ``ATC.LABEL``
+     - 0x068 [24]
+     - 0 or 1
+     - 1
+     - use labels where a word has them
+   * - ``ATC.DD``
+     - 0x068 [25]
+     - 0 or 1
+     - 1
+     - count words without labels (decision-directed windows)
+   * - ``ATC_MARGIN.MARGIN``
+     - 0x09C [15:0]
+     - 0 to 65535
+     - 0
+     - error counts by which an edge must beat the current threshold
+
+Both are shadow fields and take effect at the flagged word like the rest of
+``ATC``.
 
 Training
 ~~~~~~~~
@@ -732,7 +934,8 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``ATC`` S
      - RW
      - [4:0] WIN, 12 to 20, reset 16. [10:8] BIN, 0 to 4, reset 2.
-       [13:12] SMOOTH, reset 1. [23:16] STEP, 1 to 255, reset 8
+       [13:12] SMOOTH, reset 1. [23:16] STEP, 1 to 255, reset 8.
+       [24] LABEL, reset 1. [25] DD, reset 1
    * - 0x06C
      - ``TRAIN`` S
      - RW
@@ -758,6 +961,10 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - RW
      - [15:0] M, 0 to ``2**(Y_W-1)-1``, reset 32 (scaled by
        ``2**(ADC_W-8)``)
+   * - 0x09C
+     - ``ATC_MARGIN`` S
+     - RW
+     - [15:0] MARGIN, reset 0
    * - 0x100 + 4j
      - ``COEF_INIT_j`` S
      - RW

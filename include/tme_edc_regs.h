@@ -193,6 +193,26 @@
 #define TME_EDC_ATC_BIN_MAX              4u
 #define TME_EDC_ATC_STEP_MIN             1u
 
+/* THRESHOLD CONTROL SEARCH */
+#define TME_EDC_ATC_LABEL_MASK           0x01000000u
+#define TME_EDC_ATC_LABEL_SHIFT          24
+#define TME_EDC_ATC_DD_MASK              0x02000000u
+#define TME_EDC_ATC_DD_SHIFT             25
+#define TME_EDC_ATC_MARGIN_OFFSET        0x09Cu
+#define TME_EDC_ATC_MARGIN_MASK          0x0000FFFFu
+#define TME_EDC_ATC_MARGIN_SHIFT         0
+
+/* Histogram readback word index: (address - 0x800) / 4 */
+#define TME_EDC_HIST_BELOW_INDEX(i, b)   (128u * (i) + (b))
+#define TME_EDC_HIST_ABOVE_INDEX(i, b)   (128u * (i) + 64u + (b))
+#define TME_EDC_HIST_STATUS_INDEX        384u
+#define TME_EDC_HIST_THR_INDEX(i)        (385u + (i))
+#define TME_EDC_HIST_LEVEL_INDEX(l)      (388u + (l))
+#define TME_EDC_HIST_HELD_MASK           0x00000001u
+#define TME_EDC_HIST_LABELLED_MASK       0x00000002u
+#define TME_EDC_HIST_OCCUPIED_MASK       0x0000001Cu
+#define TME_EDC_HIST_OCCUPIED_SHIFT      2
+
 /* TRAINING */
 #define TME_EDC_TRAIN_OFFSET             0x06Cu
 #define TME_EDC_TRAIN_EN_MASK            0x00000001u
