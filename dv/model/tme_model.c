@@ -73,11 +73,6 @@ static int sign_of(int64_t value)
     return (value > 0) - (value < 0);
 }
 
-static uint32_t add_saturated(uint32_t value, uint32_t add)
-{
-    return value > UINT32_MAX - add ? UINT32_MAX : value + add;
-}
-
 static int parity(uint32_t value)
 {
     int bit = 0;
@@ -196,6 +191,7 @@ struct config {
     int train_en, hold, lock_run, train_words;
     uint32_t poly;
     int relock_win, relock_limit;
+    int snr_en, snr_win, pe_margin;
 };
 
 struct adaptive {
@@ -271,8 +267,6 @@ struct visible {
     int snap_thr[3];
     int locked;
     int training;
-    uint32_t prbs_errors;
-    uint32_t prbs_bits;
 };
 
 struct staged_write {
@@ -384,6 +378,8 @@ static struct {
     struct vector transmitted; /* int8_t per transmitted symbol */
 } m;
 
+#include "tme_model_monitor.inc"
+
 /* REGISTER IMAGES */
 static int reg_index(unsigned addr)
 {
@@ -436,6 +432,8 @@ static void build_reset_image(void)
         PLACE(4096, TME_EDC_TRAIN_WORDS);
     img[reg_index(TME_EDC_PRBS_POLY_OFFSET)] = TME_EDC_PRBS_POLY_PRBS31;
     img[reg_index(TME_EDC_RELOCK_OFFSET)] = PLACE(16, TME_EDC_RELOCK_WIN) | PLACE(400, TME_EDC_RELOCK_LIMIT);
+    img[reg_index(TME_EDC_SNR_CFG_OFFSET)] = PLACE(10, TME_EDC_SNR_CFG_WIN);
+    img[reg_index(TME_EDC_PE_MARGIN_OFFSET)] = PLACE(scaled(32), TME_EDC_PE_MARGIN_M);
 }
 
 static void decode_config(const uint32_t *img, struct config *cfg)
@@ -495,10 +493,14 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     cfg->poly = FIELD(img[reg_index(TME_EDC_PRBS_POLY_OFFSET)], TME_EDC_PRBS_POLY_TAPS);
     cfg->relock_win = FIELD(relock, TME_EDC_RELOCK_WIN);
     cfg->relock_limit = FIELD(relock, TME_EDC_RELOCK_LIMIT);
+    cfg->snr_en = FIELD(img[reg_index(TME_EDC_SNR_CFG_OFFSET)], TME_EDC_SNR_CFG_EN);
+    cfg->snr_win = FIELD(img[reg_index(TME_EDC_SNR_CFG_OFFSET)], TME_EDC_SNR_CFG_WIN);
+    cfg->pe_margin = FIELD(img[reg_index(TME_EDC_PE_MARGIN_OFFSET)], TME_EDC_PE_MARGIN_M);
 }
 
 /* ADDRESS MAP */
-enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER };
+enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER,
+            MONITOR, HIST_CTRL };
 
 static enum kind classify(unsigned addr)
 {
@@ -538,10 +540,20 @@ static enum kind classify(unsigned addr)
     case TME_EDC_TRAIN_OFFSET:
     case TME_EDC_PRBS_POLY_OFFSET:
     case TME_EDC_RELOCK_OFFSET:
+    case TME_EDC_SNR_CFG_OFFSET:
+    case TME_EDC_PE_MARGIN_OFFSET:
         return SHADOW;
     case TME_EDC_PRBS_ERRORS_OFFSET:
     case TME_EDC_PRBS_BITS_OFFSET:
+    case TME_EDC_PE_ERRORS_OFFSET:
+    case TME_EDC_PE_BITS_OFFSET:
         return COUNTER;
+    case TME_EDC_SNR_DB_OFFSET:
+    case TME_EDC_SNR_SIGNAL_OFFSET:
+    case TME_EDC_SNR_ERROR_OFFSET:
+        return MONITOR;
+    case TME_EDC_HIST_CTRL_OFFSET:
+        return HIST_CTRL;
     case TME_EDC_SNAP_OFFSET:
         return SNAP;
     case TME_EDC_TAP_RB_OFFSET:
@@ -557,6 +569,8 @@ static enum kind classify(unsigned addr)
         return SHADOW;
     if (addr >= TME_EDC_COEF_RB_OFFSET(0) && addr < TME_EDC_COEF_RB_OFFSET(m.ntaps))
         return READBACK;
+    if (addr >= TME_EDC_HIST_OFFSET(0) && addr < TME_EDC_HIST_OFFSET(TME_EDC_HIST_WORDS))
+        return MONITOR;
     return UNMAPPED;
 }
 
@@ -609,6 +623,10 @@ static uint32_t defined_bits(unsigned addr)
         return TME_EDC_PRBS_POLY_TAPS_MASK;
     case TME_EDC_RELOCK_OFFSET:
         return TME_EDC_RELOCK_WIN_MASK | TME_EDC_RELOCK_LIMIT_MASK;
+    case TME_EDC_SNR_CFG_OFFSET:
+        return TME_EDC_SNR_CFG_EN_MASK | TME_EDC_SNR_CFG_WIN_MASK;
+    case TME_EDC_PE_MARGIN_OFFSET:
+        return TME_EDC_PE_MARGIN_M_MASK;
     default:
         return TME_EDC_COEF_INIT_VALUE_MASK;
     }
@@ -678,6 +696,10 @@ static int shadow_legal(unsigned addr, uint32_t value)
         return FIELD(value, TME_EDC_PRBS_POLY_TAPS) != 0;
     case TME_EDC_RELOCK_OFFSET:
         return FIELD(value, TME_EDC_RELOCK_WIN) >= TME_EDC_RELOCK_WIN_MIN;
+    case TME_EDC_SNR_CFG_OFFSET:
+        return FIELD(value, TME_EDC_SNR_CFG_WIN) <= TME_EDC_SNR_WIN_MAX;
+    case TME_EDC_PE_MARGIN_OFFSET:
+        return FIELD(value, TME_EDC_PE_MARGIN_M) <= (1u << (m.y_w - 1)) - 1u;
     default:
         return signed_field_legal(value, TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT, m.coef_w);
     }
@@ -813,6 +835,7 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 
     build_reset_image();
     decode_config(m.reset_image, &m.reset_cfg);
+    monitor_init();
     tme_wiener_setup(p, ntaps, sps, coef_w);
 
     m.started = 0;
@@ -913,6 +936,7 @@ static void finish_cycle(void)
         m.take_cycle = t;
     }
     *status |= m.events;
+    monitor_finish_cycle(t, status);
     if (m.snap_at == t) {
         m.cur.snap = m.latest;
         memcpy(m.cur.snap_thr, m.slicer_thr, sizeof m.cur.snap_thr);
@@ -935,8 +959,6 @@ static void finish_cycle(void)
         memcpy(m.slicer_thr, m.reset_cfg.thr, sizeof m.slicer_thr);
         m.cur.locked = 0;
         m.cur.training = 0;
-        m.cur.prbs_errors = 0;
-        m.cur.prbs_bits = 0;
     }
     m.irq_line = irq_next;
 
@@ -1002,13 +1024,13 @@ static void begin_cycle(long long c, int rst_n, int presetn)
             m.cur.locked = change->locked;
         if (change->training >= 0)
             m.cur.training = change->training;
-        m.cur.prbs_errors = add_saturated(m.cur.prbs_errors, change->errors);
-        m.cur.prbs_bits = add_saturated(m.cur.prbs_bits, change->bits);
+        monitor_prbs_increment(change->errors, change->bits);
         m.events |= change->irq;
         vector_pop_front(&m.train_queue);
     }
 
     m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.take_cycle + IN_FLIGHT_END;
+    monitor_begin_cycle(c);
 }
 
 void tme_model_cycle(long long cycle, int rst_n, int presetn)
@@ -1431,6 +1453,7 @@ static void resolve_words(long long now)
         } else if (training && cfg->hold) {
             freeze = 1;
         }
+        monitor_error_word(w->cycle, w->flagged, cfg, error, decision);
         if (!freeze)
             adapt(cfg, w->regressor, error, decision, previous);
 
@@ -1651,6 +1674,7 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
 
     /* threshold control */
     atc_count(t, x, freeze);
+    monitor_slicer_word(t, cfg, x, m.atc_thr);
 
     /* adaptation and publish */
     pending->cycle = t;
@@ -1701,14 +1725,34 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
     case UNMAPPED:
     case READ_ONLY:
     case READBACK:
-    case COUNTER:
+    case MONITOR:
         return 1;
+    case COUNTER:
+        if (m.view.rst_low)
+            return 1;
+        {
+            uint32_t value[COUNTERS] = {0};
+            int index = monitor_counter_index(addr);
+            value[index] = (mon.view.counter[index] & ~mask) | (wdata & mask);
+            monitor_load(1u << index, value);
+        }
+        return 0;
+    case HIST_CTRL:
+        if (m.view.rst_low)
+            return 1;
+        mon.staged_hold = (int)FIELD((PLACE(mon.view.hold, TME_EDC_HIST_CTRL_HOLD) & ~mask) | (wdata & mask),
+            TME_EDC_HIST_CTRL_HOLD);
+        return 0;
     case CTRL:
     case IRQ_ENABLE:
         old = m.cur.reg[reg_index(addr)];
         merged = (old & ~mask) | (wdata & mask);
         if (kind == CTRL && FIELD(merged, TME_EDC_CTRL_DD_NOW))
             dd_now_write(m.now);
+        if (kind == CTRL && FIELD(merged, TME_EDC_CTRL_CNT_CLEAR)) {
+            uint32_t zero[COUNTERS] = {0};
+            monitor_load((1u << COUNTERS) - 1u, zero);
+        }
         stage_write(addr, merged & (kind == CTRL ? TME_EDC_CTRL_FREEZE_MASK : TME_EDC_IRQ_ALL_MASK));
         return 0;
     case IRQ_STATUS:
@@ -1769,7 +1813,8 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     *rdata = 0;
     if (kind == UNMAPPED)
         return 1;
-    if ((kind == SNAP || kind == READBACK || kind == COUNTER) && v->rst_low)
+    if ((kind == SNAP || kind == READBACK || kind == COUNTER || kind == MONITOR || kind == HIST_CTRL) &&
+        v->rst_low)
         return 1;
 
     switch (addr) {
@@ -1786,13 +1831,25 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         *rdata = PLACE(v->pending, TME_EDC_STATUS_PENDING) | PLACE(v->in_flight, TME_EDC_STATUS_IN_FLIGHT) |
             PLACE(v->los, TME_EDC_STATUS_LOS) | PLACE(v->rst_low, TME_EDC_STATUS_RESET) |
             PLACE(v->epoch, TME_EDC_STATUS_EPOCH) | PLACE(v->locked, TME_EDC_STATUS_LOCKED) |
-            PLACE(v->training, TME_EDC_STATUS_TRAINING);
+            PLACE(v->training, TME_EDC_STATUS_TRAINING) | monitor_status_bits();
         return 0;
     case TME_EDC_PRBS_ERRORS_OFFSET:
-        *rdata = v->prbs_errors;
-        return 0;
     case TME_EDC_PRBS_BITS_OFFSET:
-        *rdata = v->prbs_bits;
+    case TME_EDC_PE_ERRORS_OFFSET:
+    case TME_EDC_PE_BITS_OFFSET:
+        *rdata = mon.view.counter[monitor_counter_index(addr)];
+        return 0;
+    case TME_EDC_SNR_DB_OFFSET:
+        *rdata = place_signed(mon.view.snr_db, TME_EDC_SNR_DB_VALUE_MASK, TME_EDC_SNR_DB_VALUE_SHIFT);
+        return 0;
+    case TME_EDC_SNR_SIGNAL_OFFSET:
+        *rdata = mon.view.snr_signal;
+        return 0;
+    case TME_EDC_SNR_ERROR_OFFSET:
+        *rdata = mon.view.snr_error;
+        return 0;
+    case TME_EDC_HIST_CTRL_OFFSET:
+        *rdata = PLACE(mon.view.hold, TME_EDC_HIST_CTRL_HOLD) | PLACE(mon.view.held, TME_EDC_HIST_CTRL_HELD);
         return 0;
     case TME_EDC_SNAP_OFFSET:
         *rdata = PLACE(v->snap_done, TME_EDC_SNAP_DONE);
@@ -1814,6 +1871,10 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         return 0;
     default:
         break;
+    }
+    if (kind == MONITOR) {
+        *rdata = monitor_hist_word((int)((addr - TME_EDC_HIST_OFFSET(0)) / 4u));
+        return 0;
     }
     if (kind == READBACK) {
         int j = (int)((addr - TME_EDC_COEF_RB_OFFSET(0)) / 4u);

@@ -654,7 +654,9 @@ static void test_prbs_lock(void)
     check(bits == (uint32_t)(words - lock_word - 2) * 2u * P, "lock: PRBS_BITS from word L + 2");
     check(errors == 0, "lock: no PRBS errors on a clean stream");
     check(first_ref_cycle > lock_cycle, "lock: stream went on past L + 2");
-    check(write_reg(TME_EDC_PRBS_BITS_OFFSET, 0, 0xF) == 1, "lock: PRBS_BITS read-only");
+    check(write_reg(TME_EDC_PRBS_BITS_OFFSET, 0x1234u, 0x3) == 0, "lock: PRBS_BITS write accepted");
+    idle(3);
+    check(read_now(TME_EDC_PRBS_BITS_OFFSET) == 0x1234u, "lock: PRBS_BITS loaded by the write");
     if (bits != (uint32_t)(words - lock_word - 2) * 2u * P)
         printf("lock: PRBS_BITS %u, expected %u\n", bits, (words - lock_word - 2) * 2u * P);
 }
@@ -903,6 +905,88 @@ static void test_training_registers(void)
     rst_n = 1;
 }
 
+/* MONITORS */
+/* Adaptation and DC removal off and the tap at zero, so the slicer input of
+   symbol m is 4 times the code sent DSYM symbols earlier. */
+static int snr_history[WORDS_MAX * P];
+static long long snr_sent;
+
+static void snr_words(int offset, int words, uint64_t *signal, uint64_t *error)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    const int level[4] = {-384, -128, 128, 384};
+    *signal = *error = 0;
+    for (int n = 0; n < words; n++) {
+        random_pam4_word(symbols, samples);
+        for (int k = 0; k < P; k++) {
+            long long m = snr_sent + k;
+            int x, d;
+            samples[k] += offset;
+            snr_history[m] = samples[k];
+            x = m < DSYM ? 0 : 4 * snr_history[m - DSYM];
+            d = (x >= -256) + (x >= 0) + (x >= 256);
+            *signal += (uint64_t)(level[d] * level[d]);
+            *error += (uint64_t)((level[d] - x) * (level[d] - x));
+        }
+        snr_sent += P;
+        send_word(samples, symbols);
+    }
+}
+
+static void test_monitors(void)
+{
+    uint64_t signal, error;
+    uint32_t value;
+    int expected;
+    const int offsets[4] = {0, 1, 3, 7};
+
+    start();
+    snr_sent = 0;
+    check(write_reg(TME_EDC_MODE_OFFSET, TME_EDC_MODE_PAM4_MASK, 0xF) == 0, "monitor: MODE");
+    check(write_reg(TME_EDC_DC_OFFSET, 12u << TME_EDC_DC_SHIFT_SHIFT, 0xF) == 0, "monitor: DC off");
+    check(write_reg(TME_EDC_SNR_CFG_OFFSET, TME_EDC_SNR_CFG_EN_MASK | (2u << TME_EDC_SNR_CFG_WIN_SHIFT), 0xF) == 0,
+          "monitor: SNR_CFG");
+    check(write_reg(TME_EDC_SNR_CFG_OFFSET, 17u << TME_EDC_SNR_CFG_WIN_SHIFT, 0xF) == 1, "monitor: WIN 17 refused");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "monitor: commit");
+    idle(5);
+
+    /* The commit is taken at the first word, which starts the first window. */
+    for (int i = 0; i < 4; i++) {
+        snr_words(offsets[i], 4, &signal, &error);
+        idle(40);
+        check(read_now(TME_EDC_SNR_SIGNAL_OFFSET) == (uint32_t)(signal >> 16), "monitor: SNR_SIGNAL is S >> 16");
+        check(read_now(TME_EDC_SNR_ERROR_OFFSET) == (uint32_t)(error >> 16), "monitor: SNR_ERROR is E >> 16");
+        value = read_now(TME_EDC_SNR_DB_OFFSET);
+        if (error == 0) {
+            check(value == 0x7FFFu, "monitor: SNR_DB 32767 without error");
+            continue;
+        }
+        expected = (int)lround(256.0 * 10.0 * log10((double)signal / (double)error));
+        check(abs((int)(int16_t)value - expected) <= 20 && (value >> 16) == ((value & 0x8000u) ? 0xFFFFu : 0u),
+              "monitor: SNR_DB within 0.08 dB of 10 log10(S/E)");
+        if (abs((int)(int16_t)value - expected) > 20)
+            printf("monitor: offset %d SNR_DB %d, exact %d\n", offsets[i], (int16_t)value, expected);
+    }
+    check((read_now(TME_EDC_STATUS_OFFSET) & TME_EDC_STATUS_SNR_VALID_MASK) != 0, "monitor: SNR_VALID");
+    check((read_now(TME_EDC_IRQ_STATUS_OFFSET) & TME_EDC_IRQ_SNR_MASK) != 0, "monitor: SNR interrupt");
+
+    /* one word of 2P decided bits per word in PE_BITS, none near a threshold on clean codes */
+    check(read_now(TME_EDC_PE_BITS_OFFSET) == 2u * P * (uint32_t)sent.count, "monitor: PE_BITS counts 2P per word");
+
+    /* saturation */
+    check(write_reg(TME_EDC_PE_BITS_OFFSET, 0xFFFFFFFFu - 2u * P, 0xF) == 0, "monitor: PE_BITS load");
+    idle(3);
+    check((read_now(TME_EDC_STATUS_OFFSET) & TME_EDC_STATUS_CNT_SAT_MASK) == 0, "monitor: not yet saturated");
+    snr_words(0, 2, &signal, &error);
+    idle(30);
+    check(read_now(TME_EDC_PE_BITS_OFFSET) == 0xFFFFFFFFu, "monitor: PE_BITS saturates");
+    check((read_now(TME_EDC_STATUS_OFFSET) & TME_EDC_STATUS_CNT_SAT_MASK) != 0, "monitor: CNT_SAT");
+    check((read_now(TME_EDC_IRQ_STATUS_OFFSET) & TME_EDC_IRQ_CNT_SAT_MASK) != 0, "monitor: saturation interrupt");
+    check(write_reg(TME_EDC_CTRL_OFFSET, TME_EDC_CTRL_CNT_CLEAR_MASK, 0xF) == 0, "monitor: CNT_CLEAR");
+    idle(3);
+    check(read_now(TME_EDC_PE_BITS_OFFSET) == 0 && read_now(TME_EDC_CTRL_OFFSET) == 0, "monitor: counters cleared");
+}
+
 int main(void)
 {
     test_pam4_decode();
@@ -919,6 +1003,7 @@ int main(void)
     test_prbs_nrz();
     test_prbs_delay_one();
     test_training();
+    test_monitors();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
