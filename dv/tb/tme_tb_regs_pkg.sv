@@ -32,6 +32,8 @@ package tme_tb_regs_pkg;
   localparam int REG_PRBS_POLY    = 'h070;
   localparam int REG_RELOCK       = 'h074;
   localparam int REG_COEF_INIT    = 'h100;  // plus 4j
+  localparam int REG_SNR_CFG      = 'h080;
+  localparam int REG_PE_MARGIN    = 'h084;
 
   // DATAPATH WINDOWS
   localparam int REG_SNAP         = 'h200;
@@ -43,6 +45,16 @@ package tme_tb_regs_pkg;
   localparam int REG_COEF_RB      = 'h280;  // plus 4j
   localparam int REG_PRBS_ERRORS  = 'h300;
   localparam int REG_PRBS_BITS    = 'h304;
+
+  // MONITORS
+  localparam int REG_HIST_CTRL    = 'h218;
+  localparam int REG_SNR_DB       = 'h310;
+  localparam int REG_SNR_SIGNAL   = 'h314;
+  localparam int REG_SNR_ERROR    = 'h318;
+  localparam int REG_PE_ERRORS    = 'h320;
+  localparam int REG_PE_BITS      = 'h324;
+  localparam int REG_HIST         = 'h800;  // plus 4i
+  localparam int HIST_WORDS       = 512;
 
   // FIELDS
   localparam int unsigned COMMIT_GO         = 32'h1;
@@ -58,6 +70,18 @@ package tme_tb_regs_pkg;
 
   localparam int unsigned CTRL_FREEZE       = 32'h1;
   localparam int unsigned CTRL_DD_NOW       = 32'h2;
+  localparam int unsigned CTRL_CNT_CLEAR    = 32'h4;
+
+  localparam int unsigned STATUS_SNR_VALID  = 32'h100;
+  localparam int unsigned STATUS_CNT_SAT    = 32'h200;
+  localparam int unsigned STATUS_HIST_HELD  = 32'h400;
+
+  localparam int unsigned IRQ_SNR           = 32'h40;
+  localparam int unsigned IRQ_CNT_SAT       = 32'h80;
+  localparam int unsigned IRQ_ALL_MONITORS  = 32'hFF;
+
+  localparam int unsigned HIST_HOLD         = 32'h1;
+  localparam int unsigned HIST_HELD         = 32'h2;
 
   localparam int unsigned IRQ_COMMIT        = 32'h1;
   localparam int unsigned IRQ_LOS_SET       = 32'h2;
@@ -109,6 +133,10 @@ package tme_tb_regs_pkg;
 
   function automatic int unsigned los_cfg_value(int mag, int window);
     return mag | (window << 16);
+  endfunction
+
+  function automatic int unsigned snr_cfg_value(bit enable, int window);
+    return int'(enable) | (window << 8);
   endfunction
 
   // Two signed 16-bit fields, as in LEVEL01 and THR01.
@@ -180,6 +208,14 @@ package tme_tb_regs_pkg;
       REG_RELOCK:       return relock_value(16, 400);
       REG_PRBS_ERRORS:  return 0;
       REG_PRBS_BITS:    return 0;
+      REG_SNR_CFG:      return snr_cfg_value(0, 10);
+      REG_PE_MARGIN:    return scaled(32, adc_w);
+      REG_HIST_CTRL:    return 0;
+      REG_SNR_DB:       return 0;
+      REG_SNR_SIGNAL:   return 0;
+      REG_SNR_ERROR:    return 0;
+      REG_PE_ERRORS:    return 0;
+      REG_PE_BITS:      return 0;
       default: begin
         known = 1'b0;
         return 0;
@@ -193,7 +229,7 @@ package tme_tb_regs_pkg;
                     REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0, REG_POS1,
                     REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2, REG_TAP_INIT, REG_DC,
                     REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT, REG_LOS_DEASSERT, REG_ATC, REG_TRAIN,
-                    REG_PRBS_POLY, REG_RELOCK};
+                    REG_PRBS_POLY, REG_RELOCK, REG_SNR_CFG, REG_PE_MARGIN};
     list.delete();
     foreach (fixed[i]) list.push_back(fixed[i]);
     for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -203,13 +239,21 @@ package tme_tb_regs_pkg;
     list.push_back(REG_LEVEL23_RB);
     list.push_back(REG_THR01_RB);
     list.push_back(REG_THR2_RB);
+    list.push_back(REG_HIST_CTRL);
     for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_RB + 4 * j);
     list.push_back(REG_PRBS_ERRORS);
     list.push_back(REG_PRBS_BITS);
+    list.push_back(REG_SNR_DB);
+    list.push_back(REG_SNR_SIGNAL);
+    list.push_back(REG_SNR_ERROR);
+    list.push_back(REG_PE_ERRORS);
+    list.push_back(REG_PE_BITS);
+    list.push_back(REG_HIST + 4 * 384);
   endfunction
 
   function automatic bit is_shadow(int addr);
-    return (addr >= REG_MODE && addr <= REG_RELOCK) || (addr >= REG_COEF_INIT && addr < REG_SNAP);
+    return (addr >= REG_MODE && addr <= REG_RELOCK) || (addr >= REG_COEF_INIT && addr < REG_SNAP)
+        || addr == REG_SNR_CFG || addr == REG_PE_MARGIN;
   endfunction
 
 endpackage

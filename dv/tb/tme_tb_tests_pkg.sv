@@ -69,6 +69,14 @@ package tme_tb_tests_pkg;
         "train_restart": train_restart();
         "train_regs": train_regs();
         "converge_train": converge_train();
+        "monitor_snr": monitor_snr();
+        "monitor_counters": monitor_counters();
+        "monitor_prbs_counters": monitor_prbs_counters();
+        "monitor_hist_hold": monitor_hist_hold();
+        "reconfig_mix": reconfig_mix();
+        "reset_monitors_datapath": reset_monitors_datapath();
+        "reset_monitors_register": reset_monitors_register();
+        "reset_monitors_both": reset_monitors_both();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -468,6 +476,10 @@ package tme_tb_tests_pkg;
     task some_access(int idle);
       int unsigned data;
       bit err;
+      if (monitor_accesses) begin
+        monitor_access(idle);
+        return;
+      end
       case (rng.range(0, 4))
         0: env.bus.transfer(1'b0, REG_STATUS, 0, 0, data, err, idle);
         1: env.bus.transfer(1'b1, REG_SNAP, 1, 'hF, data, err, idle);
@@ -1159,6 +1171,8 @@ package tme_tb_tests_pkg;
         REG_TRAIN: return train_value(rng.range(0, 1), rng.range(0, 1), rng.range(8, 255), rng.range(0, 65535));
         REG_PRBS_POLY: return rng.range(1, 'h7FFF_FFFF);
         REG_RELOCK: return relock_value(rng.range(1, 65535), rng.range(0, 65535));
+        REG_SNR_CFG: return snr_cfg_value(rng.range(0, 1), rng.range(0, 16));
+        REG_PE_MARGIN: return rng.range(0, half - 1);
         default: return 0;
       endcase
     endfunction
@@ -1167,7 +1181,8 @@ package tme_tb_tests_pkg;
       int fixed[] = '{REG_CTRL, REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0,
                       REG_POS1, REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2,
                       REG_TAP_INIT, REG_DC, REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT,
-                      REG_LOS_DEASSERT, REG_ATC, REG_TRAIN, REG_PRBS_POLY, REG_RELOCK};
+                      REG_LOS_DEASSERT, REG_ATC, REG_TRAIN, REG_PRBS_POLY, REG_RELOCK,
+                      REG_SNR_CFG, REG_PE_MARGIN};
       list.delete();
       foreach (fixed[i]) list.push_back(fixed[i]);
       for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -1253,6 +1268,14 @@ package tme_tb_tests_pkg;
       illegal(REG_ATC, atc_value(16, 2, 1, 0));
       env.write_ok(REG_LOS_DEASSERT, 64);
       illegal(REG_LOS_ASSERT, 65);
+      illegal(REG_SNR_CFG, snr_cfg_value(1, 17));
+      illegal(REG_SNR_CFG, snr_cfg_value(0, 31));
+      illegal(REG_PE_MARGIN, half);
+      illegal(REG_SNR_DB, 1);
+      illegal(REG_SNR_SIGNAL, 1);
+      illegal(REG_SNR_ERROR, 1);
+      illegal(REG_HIST, 1);
+      illegal(REG_HIST + 4 * (HIST_WORDS - 1), 1);
 
       // read-only registers and unmapped addresses
       illegal(REG_ID, 0);
@@ -1285,7 +1308,8 @@ package tme_tb_tests_pkg;
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h078, 'h0FC, 'h17C, 'h218, 'h27C, 'h308, 'h7F0, 'hFFC};
+      list = '{'h01C, 'h03C, 'h078, 'h0FC, 'h17C, 'h21C, 'h27C, 'h308, 'h7F0, 'h088, 'h31C, 'h328,
+               'h802, 'hFFE};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
         list.push_back(REG_COEF_RB + 4 * prm.ntaps);
@@ -1800,6 +1824,533 @@ package tme_tb_tests_pkg;
                (train_locks > 0) ? "locked" : "never locked", mse_last, count, mmse, gap_db);
       if (train_locks == 0) sb.fail("the PRBS checker never locked");
       if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
+    endtask
+
+    // MONITORS
+    // Every read below is also compared with the model by the scoreboard. The
+    // checks written here come from the design's own reads.
+    task monitor_reads(int count);
+      int unsigned data;
+      int list[] = '{REG_SNR_DB, REG_SNR_SIGNAL, REG_SNR_ERROR, REG_PE_ERRORS, REG_PE_BITS,
+                     REG_PRBS_ERRORS, REG_PRBS_BITS, REG_STATUS, REG_IRQ_STATUS, REG_HIST_CTRL,
+                     REG_HIST + 4 * 384, REG_CTRL};
+      repeat (count) begin
+        env.read(list[rng.range(0, list.size() - 1)], data);
+        env.cycles(rng.range(0, 12));
+      end
+    endtask
+
+    task monitor_traffic();
+      while (!traffic_done) monitor_reads(1);
+    endtask
+
+    // Reads S, E and the SNR twice over and, when the window did not change in
+    // between, compares SNR_DB with 10 log10(S/E). The table form is within
+    // 0.07 dB of it and S >> 16 and E >> 16 lose at most 0.01 dB above 2^10.
+    int snr_checked;
+
+    task check_snr(output int db);
+      int unsigned signal;
+      int unsigned error;
+      int unsigned value;
+      int unsigned signal_after;
+      int unsigned error_after;
+      real exact;
+      env.read(REG_SNR_SIGNAL, signal);
+      env.read(REG_SNR_ERROR, error);
+      env.read(REG_SNR_DB, value);
+      env.read(REG_SNR_SIGNAL, signal_after);
+      env.read(REG_SNR_ERROR, error_after);
+      db = int'(signed'(value[15:0]));
+      if (value[31:16] != (value[15] ? 16'hFFFF : 16'h0000)) begin
+        sb.fail($sformatf("SNR_DB 0x%08h is not sign-extended", value));
+      end
+      if (signal != signal_after || error != error_after || signal < 1024 || error < 1024) return;
+      exact = 2560.0 * $log10(real'(signal) / real'(error));
+      snr_checked++;
+      if (db - exact > 22.0 || exact - db > 22.0) begin
+        sb.fail($sformatf("SNR_DB %0d (%.2f dB) for S>>16 %0d and E>>16 %0d, 10 log10(S/E) is %.2f dB",
+                          db, db / 256.0, signal, error, exact / 256.0));
+      end
+    endtask
+
+    // Commits with the traffic running and waits for the flag.
+    task commit_running(int unsigned bits = 0);
+      env.commit(bits);
+    endtask
+
+    task monitor_snr();
+      int unsigned data;
+      int db;
+      int windows;
+      use_source("pam4");
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.read(REG_STATUS, data);
+          if ((data & STATUS_SNR_VALID) != 0) sb.fail("SNR_VALID is set before any window");
+          env.write_ok(REG_IRQ_ENABLE, IRQ_SNR);
+
+          // clean levels with DC removal and adaptation off give E = 0
+          env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 0, 0, 0, 0));
+          env.write_ok(REG_DC, dc_value(0, 12));
+          env.write_ok(REG_SNR_CFG, snr_cfg_value(1, 3));
+          commit_running(COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL);
+          wait_words(sb.words + 40);
+          env.cycles(30);
+          env.read(REG_SNR_DB, data);
+          if (data != 32767) sb.fail($sformatf("SNR_DB 0x%08h with ideal levels, expected 32767", data));
+          env.read(REG_STATUS, data);
+          if ((data & STATUS_SNR_VALID) == 0) sb.fail("SNR_VALID is clear after a window closed");
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_SNR) == 0) sb.fail("SNR interrupt not set after a window");
+          env.write_ok(REG_IRQ_STATUS, IRQ_SNR);
+
+          // level registers at zero give S = 0
+          env.write_ok(REG_LEVEL01, pair_value(0, 0));
+          env.write_ok(REG_LEVEL23, pair_value(0, 0));
+          commit_running(COMMIT_RELOAD_LVL);
+          wait_words(sb.words + 40);
+          env.cycles(30);
+          env.read(REG_SNR_DB, data);
+          if (data != 'hFFFF_8000) sb.fail($sformatf("SNR_DB 0x%08h with zero levels, expected -32768", data));
+
+          // a noisy source, adaptation on, windows of 1 to 64 words in both modulations
+          env.write_ok(REG_LEVEL01, reset_field(REG_LEVEL01));
+          env.write_ok(REG_LEVEL23, reset_field(REG_LEVEL23));
+          env.write_ok(REG_DC, reset_field(REG_DC));
+          env.write_ok(REG_MODE, reset_field(REG_MODE));
+          if (record != "") env.words.source.use_record(record);
+          else env.words.source.use_pattern("spread");
+          commit_running(COMMIT_RELOAD_LVL | COMMIT_RELOAD_FFE);
+          windows = 0;
+          while (sb.words < words_or(3000)) begin
+            int choice;
+            choice = rng.range(0, 9);
+            env.wait_not_pending();
+            if (choice < 4) begin
+              env.write_ok(REG_SNR_CFG, snr_cfg_value(rng.chance(85), rng.range(0, 6)));
+              commit_running();
+            end else if (choice < 5) begin
+              env.write_ok(REG_MODE, mode_value(rng.chance(60), rng.range(0, 3), 1, 1, 1, 0));
+              commit_running(COMMIT_RELOAD_LVL);
+            end else if (choice < 6) begin
+              // every window interrupt cleared as it comes
+              repeat (rng.range(2, 6)) begin
+                env.read(REG_IRQ_STATUS, data);
+                if ((data & IRQ_SNR) != 0) env.write_ok(REG_IRQ_STATUS, IRQ_SNR);
+              end
+            end else if (choice < 7) begin
+              env.write_ok(REG_CTRL, rng.chance(50) ? CTRL_FREEZE : 0);
+            end else begin
+              check_snr(db);
+              windows++;
+            end
+            env.cycles(rng.range(0, 80));
+          end
+          env.write_ok(REG_CTRL, 0);
+          env.words.stop();
+        end
+      join
+      env.drain();
+      monitor_reads(6);
+      $display("%s: SNR_DB compared with 10 log10(S/E) %0d times", name, snr_checked);
+      if (snr_checked < 5) sb.fail($sformatf("only %0d SNR windows could be compared", snr_checked));
+    endtask
+
+    // Counter words between two quiet points, against what the traffic added.
+    task quiet_read(int addr, output int unsigned value);
+      env.words.paused = 1'b1;
+      env.cycles(30);
+      env.read(addr, value);
+    endtask
+
+    task monitor_counters();
+      int unsigned data;
+      int unsigned count_before;
+      int unsigned count_after;
+      int unsigned status;
+      longint words_before;
+      int half = 1 << (prm.y_w - 1);
+      bit pam4 = 1'b1;
+      use_source("pam4");
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.write_ok(REG_IRQ_ENABLE, IRQ_CNT_SAT);
+          env.cycles(100);
+
+          // PE_BITS counts 2P per PAM4 word and P per NRZ word
+          repeat (2) begin
+            quiet_read(REG_PE_BITS, count_before);
+            words_before = sb.words;
+            env.words.paused = 1'b0;
+            env.cycles(rng.range(50, 200));
+            quiet_read(REG_PE_BITS, count_after);
+            if (count_after - count_before != (pam4 ? 2 : 1) * prm.p * (sb.words - words_before)) begin
+              sb.fail($sformatf("PE_BITS rose by %0d over %0d %s words", count_after - count_before,
+                                sb.words - words_before, pam4 ? "PAM4" : "NRZ"));
+            end
+            env.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
+            env.words.paused = 1'b0;
+            commit_running();
+            pam4 = 1'b0;
+          end
+          env.write_ok(REG_MODE, reset_field(REG_MODE));
+          commit_running();
+
+          // margin zero counts nothing
+          if (record != "") env.words.source.use_record(record);
+          else env.words.source.use_pattern("random");
+          env.write_ok(REG_PE_MARGIN, 0);
+          commit_running();
+          quiet_read(REG_PE_ERRORS, count_before);
+          env.words.paused = 1'b0;
+          env.cycles(200);
+          quiet_read(REG_PE_ERRORS, count_after);
+          if (count_after != count_before) sb.fail($sformatf("PE_ERRORS rose by %0d with a zero margin", count_after - count_before));
+          env.words.paused = 1'b0;
+
+          // a wide margin makes every symbol a pseudo-error, so the counter saturates in one word
+          env.write_ok(REG_PE_MARGIN, half - 1);
+          commit_running();
+          env.write_ok(REG_IRQ_STATUS, IRQ_ALL_MONITORS);
+          env.write_ok(REG_PE_ERRORS, 32'hFFFF_FFFF - prm.p - 3);
+          env.cycles(40);
+          env.read(REG_PE_ERRORS, data);
+          if (data != 32'hFFFF_FFFF) sb.fail($sformatf("PE_ERRORS 0x%08h, expected it saturated", data));
+          env.read(REG_STATUS, status);
+          if ((status & STATUS_CNT_SAT) == 0) sb.fail("CNT_SAT clear with a saturated counter");
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_CNT_SAT) == 0) sb.fail("saturation interrupt not set");
+          env.write_ok(REG_IRQ_STATUS, IRQ_CNT_SAT);
+          env.cycles(40);
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_CNT_SAT) != 0) sb.fail("saturation interrupt set again by a counter already saturated");
+
+          // a load to the top never raises the interrupt
+          env.write_ok(REG_PRBS_ERRORS, 32'hFFFF_FFFF);
+          env.cycles(10);
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_CNT_SAT) != 0) sb.fail("a load to 2^32-1 set the saturation interrupt");
+
+          // loads and clears against the increments of every word, with partial strobes
+          env.write_ok(REG_PE_MARGIN, rng.range(1, half / 4));
+          commit_running();
+          for (int i = 0; i < 40; i++) begin
+            int addr;
+            int list[] = '{REG_PE_ERRORS, REG_PE_BITS, REG_PRBS_ERRORS, REG_PRBS_BITS};
+            addr = list[rng.range(0, 3)];
+            case (rng.range(0, 5))
+              0: env.write(REG_CTRL, CTRL_CNT_CLEAR | (rng.chance(30) ? CTRL_FREEZE : 0));
+              1: env.write(addr, 32'hFFFF_FFFF - rng.range(0, 4 * prm.p), 4'(rng.range(1, 15)));
+              2: env.write(addr, rng.next(), 'hF);
+              default: monitor_reads(2);
+            endcase
+            env.bus.idle_max = rng.range(0, 3);
+            env.cycles(rng.range(0, 30));
+          end
+          env.write_ok(REG_CTRL, CTRL_CNT_CLEAR);
+          env.cycles(5);
+          env.read(REG_STATUS, status);
+          if ((status & STATUS_CNT_SAT) != 0) sb.fail("CNT_SAT still set count_after CNT_CLEAR");
+          env.words.stop();
+        end
+      join
+      env.drain();
+      monitor_reads(8);
+    endtask
+
+    // PRBS counters from a locked checker, near saturation.
+    task monitor_prbs_counters();
+      int unsigned data;
+      use_source("pam4");
+      train_setup(1'b1, train_value(0, 1, 64, 0));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_CNT_SAT);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(1200));
+        begin
+          wait_words(700);
+          env.read(REG_PRBS_BITS, data);
+          if (data == 0) sb.fail("PRBS_BITS is zero 700 words into a PRBS record");
+          env.write_ok(REG_PRBS_BITS, 32'hFFFF_FFFF - 5 * 2 * prm.p);
+          env.write_ok(REG_PRBS_ERRORS, 32'hFFFF_FFF0);
+          env.cycles(30);
+          env.read(REG_PRBS_BITS, data);
+          if (data != 32'hFFFF_FFFF) sb.fail($sformatf("PRBS_BITS 0x%08h, expected it saturated", data));
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_CNT_SAT) == 0) sb.fail("saturation interrupt not set by PRBS_BITS");
+          monitor_traffic();
+        end
+      join
+      env.drain();
+      monitor_reads(4);
+    endtask
+
+    // Histogram readback with threshold control off: the bins are empty, so the
+    // words test the address path, HOLD and HELD, and the refusals.
+    task monitor_hist_hold();
+      int unsigned data;
+      int index;
+      bit err;
+      use_source("pam4");
+      fork
+        play_words(words_or(1500));
+        begin
+          env.read(REG_HIST_CTRL, data);
+          if (data != 0) sb.fail($sformatf("HIST_CTRL 0x%08h after reset", data));
+          for (int round = 0; round < 6 && !traffic_done; round++) begin
+            env.write_ok(REG_HIST_CTRL, HIST_HOLD);
+            env.read(REG_HIST_CTRL, data);
+            if (data != (HIST_HOLD | HIST_HELD)) sb.fail($sformatf("HIST_CTRL 0x%08h with ATC off after HOLD", data));
+            env.read(REG_STATUS, data);
+            if ((data & STATUS_HIST_HELD) == 0) sb.fail("STATUS.HIST_HELD clear while held");
+            for (int i = 0; i < 24; i++) begin
+              index = rng.chance(30) ? rng.range(384, 391) : rng.range(0, HIST_WORDS - 1);
+              env.bus.transfer(1'b0, REG_HIST + 4 * index, 0, 0, data, err, rng.range(0, 1));
+            end
+            env.write(REG_HIST_CTRL, 0, 4'b1110);
+            env.read(REG_HIST_CTRL, data);
+            if ((data & HIST_HOLD) == 0) sb.fail("a write without byte 0 cleared HOLD");
+
+            // reads that straddle the release
+            env.write_ok(REG_HIST_CTRL, 0);
+            for (int i = 0; i < 6; i++) begin
+              env.bus.transfer(1'b0, rng.chance(50) ? REG_HIST + 4 * 384 : REG_HIST_CTRL, 0, 0, data, err, 0);
+            end
+            env.write_err(REG_HIST + 4 * rng.range(0, HIST_WORDS - 1), rng.next(), 'hF, err);
+            if (!err) sb.fail("write to a histogram word was accepted");
+            env.write_ok(REG_HIST_CTRL, HIST_HOLD | HIST_HELD);
+            env.register_reset(rng.range(1, 4));
+            env.read(REG_HIST_CTRL, data);
+            if (data != 0) sb.fail($sformatf("HIST_CTRL 0x%08h after presetn", data));
+            env.cycles(rng.range(0, 100));
+          end
+        end
+      join
+      env.drain();
+    endtask
+
+    // RECONFIGURATION UNDER TRAFFIC, MIXED
+    // Single-field changes in random order and timing, commits with the input
+    // stopped and while a flag is in flight, and reloads that alternate between
+    // coefficient sets far apart (unity, negated, halved), so that a block that
+    // mixed two sets would differ from the model in most of its bits. The top
+    // checker follows the epoch and the adaptation set of every block.
+    int mix_commits;
+    int mix_idle_commits;
+    int mix_in_flight;
+
+    task mix_coefficient_set(int kind);
+      int unity = 1 << (prm.coef_w - 2);
+      int centre;
+      int value;
+      centre = cursor;
+      for (int j = 0; j < prm.ntaps; j++) begin
+        case (kind)
+          0: value = (j == centre) ? unity : 0;
+          1: value = (j == centre) ? -unity : 0;
+          2: value = (j == centre) ? unity / 2 : 0;
+          default: value = (j == centre) ? unity - unity / 8 : ((j == centre + 1 && j < nact) ? unity / 4 : 0);
+        endcase
+        if (j >= nact) value = 0;
+        env.write_ok(REG_COEF_INIT + 4 * j, pair_value(value, 0));
+      end
+    endtask
+
+    task mix_one_change();
+      case (rng.range(0, 9))
+        0: env.write_ok(REG_MODE, mode_value(rng.chance(50), rng.range(0, 3), rng.chance(80), rng.chance(80),
+                                             rng.chance(80), 0));
+        1: begin
+          int unsigned mode;
+          env.read(REG_MODE, mode);
+          env.write_ok(REG_MODE, (mode & ~32'h30) | (rng.range(0, 3) << 4));
+        end
+        2: env.write_ok(REG_STEP, step_value(rng.range(4, 20), rng.range(4, 20), rng.range(4, 20),
+                                             rng.chance(20) ? rng.range(8, 31) : 0));
+        3: begin
+          nact = rng.range(5, prm.ntaps);
+          if (cursor > prm.max_cursor(nact)) cursor = prm.max_cursor(nact);
+          env.write_ok(REG_FFE, ffe_value(nact, cursor));
+        end
+        4: begin
+          cursor = rng.range(0, prm.max_cursor(nact));
+          env.write_ok(REG_FFE, ffe_value(nact, cursor));
+        end
+        5: env.write_ok(REG_SNR_CFG, snr_cfg_value(rng.chance(70), rng.range(0, 5)));
+        6: env.write_ok(REG_TAP_INIT, pair_value(rng.range(-200, 200), 0));
+        default: begin
+          int unsigned mode;
+          env.read(REG_MODE, mode);
+          env.write_ok(REG_MODE, mode ^ 32'h1);
+        end
+      endcase
+    endtask
+
+    task mix_commit(int unsigned bits);
+      int unsigned status;
+      env.wait_not_pending();
+      case (rng.range(0, 5))
+        // the input stops before GO and resumes after a while, so the commit waits for a word
+        0: begin
+          env.words.paused = 1'b1;
+          env.cycles(rng.range(0, 40));
+          env.write_ok(REG_COMMIT, COMMIT_GO | bits);
+          env.cycles(rng.range(1, 60));
+          env.read(REG_STATUS, status);
+          if ((status & STATUS_PENDING) == 0) sb.fail("commit taken with no input word");
+          mix_idle_commits++;
+          env.words.paused = 1'b0;
+          env.wait_not_pending();
+        end
+        // a second commit straight after the first, while its flag is in flight
+        1: begin
+          env.write_ok(REG_COMMIT, COMMIT_GO | bits);
+          env.wait_not_pending();
+          env.read(REG_STATUS, status);
+          if ((status & STATUS_IN_FLIGHT) != 0) begin
+            mix_one_change();
+            env.write_ok(REG_COMMIT, COMMIT_GO | (rng.chance(50) ? COMMIT_RELOAD_FFE : 0));
+            mix_in_flight++;
+            mix_commits++;
+          end
+          env.wait_not_pending();
+        end
+        default: begin
+          env.write_ok(REG_COMMIT, COMMIT_GO | bits);
+          env.wait_not_pending();
+        end
+      endcase
+      mix_commits++;
+    endtask
+
+    task reconfig_mix();
+      int unsigned values[$];
+      int set_kind = 0;
+      use_source("pam4");
+      if (record != "") env.words.source.use_record(record);
+      nact = prm.ntaps;
+      cursor = (prm.ntaps - 1) / 2;
+      fork
+        env.words.drive_words(-1);
+        begin
+          while (sb.words < words_or(2500)) begin
+            env.words.gap_percent = rng.chance(30) ? rng.range(30, 70) : rng.range(0, 15);
+            env.cycles(rng.range(0, 120));
+            env.wait_not_pending();
+            if (rng.chance(30)) begin
+              set_kind = (set_kind + rng.range(1, 3)) % 4;
+              mix_coefficient_set(set_kind);
+              if (rng.chance(50)) mix_one_change();
+              mix_commit(COMMIT_RELOAD_FFE | (rng.chance(50) ? COMMIT_RELOAD_LVL : 0));
+            end else begin
+              repeat (rng.range(1, 2)) mix_one_change();
+              mix_commit(rng.chance(15) ? COMMIT_RELOAD_LVL : 0);
+            end
+            if (rng.chance(15)) env.write_ok(REG_CTRL, rng.chance(50) ? CTRL_FREEZE : 0);
+            if (rng.chance(25)) checkpoint(values);
+            if (rng.chance(20)) monitor_reads(2);
+          end
+          env.write_ok(REG_CTRL, 0);
+          env.words.stop();
+        end
+      join
+      env.drain();
+      checkpoint(values);
+      $display("%s: %0d commits, %0d with the input stopped, %0d while a flag was in flight", name,
+               mix_commits, mix_idle_commits, mix_in_flight);
+      if (mix_idle_commits == 0 || mix_in_flight == 0) sb.fail("a commit case was never reached");
+    endtask
+
+    // RESETS WITH THE MONITORS RUNNING
+    // The same reset pulses as the reset tests, with the monitors enabled and
+    // monitor registers among the accesses, including the first one after each
+    // reset.
+    bit monitor_accesses;
+
+    task monitor_access(int idle);
+      int unsigned data;
+      bit err;
+      int counters[] = '{REG_PE_ERRORS, REG_PE_BITS, REG_PRBS_ERRORS, REG_PRBS_BITS};
+      case (rng.range(0, 9))
+        0: env.bus.transfer(1'b1, counters[rng.range(0, 3)], 32'hFFFF_FFFF - rng.range(0, 1000), 'hF, data,
+                            err, idle);
+        1: env.bus.transfer(1'b1, REG_CTRL, CTRL_CNT_CLEAR, 'hF, data, err, idle);
+        2: env.bus.transfer(1'b0, REG_SNR_DB + 4 * rng.range(0, 2), 0, 0, data, err, idle);
+        3: env.bus.transfer(1'b0, REG_HIST + 4 * rng.range(380, 395), 0, 0, data, err, idle);
+        4: env.bus.transfer(1'b1, REG_HIST_CTRL, rng.range(0, 1), 'hF, data, err, idle);
+        5: env.bus.transfer(1'b0, counters[rng.range(0, 3)], 0, 0, data, err, idle);
+        6: env.bus.transfer(1'b1, REG_SNR_CFG, snr_cfg_value(1, rng.range(0, 4)), 'hF, data, err, idle);
+        7: env.bus.transfer(1'b0, REG_STATUS, 0, 0, data, err, idle);
+        default: begin
+          monitor_accesses = 1'b0;
+          some_access(idle);
+          monitor_accesses = 1'b1;
+        end
+      endcase
+    endtask
+
+    task reset_monitor_test(bit datapath, bit registers);
+      int unsigned values[$];
+      int resets = 0;
+      use_source("pam4");
+      if (record != "") env.words.source.use_record(record);
+      monitor_accesses = 1'b1;
+      env.write_ok(REG_IRQ_ENABLE, IRQ_SNR | IRQ_CNT_SAT | IRQ_COMMIT);
+      env.write_ok(REG_SNR_CFG, snr_cfg_value(1, 2));
+      env.write_ok(REG_PE_MARGIN, 1 << (prm.y_w - 4));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        env.words.drive_words(-1);
+        begin
+          while (sb.words < words_or(2000)) begin
+            repeat (rng.range(1, 6)) begin
+              case (rng.range(0, 4))
+                0: checkpoint(values);
+                1: begin
+                  env.wait_not_pending();
+                  random_settings();
+                  if (rng.chance(50)) env.write_ok(REG_SNR_CFG, snr_cfg_value(1, rng.range(0, 4)));
+                  // sometimes the reset meets the commit pending or its flag in flight
+                  env.write_ok(REG_COMMIT, COMMIT_GO);
+                  if (rng.chance(50)) env.wait_not_pending();
+                end
+                default: monitor_access(-1);
+              endcase
+            end
+            reset_pulse(datapath, registers);
+            resets++;
+            env.wait_not_pending();
+            if (registers || datapath) begin
+              env.write_ok(REG_IRQ_ENABLE, IRQ_SNR | IRQ_CNT_SAT | IRQ_COMMIT);
+              env.write_ok(REG_SNR_CFG, snr_cfg_value(1, rng.range(0, 3)));
+              env.commit();
+            end
+          end
+          env.words.stop();
+        end
+      join
+      env.drain();
+      monitor_reads(6);
+      $display("%s: %0d resets under traffic, %0d words and %0d register accesses in the first cycle after one",
+               name, resets, sb.words_after_reset, sb.accesses_after_reset);
+      if (resets == 0) sb.fail("no reset was applied");
+      if (datapath && sb.words_after_reset < resets) sb.fail("a reset was not followed by a word at once");
+      if (sb.accesses_after_reset < resets) sb.fail("a reset was not followed by a register access at once");
+    endtask
+
+    task reset_monitors_datapath();
+      reset_monitor_test(1'b1, 1'b0);
+    endtask
+
+    task reset_monitors_register();
+      reset_monitor_test(1'b0, 1'b1);
+    endtask
+
+    task reset_monitors_both();
+      reset_monitor_test(1'b1, 1'b1);
     endtask
   endclass
 
