@@ -1308,8 +1308,8 @@ package tme_tb_tests_pkg;
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h078, 'h0FC, 'h17C, 'h21C, 'h27C, 'h308, 'h7F0, 'h088, 'h31C, 'h328,
-               'h802, 'hFFE};
+      list = '{'h01C, 'h03C, 'h078, 'h0FC, 'h17C, 'h21C, 'h27C, 'h308, 'h7F0, 'h7FC, 'h088, 'h31C,
+               'h328, 'h802, 'hFFE};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
         list.push_back(REG_COEF_RB + 4 * prm.ntaps);
@@ -1759,9 +1759,9 @@ package tme_tb_tests_pkg;
       env.write_err(REG_PRBS_POLY, 'h0000_0000, 'h1, err);
       if (!err) sb.fail("a PRBS_POLY of zero after the merge was accepted");
 
-      // counters and status are read-only, DD_NOW reads 0
-      illegal(REG_PRBS_ERRORS, 1);
-      illegal(REG_PRBS_BITS, 1);
+      // a write loads a counter, status is read-only, DD_NOW reads 0
+      env.write_ok(REG_PRBS_ERRORS, 1);
+      env.write_ok(REG_PRBS_BITS, 2);
       env.write_ok(REG_CTRL, CTRL_DD_NOW | CTRL_FREEZE);
       env.read(REG_CTRL, data);
       if (data != CTRL_FREEZE) sb.fail($sformatf("CTRL reads 0x%08h after DD_NOW with FREEZE", data));
