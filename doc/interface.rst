@@ -345,7 +345,7 @@ Labels
 ^^^^^^
 
 A word carries a label symbol ``a_k`` for each of its symbols when
-``ATC.LABEL`` is set and one of these holds, the first that applies:
+``ATC.NO_LABEL`` is clear and one of these holds, the first that applies:
 
 - The word uses the PRBS reference (see training below, from word n+2 after a
   lock until word w+1 after a loss), whether or not training is enabled or has
@@ -411,8 +411,8 @@ Windows
 
 A window takes the kind of its opening word, labelled or decision-directed.
 A valid word is eligible when ``ATC.EN`` is set, its freeze tag is clear,
-training does not hold it (the Hold rule below), it is labelled or ``ATC.DD``
-is set, and it is flagged, or no window has closed since ``rst_n`` or since
+training does not hold it (the Hold rule below), it is labelled or ``ATC.LABEL_ONLY``
+is clear, and it is flagged, or no window has closed since ``rst_n`` or since
 the last flagged word, or ``t_n >= t_j + 30`` for the last closing word j.
 Then:
 
@@ -547,24 +547,25 @@ Registers
      - range
      - reset
      - meaning
-   * - ``ATC.LABEL``
+   * - ``ATC.NO_LABEL``
      - 0x068 [24]
      - 0 or 1
-     - 1
-     - use labels where a word has them
-   * - ``ATC.DD``
+     - 0
+     - ignore labels, so every window is decision-directed
+   * - ``ATC.LABEL_ONLY``
      - 0x068 [25]
      - 0 or 1
-     - 1
-     - count words without labels (decision-directed windows)
+     - 0
+     - count labelled words only, so no window is decision-directed
    * - ``ATC_MARGIN.MARGIN``
      - 0x09C [15:0]
      - 0 to 65535
      - 0
      - error counts by which an edge must beat the current threshold
 
-Both are shadow fields and take effect at the flagged word like the rest of
-``ATC``.
+They are shadow fields and take effect at the flagged word like the rest of
+``ATC``. The reset values give both kinds of window, so software written for
+the older fields of ``ATC`` keeps working.
 
 Training
 ~~~~~~~~
@@ -935,7 +936,7 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - RW
      - [4:0] WIN, 12 to 20, reset 16. [10:8] BIN, 0 to 4, reset 2.
        [13:12] SMOOTH, reset 1. [23:16] STEP, 1 to 255, reset 8.
-       [24] LABEL, reset 1. [25] DD, reset 1
+       [24] NO_LABEL, reset 0. [25] LABEL_ONLY, reset 0
    * - 0x06C
      - ``TRAIN`` S
      - RW

@@ -194,10 +194,10 @@
 #define TME_EDC_ATC_STEP_MIN             1u
 
 /* THRESHOLD CONTROL SEARCH */
-#define TME_EDC_ATC_LABEL_MASK           0x01000000u
-#define TME_EDC_ATC_LABEL_SHIFT          24
-#define TME_EDC_ATC_DD_MASK              0x02000000u
-#define TME_EDC_ATC_DD_SHIFT             25
+#define TME_EDC_ATC_NO_LABEL_MASK        0x01000000u
+#define TME_EDC_ATC_NO_LABEL_SHIFT       24
+#define TME_EDC_ATC_LABEL_ONLY_MASK      0x02000000u
+#define TME_EDC_ATC_LABEL_ONLY_SHIFT     25
 #define TME_EDC_ATC_MARGIN_OFFSET        0x09Cu
 #define TME_EDC_ATC_MARGIN_MASK          0x0000FFFFu
 #define TME_EDC_ATC_MARGIN_SHIFT         0
