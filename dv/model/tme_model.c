@@ -500,7 +500,7 @@ static void decode_config(const uint32_t *img, struct config *cfg)
 
 /* ADDRESS MAP */
 enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER,
-            MONITOR, HIST_CTRL };
+            MONITOR };
 
 static enum kind classify(unsigned addr)
 {
@@ -552,8 +552,6 @@ static enum kind classify(unsigned addr)
     case TME_EDC_SNR_SIGNAL_OFFSET:
     case TME_EDC_SNR_ERROR_OFFSET:
         return MONITOR;
-    case TME_EDC_HIST_CTRL_OFFSET:
-        return HIST_CTRL;
     case TME_EDC_SNAP_OFFSET:
         return SNAP;
     case TME_EDC_TAP_RB_OFFSET:
@@ -569,8 +567,6 @@ static enum kind classify(unsigned addr)
         return SHADOW;
     if (addr >= TME_EDC_COEF_RB_OFFSET(0) && addr < TME_EDC_COEF_RB_OFFSET(m.ntaps))
         return READBACK;
-    if (addr >= TME_EDC_HIST_OFFSET(0) && addr < TME_EDC_HIST_OFFSET(TME_EDC_HIST_WORDS))
-        return MONITOR;
     return UNMAPPED;
 }
 
@@ -1737,12 +1733,6 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
             monitor_load(1u << index, value);
         }
         return 0;
-    case HIST_CTRL:
-        if (m.view.rst_low)
-            return 1;
-        mon.staged_hold = (int)FIELD((PLACE(mon.view.hold, TME_EDC_HIST_CTRL_HOLD) & ~mask) | (wdata & mask),
-            TME_EDC_HIST_CTRL_HOLD);
-        return 0;
     case CTRL:
     case IRQ_ENABLE:
         old = m.cur.reg[reg_index(addr)];
@@ -1813,7 +1803,7 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     *rdata = 0;
     if (kind == UNMAPPED)
         return 1;
-    if ((kind == SNAP || kind == READBACK || kind == COUNTER || kind == MONITOR || kind == HIST_CTRL) &&
+    if ((kind == SNAP || kind == READBACK || kind == COUNTER || kind == MONITOR) &&
         v->rst_low)
         return 1;
 
@@ -1840,7 +1830,7 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         *rdata = mon.view.counter[monitor_counter_index(addr)];
         return 0;
     case TME_EDC_SNR_DB_OFFSET:
-        *rdata = place_signed(mon.view.snr_db, TME_EDC_SNR_DB_VALUE_MASK, TME_EDC_SNR_DB_VALUE_SHIFT);
+        *rdata = (uint32_t)(int32_t)mon.view.snr_db;
         return 0;
     case TME_EDC_SNR_SIGNAL_OFFSET:
         *rdata = mon.view.snr_signal;
@@ -1848,9 +1838,7 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     case TME_EDC_SNR_ERROR_OFFSET:
         *rdata = mon.view.snr_error;
         return 0;
-    case TME_EDC_HIST_CTRL_OFFSET:
-        *rdata = PLACE(mon.view.hold, TME_EDC_HIST_CTRL_HOLD) | PLACE(mon.view.held, TME_EDC_HIST_CTRL_HELD);
-        return 0;
+
     case TME_EDC_SNAP_OFFSET:
         *rdata = PLACE(v->snap_done, TME_EDC_SNAP_DONE);
         return 0;
@@ -1871,10 +1859,6 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         return 0;
     default:
         break;
-    }
-    if (kind == MONITOR) {
-        *rdata = monitor_hist_word((int)((addr - TME_EDC_HIST_OFFSET(0)) / 4u));
-        return 0;
     }
     if (kind == READBACK) {
         int j = (int)((addr - TME_EDC_COEF_RB_OFFSET(0)) / 4u);
