@@ -1883,7 +1883,7 @@ package tme_tb_tests_pkg;
       int unsigned data;
       int db;
       int windows;
-      use_source("pam4");
+      env.words.source.use_pattern("pam4");
       fork
         env.words.drive_words(-1);
         begin
