@@ -1845,8 +1845,8 @@ package tme_tb_tests_pkg;
     endtask
 
     // Reads S, E and the SNR twice over and, when the window did not change in
-    // between, compares SNR_DB with 10 log10(S/E). The table form is within
-    // 0.07 dB of it and S >> 16 and E >> 16 lose at most 0.01 dB above 2^10.
+    // between, checks SNR_DB against 10 log10(S/E) over the range that S >> 16
+    // and E >> 16 allow. The table form is within 0.07 dB of the exact value.
     int snr_checked;
 
     task check_snr(output int db);
@@ -1855,7 +1855,8 @@ package tme_tb_tests_pkg;
       int unsigned value;
       int unsigned signal_after;
       int unsigned error_after;
-      real exact;
+      real low;
+      real high;
       env.read(REG_SNR_SIGNAL, signal);
       env.read(REG_SNR_ERROR, error);
       env.read(REG_SNR_DB, value);
@@ -1865,12 +1866,13 @@ package tme_tb_tests_pkg;
       if (value[31:16] != (value[15] ? 16'hFFFF : 16'h0000)) begin
         sb.fail($sformatf("SNR_DB 0x%08h is not sign-extended", value));
       end
-      if (signal != signal_after || error != error_after || signal < 1024 || error < 1024) return;
-      exact = 2560.0 * $log10(real'(signal) / real'(error));
+      if (signal != signal_after || error != error_after || signal == 0 || error == 0) return;
+      low = 2560.0 * $log10(real'(signal) / (real'(error) + 1.0)) - 18.0;
+      high = 2560.0 * $log10((real'(signal) + 1.0) / real'(error)) + 18.0;
       snr_checked++;
-      if (db - exact > 22.0 || exact - db > 22.0) begin
-        sb.fail($sformatf("SNR_DB %0d (%.2f dB) for S>>16 %0d and E>>16 %0d, 10 log10(S/E) is %.2f dB",
-                          db, db / 256.0, signal, error, exact / 256.0));
+      if (db < low || db > high) begin
+        sb.fail($sformatf("SNR_DB %0d (%.2f dB) for S>>16 %0d and E>>16 %0d, allowed %.2f to %.2f dB",
+                          db, db / 256.0, signal, error, low / 256.0, high / 256.0));
       end
     endtask
 
