@@ -1846,7 +1846,8 @@ package tme_tb_tests_pkg;
 
     // Reads S, E and the SNR twice over and, when the window did not change in
     // between, checks SNR_DB against 10 log10(S/E) over the range that S >> 16
-    // and E >> 16 allow. The table form is within 0.07 dB of the exact value.
+    // and E >> 16 allow. The table holds the middle of 32 intervals per octave,
+    // so lg is within 23 units and the SNR within 0.14 dB of the exact value.
     int snr_checked;
 
     task check_snr(output int db);
@@ -1867,8 +1868,8 @@ package tme_tb_tests_pkg;
         sb.fail($sformatf("SNR_DB 0x%08h is not sign-extended", value));
       end
       if (signal != signal_after || error != error_after || signal == 0 || error == 0) return;
-      low = 2560.0 * $log10(real'(signal) / (real'(error) + 1.0)) - 18.0;
-      high = 2560.0 * $log10((real'(signal) + 1.0) / real'(error)) + 18.0;
+      low = 2560.0 * $log10(real'(signal) / (real'(error) + 1.0)) - 36.0;
+      high = 2560.0 * $log10((real'(signal) + 1.0) / real'(error)) + 36.0;
       snr_checked++;
       if (db < low || db > high) begin
         sb.fail($sformatf("SNR_DB %0d (%.2f dB) for S>>16 %0d and E>>16 %0d, allowed %.2f to %.2f dB",
