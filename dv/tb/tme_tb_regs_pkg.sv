@@ -80,8 +80,8 @@ package tme_tb_regs_pkg;
   localparam int unsigned IRQ_CNT_SAT       = 32'h80;
   localparam int unsigned IRQ_ALL_MONITORS  = 32'hFF;
 
-  localparam int unsigned HIST_HOLD         = 32'h1;
-  localparam int unsigned HIST_HELD         = 32'h2;
+  localparam int unsigned HIST_CTRL_HOLD         = 32'h1;
+  localparam int unsigned HIST_CTRL_HELD         = 32'h2;
 
   localparam int unsigned IRQ_COMMIT        = 32'h1;
   localparam int unsigned IRQ_LOS_SET       = 32'h2;

@@ -2104,18 +2104,18 @@ package tme_tb_tests_pkg;
           env.read(REG_HIST_CTRL, data);
           if (data != 0) sb.fail($sformatf("HIST_CTRL 0x%08h after reset", data));
           for (int round = 0; round < 6 && !traffic_done; round++) begin
-            env.write_ok(REG_HIST_CTRL, HIST_HOLD);
+            env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
             env.read(REG_HIST_CTRL, data);
-            if (data != (HIST_HOLD | HIST_HELD)) sb.fail($sformatf("HIST_CTRL 0x%08h with ATC off after HOLD", data));
+            if (data != (HIST_CTRL_HOLD | HIST_CTRL_HELD)) sb.fail($sformatf("HIST_CTRL 0x%08h with ATC off after HOLD", data));
             env.read(REG_STATUS, data);
-            if ((data & STATUS_HIST_HELD) == 0) sb.fail("STATUS.HIST_HELD clear while held");
+            if ((data & STATUS_HIST_HELD) == 0) sb.fail("STATUS.HIST_CTRL_HELD clear while held");
             for (int i = 0; i < 24; i++) begin
               index = rng.chance(30) ? rng.range(384, 391) : rng.range(0, HIST_WORDS - 1);
               env.bus.transfer(1'b0, REG_HIST + 4 * index, 0, 0, data, err, rng.range(0, 1));
             end
             env.write(REG_HIST_CTRL, 0, 4'b1110);
             env.read(REG_HIST_CTRL, data);
-            if ((data & HIST_HOLD) == 0) sb.fail("a write without byte 0 cleared HOLD");
+            if ((data & HIST_CTRL_HOLD) == 0) sb.fail("a write without byte 0 cleared HOLD");
 
             // reads that straddle the release
             env.write_ok(REG_HIST_CTRL, 0);
@@ -2124,7 +2124,7 @@ package tme_tb_tests_pkg;
             end
             env.write_err(REG_HIST + 4 * rng.range(0, HIST_WORDS - 1), rng.next(), 'hF, err);
             if (!err) sb.fail("write to a histogram word was accepted");
-            env.write_ok(REG_HIST_CTRL, HIST_HOLD | HIST_HELD);
+            env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD | HIST_CTRL_HELD);
             env.register_reset(rng.range(1, 4));
             env.read(REG_HIST_CTRL, data);
             if (data != 0) sb.fail($sformatf("HIST_CTRL 0x%08h after presetn", data));
