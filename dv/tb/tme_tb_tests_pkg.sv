@@ -73,6 +73,7 @@ package tme_tb_tests_pkg;
         "monitor_counters": monitor_counters();
         "monitor_prbs_counters": monitor_prbs_counters();
         "monitor_hist_hold": monitor_hist_hold();
+        "monitor_hist_atc": monitor_hist_atc();
         "reconfig_mix": reconfig_mix();
         "reset_monitors_datapath": reset_monitors_datapath();
         "reset_monitors_register": reset_monitors_register();
@@ -2133,6 +2134,65 @@ package tme_tb_tests_pkg;
         end
       join
       env.drain();
+    endtask
+
+    // Histogram readback with threshold control running. Once HELD is seen, two
+    // full readouts with a commit between them must agree, since only rst_n
+    // changes held bins.
+    task read_histogram(ref int unsigned words[$]);
+      int unsigned data;
+      bit err;
+      words.delete();
+      for (int i = 0; i < 392; i++) begin
+        env.bus.transfer(1'b0, REG_HIST + 4 * i, 0, 0, data, err, 0);
+        words.push_back(data);
+      end
+    endtask
+
+    task monitor_hist_atc();
+      int unsigned first[$];
+      int unsigned second[$];
+      int unsigned data;
+      int holds = 0;
+      bit held;
+      use_source("spread");
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
+      env.write_ok(REG_ATC, atc_value(12, 2, 1, 8));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(6000));
+        begin
+          while (!traffic_done && holds < 2) begin
+            env.cycles(rng.range(50, 600));
+            env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
+            held = 1'b0;
+            for (int i = 0; i < 400 && !held; i++) begin
+              env.read(REG_HIST_CTRL, data);
+              held = (data & HIST_CTRL_HELD) != 0;
+            end
+            if (!held) begin
+              sb.fail("HELD did not rise within 400 reads of HOLD");
+              break;
+            end
+            env.read(REG_STATUS, data);
+            if ((data & STATUS_HIST_HELD) == 0) sb.fail("STATUS.HIST_HELD clear while HIST_CTRL.HELD is set");
+            read_histogram(first);
+            env.commit();
+            read_histogram(second);
+            foreach (first[i]) begin
+              if (first[i] != second[i]) begin
+                sb.fail($sformatf("histogram word %0d changed while held: 0x%08h then 0x%08h", i, first[i],
+                                  second[i]));
+                break;
+              end
+            end
+            env.write_ok(REG_HIST_CTRL, 0);
+            holds++;
+          end
+        end
+      join
+      env.drain();
+      if (holds < 2) sb.fail($sformatf("only %0d holds were read out", holds));
     endtask
 
     // RECONFIGURATION UNDER TRAFFIC, MIXED
