@@ -81,6 +81,37 @@ Tests
      - ``regs_reset``, ``regs_access``, ``regs_pending``
      - reset values, read and write, byte strobes, illegal values, unmapped
        addresses, shadow writes and GO while a commit is pending
+   * - monitors
+     - ``monitor_snr``, ``monitor_snr_record``, ``monitor_counters``,
+       ``monitor_counters_p8``, ``monitor_prbs_counters``,
+       ``monitor_hist_hold``, ``monitor_hist_atc``
+     - SNR windows (ideal levels give 32767, zero levels -32768, and SNR_DB
+       against 10 log10(S/E) from the design's own sums), pseudo-error and bit
+       counts between quiet points, loads near saturation, CNT_CLEAR, CNT_SAT
+       and interrupt bits 6 and 7, HOLD and HELD with threshold control off
+       and on, and two held readouts that must agree
+   * - mixed reconfiguration
+     - ``reconfig_mix``, ``reconfig_mix_pattern``, ``reconfig_mix_p16_sps2``,
+       ``reconfig_mix_random_init``
+     - single-field changes in random order and timing, commits with the
+       input stopped and while a flag is in flight, and reloads alternating
+       between far-apart coefficient sets (unity, negated, halved)
+   * - resets with monitors
+     - ``reset_monitors_datapath``, ``reset_monitors_register``,
+       ``reset_monitors_both``, ``reset_monitors_both_p8``,
+       ``reset_datapath_random_init``, ``reset_register_random_init``
+     - the reset pulses of the reset tests with the monitors enabled, monitor
+       registers among the accesses and in the first cycle after each reset
+
+The top-level checker follows the commit sequencer and the block phase from
+the ports alone (COMMIT and MODE writes, valid words, both resets). It checks
+every ``STATUS`` and ``COMMIT`` read of pending, in flight, ``rst_n`` low and
+the epoch, and in the DFE build it expects ``rx_valid`` exactly 20 cycles after
+the last word of every derived block. For each block it also derives the epoch
+and the word whose adaptation publish the block must use, and compares both
+with the reference model's block. Because the reloads in the mixed
+reconfiguration tests alternate between sets that decide most symbols
+differently, a block that mixed two sets would also differ in its bits.
 
 Every test runs with random valid gaps. The parameter matrix covers P = 8, 16,
 100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,
