@@ -1016,7 +1016,8 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
    * - 0x310
      - ``SNR_DB``
      - RO
-     - [15:0] signed SNR of the last window in ``2**-8`` dB, sign-extended
+     - [15:0] signed SNR of the last window in ``2**-8`` dB, bits [31:16]
+       read as zero
    * - 0x314
      - ``SNR_SIGNAL``
      - RO
