@@ -676,7 +676,8 @@ it is -32768. The table holds ``T[i] = round(1024*log2(1 + (2i+1)/64))``:
 end of cycle ``t_j + 27``, and interrupt bit 6 is set at the end of the same
 cycle. A transfer whose first access cycle is ``t_j + 28`` or later reads
 them. ``rst_n`` clears the results and ``STATUS.SNR_VALID``, and drops the
-window in progress.
+window in progress. A result whose cycle ``t_j + 27`` has ``rst_n`` low is
+dropped and does not set interrupt bit 6.
 
 Pseudo-errors. Symbol k of a valid word is a pseudo-error when
 ``t_i - M <= x_k < t_i + M`` for at least one active threshold (all three in
@@ -702,11 +703,13 @@ them:
 
 For a write that completes at ``t_w`` the load takes place at the end of cycle
 ``t_w + 1``, and an increment due at the end of that same cycle is dropped.
-Increments from the end of cycle ``t_w + 2`` on add to the loaded value.
+Increments from the end of cycle ``t_w + 2`` on add to the loaded value. When
+``rst_n`` is low in cycle ``t_w + 1`` the counters are cleared and the load is
+dropped. ``rst_n`` low in cycle ``t_w`` alone does not stop the load.
 
 Interrupt bit 7 is set at the end of cycle ``u + 1`` when an increment at the
-end of cycle ``u`` brings a counter from below ``2**32 - 1`` to ``2**32 - 1``. A
-load never sets it. ``STATUS.CNT_SAT`` is set while any of the four counters
+end of cycle ``u`` brings a counter from below ``2**32 - 1`` to ``2**32 - 1``
+and ``rst_n`` is high in cycle ``u + 1``. A load never sets it. ``STATUS.CNT_SAT`` is set while any of the four counters
 reads ``2**32 - 1``.
 
 Histogram readback. The 512 words from 0x800 to 0xFFC read the histogram of
