@@ -1830,7 +1830,7 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         *rdata = mon.view.counter[monitor_counter_index(addr)];
         return 0;
     case TME_EDC_SNR_DB_OFFSET:
-        *rdata = (uint32_t)(int32_t)mon.view.snr_db;
+        *rdata = place_signed(mon.view.snr_db, TME_EDC_SNR_DB_VALUE_MASK, TME_EDC_SNR_DB_VALUE_SHIFT);
         return 0;
     case TME_EDC_SNR_SIGNAL_OFFSET:
         *rdata = mon.view.snr_signal;

@@ -962,7 +962,7 @@ static void test_monitors(void)
             continue;
         }
         expected = (int)lround(256.0 * 10.0 * log10((double)signal / (double)error));
-        check(abs((int)(int16_t)value - expected) <= 36 && (value >> 16) == ((value & 0x8000u) ? 0xFFFFu : 0u),
+        check(abs((int)(int16_t)value - expected) <= 36 && (value >> 16) == 0,
               "monitor: SNR_DB within 0.14 dB of 10 log10(S/E)");
         if (abs((int)(int16_t)value - expected) > 36)
             printf("monitor: offset %d SNR_DB %d, exact %d\n", offsets[i], (int16_t)value, expected);

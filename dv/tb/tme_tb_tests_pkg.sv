@@ -1865,9 +1865,7 @@ package tme_tb_tests_pkg;
       env.read(REG_SNR_SIGNAL, signal_after);
       env.read(REG_SNR_ERROR, error_after);
       db = int'(signed'(value[15:0]));
-      if (value[31:16] != (value[15] ? 16'hFFFF : 16'h0000)) begin
-        sb.fail($sformatf("SNR_DB 0x%08h is not sign-extended", value));
-      end
+      if (value[31:16] != 0) sb.fail($sformatf("SNR_DB 0x%08h has bits above 15", value));
       if (signal != signal_after || error != error_after || signal == 0 || error == 0) return;
       low = 2560.0 * $log10(real'(signal) / (real'(error) + 1.0)) - 36.0;
       high = 2560.0 * $log10((real'(signal) + 1.0) / real'(error)) + 36.0;
@@ -1917,7 +1915,7 @@ package tme_tb_tests_pkg;
           wait_words(sb.words + 40);
           env.cycles(30);
           env.read(REG_SNR_DB, data);
-          if (data != 'hFFFF_8000) sb.fail($sformatf("SNR_DB 0x%08h with zero levels, expected -32768", data));
+          if (data != 'h0000_8000) sb.fail($sformatf("SNR_DB 0x%08h with zero levels, expected -32768", data));
 
           // a noisy source, adaptation on, windows of 1 to 64 words in both modulations
           env.write_ok(REG_LEVEL01, reset_field(REG_LEVEL01));
