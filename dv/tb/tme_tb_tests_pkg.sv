@@ -2063,12 +2063,15 @@ package tme_tb_tests_pkg;
       monitor_reads(8);
     endtask
 
-    // PRBS counters from a locked checker, near saturation.
+    // PRBS counters from a locked checker, near saturation. Training runs for
+    // its first 300 words after the lock, so SNR windows take the error
+    // against the reference symbols there and against the decisions after.
     task monitor_prbs_counters();
       int unsigned data;
       use_source("pam4");
-      train_setup(1'b1, train_value(0, 1, 64, 0));
-      env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_CNT_SAT);
+      train_setup(1'b1, train_value(1, 1, 64, 300));
+      env.write_ok(REG_SNR_CFG, snr_cfg_value(1, 3));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_CNT_SAT | IRQ_SNR);
       env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(words_or(1200));
