@@ -2091,6 +2091,8 @@ package tme_tb_tests_pkg;
       join
       env.drain();
       monitor_reads(4);
+      train_report();
+      if (train_locks == 0 || train_words_done == 0) sb.fail("the checker never locked, so no word was trained");
     endtask
 
     // Histogram readback with threshold control off: the bins are empty, so the
