@@ -1883,6 +1883,7 @@ package tme_tb_tests_pkg;
 
     task monitor_snr();
       int unsigned data;
+      int unsigned values[$];
       int db;
       int windows;
       env.words.source.use_pattern("pam4");
@@ -1955,6 +1956,7 @@ package tme_tb_tests_pkg;
         end
       join
       env.drain();
+      checkpoint(values);
       monitor_reads(6);
       $display("%s: SNR_DB compared with 10 log10(S/E) %0d times", name, snr_checked);
       if (snr_checked < 5) sb.fail($sformatf("only %0d SNR windows could be compared", snr_checked));
@@ -1969,6 +1971,7 @@ package tme_tb_tests_pkg;
 
     task monitor_counters();
       int unsigned data;
+      int unsigned values[$];
       int unsigned count_before;
       int unsigned count_after;
       int unsigned status;
@@ -2060,6 +2063,7 @@ package tme_tb_tests_pkg;
         end
       join
       env.drain();
+      checkpoint(values);
       monitor_reads(8);
     endtask
 
@@ -2068,6 +2072,7 @@ package tme_tb_tests_pkg;
     // against the reference symbols there and against the decisions after.
     task monitor_prbs_counters();
       int unsigned data;
+      int unsigned values[$];
       use_source("pam4");
       train_setup(1'b1, train_value(1, 1, 64, 300));
       env.write_ok(REG_SNR_CFG, snr_cfg_value(1, 3));
@@ -2090,6 +2095,7 @@ package tme_tb_tests_pkg;
         end
       join
       env.drain();
+      checkpoint(values);
       monitor_reads(4);
       train_report();
       if (train_locks == 0 || train_words_done == 0) sb.fail("the checker never locked, so no word was trained");
