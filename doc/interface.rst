@@ -436,14 +436,23 @@ cycles that follow:
 - Margin. ``E(32)`` is reduced by ``ATC_MARGIN.MARGIN`` before the compare.
 - Allowed edges. Edge e is allowed when ``L_lo(i) < p_e < L_hi(i)``, with the
   levels and thresholds that the closing word j was binned with.
-- Pick the allowed edge with the lowest value. Ties go to the edge nearest 32,
-  and of two equally near, to the lower e.
+- Of the allowed edges with the lowest value, let ``e_a`` be the lowest and
+  ``e_b`` the highest. The result e is ``(e_a + e_b)/2`` when the sum is even.
+  When it is odd, e is whichever of ``(e_a + e_b - 1)/2`` and
+  ``(e_a + e_b + 1)/2`` is nearer 32.
 - Move ``m = (e - 32)*w``, clamped to ``±ATC.STEP``, and saturate
   ``t_i + m`` to ``Y_W`` bits. The threshold keeps its value (``m = 0``) when
   no edge is allowed or when the threshold's occupied flag is clear.
 
-So a flat or empty labelled window keeps every threshold, and the search only
-moves a threshold toward an edge strictly between its two level targets. In
+We take the middle of the lowest values rather than the edge nearest the
+current threshold because a short window leaves only a few errors near the
+optimum, so the estimate is flat over several bins there. Taking the edge
+nearest the current threshold would then stop the threshold wherever it first
+enters that flat stretch. Note that the middle is that of the first and the
+last lowest edge, even if higher values lie between them. An empty window
+keeps the threshold, and a flat estimate moves it toward the middle of its
+allowed edges. The search only moves a threshold toward an edge strictly
+between its two level targets. In
 PAM4 the three moved thresholds are kept only if each neighbour pair stays at
 least ``w`` apart. Otherwise all three keep their old values. ``ATC.SMOOTH``
 has no effect on the search.
