@@ -373,9 +373,9 @@ the word's errors, all in the cycle ``t_n + 17``:
 
 - Labelled word. ``off = x_k - t_i``. The symbol goes to ``above`` when
   ``a_k > i`` and to ``below`` otherwise.
-- Decision-directed word with ``d_k = lo(i)``. ``off = (2*L_lo(i) - t_i) -
+- Decision-directed word with ``d_k = lo(i)``. ``off = (2*C_lo(i) - t_i) -
   x_k``, and the symbol goes to ``below``.
-- Decision-directed word with ``d_k = hi(i)``. ``off = (2*L_hi(i) - t_i) -
+- Decision-directed word with ``d_k = hi(i)``. ``off = (2*C_hi(i) - t_i) -
   x_k``, and the symbol goes to ``above``.
 - Decision-directed word with any other decision. The symbol is not binned
   for threshold i.
@@ -384,15 +384,28 @@ The bin is ``b = (off >>> ATC.BIN) + 32`` and the symbol is counted only when
 b lies in 0 to 63. Bin counters are 21 bits and saturate. The symbols of a
 counted word are in the bins from cycle ``t_n + 21``.
 
+The level centres are ``C_l = sat_Y_W(L_l - D_l)``, where ``D_l`` is the mean
+error of level l measured over the last closed window. ``D_l`` is zero after
+``rst_n``. Each window sums, over the symbols of its counted words, ``S_l`` =
+the sum of ``e_k`` over the symbols whose symbol as sent to adaptation (the
+decision, or the training reference) is l, ``e_k`` being the error sent to
+adaptation. When a window closes with word j, every ``D_l`` becomes
+``sat_Y_W(S_l >>> (ATC.WIN - 2))`` in PAM4 and ``sat_Y_W(S_l >>> (ATC.WIN -
+1))`` in NRZ, with the settings of word j, whether or not its search is later
+dropped. Words that reach the slicer from cycle ``t_j + 22`` on use the new
+values. The shift takes a quarter of the window's symbols (a half in NRZ) to
+belong to each level, as with scrambled or PRBS traffic, because a divider by
+the true count is not wanted.
+
 Apart from the arrays, each threshold has an occupied flag per window. It is
 set by any symbol of a counted word, whatever its label or decision, with
 ``((x_k - t_i) >>> ATC.BIN) + 32`` in 0 to 63.
 
 For a decision-directed word, the two arrays hold each adjacent level's spread
-reflected about its level target. ``below`` holds the symbols decided as the
-lower level that lie below ``L_lo``, placed at their mirror image
-``2*L_lo - x`` above it, and ``above`` holds the upper level's symbols above
-``L_hi`` at their mirror image below it. So each array estimates that level's
+reflected about its centre. ``below`` holds the symbols decided as the lower
+level that lie below ``C_lo``, placed at their mirror image ``2*C_lo - x``
+above it, and ``above`` holds the upper level's symbols above ``C_hi`` at
+their mirror image below it. So each array estimates that level's
 tail on the threshold side from its other side, where the neighbouring level
 and the decision errors do not reach. The search below then finds the edge
 where the two reflected tails cross, which is where the two level densities
@@ -401,10 +414,12 @@ densities is flat instead, which is nearer the wider level when the noise is
 signal-dependent. We chose the reflection because it needs only a different
 bin centre per symbol, no divider and no table, and it uses the search of the
 labelled windows unchanged. It assumes that each level's own spread is
-symmetric about its level target. ``L_0`` and ``L_3`` do not adapt, so an
-error of the gain reference shifts the estimate of ``t_0`` and ``t_2`` by
-twice the error, and the skew of square-law beat noise biases it slightly
-toward the wider level.
+symmetric about its mean. We reflect about the measured mean and not about the
+level target, because ``L_0`` and ``L_3`` do not adapt and the minimum-MSE
+gain leaves the outer levels some y units inside them. A centre off by d moves
+the estimate by about 2d. The mean lags by one window, and the skew of
+square-law beat noise still biases the estimate slightly toward the wider
+level.
 
 Windows
 ^^^^^^^
