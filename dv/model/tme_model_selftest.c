@@ -938,6 +938,8 @@ static void test_search_registers(void)
     rst_n = 0;
     check(read_reg(0x308, &value) == 1 && value == 0, "search regs: SEARCH_STATUS refused during rst_n");
     rst_n = 1;
+}
+
 /* MONITORS */
 /* Adaptation and DC removal off and the tap at zero, so the slicer input of
    symbol m is 4 times the code sent DSYM symbols earlier. */
