@@ -1358,9 +1358,9 @@ package tme_tb_tests_pkg;
         REG_TRAIN: return train_value(rng.range(0, 1), rng.range(0, 1), rng.range(8, 255), rng.range(0, 65535));
         REG_PRBS_POLY: return rng.range(1, 'h7FFF_FFFF);
         REG_RELOCK: return relock_value(rng.range(1, 65535), rng.range(0, 65535));
-        REG_SEARCH: return search_value(rng.range(0, 1), rng.range(1, 8), rng.range(hold_min(255, prm.p), 65535));
         REG_SNR_CFG: return snr_cfg_value(rng.range(0, 1), rng.range(0, 16));
         REG_PE_MARGIN: return rng.range(0, half - 1);
+        REG_SEARCH: return search_value(rng.range(0, 1), rng.range(1, 8), rng.range(hold_min(255, prm.p), 65535));
         default: begin
           if (addr >= REG_SP && addr < REG_SP + 16 * SEARCH_ENTRIES) begin
             int coef_half = 1 << (prm.coef_w - 1);
@@ -2151,257 +2151,6 @@ package tme_tb_tests_pkg;
       search_setup(1'b1, 4, 40, 64);
       for (int q = 0; q < 3; q++) write_simple_point(q, 1'b0, 10 * q);
       write_simple_point(3, 1'b1);
-
-    // MONITORS
-    // Every read below is also compared with the model by the scoreboard. The
-    // checks written here come from the design's own reads.
-    task monitor_reads(int count);
-      int unsigned data;
-      int list[] = '{REG_SNR_DB, REG_SNR_SIGNAL, REG_SNR_ERROR, REG_PE_ERRORS, REG_PE_BITS,
-                     REG_PRBS_ERRORS, REG_PRBS_BITS, REG_STATUS, REG_IRQ_STATUS, REG_HIST_CTRL,
-                     REG_HIST + 4 * 384, REG_CTRL};
-      repeat (count) begin
-        env.read(list[rng.range(0, list.size() - 1)], data);
-        env.cycles(rng.range(0, 12));
-      end
-    endtask
-
-    task monitor_traffic();
-      while (!traffic_done) monitor_reads(1);
-    endtask
-
-    // Reads S, E and the SNR twice over and, when the window did not change in
-    // between, checks SNR_DB against 10 log10(S/E) over the range that S >> 16
-    // and E >> 16 allow. The table holds the middle of 32 intervals per octave,
-    // so lg is within 23 units and the SNR within 0.14 dB of the exact value.
-    int snr_checked;
-
-    task check_snr(output int db);
-      int unsigned signal;
-      int unsigned error;
-      int unsigned value;
-      int unsigned signal_after;
-      int unsigned error_after;
-      real low;
-      real high;
-      env.read(REG_SNR_SIGNAL, signal);
-      env.read(REG_SNR_ERROR, error);
-      env.read(REG_SNR_DB, value);
-      env.read(REG_SNR_SIGNAL, signal_after);
-      env.read(REG_SNR_ERROR, error_after);
-      db = int'(signed'(value[15:0]));
-      if (value[31:16] != 0) sb.fail($sformatf("SNR_DB 0x%08h has bits above 15", value));
-      if (signal != signal_after || error != error_after || signal == 0 || error == 0) return;
-      low = 2560.0 * $log10(real'(signal) / (real'(error) + 1.0)) - 36.0;
-      high = 2560.0 * $log10((real'(signal) + 1.0) / real'(error)) + 36.0;
-      snr_checked++;
-      if (db < low || db > high) begin
-        sb.fail($sformatf("SNR_DB %0d (%.2f dB) for S>>16 %0d and E>>16 %0d, allowed %.2f to %.2f dB",
-                          db, db / 256.0, signal, error, low / 256.0, high / 256.0));
-      end
-    endtask
-
-    // Commits with the traffic running and waits for the flag.
-    task commit_running(int unsigned bits = 0);
-      env.commit(bits);
-    endtask
-
-    task monitor_snr();
-      int unsigned data;
-      int unsigned values[$];
-      int db;
-      int windows;
-      env.words.source.use_pattern("pam4");
-      fork
-        env.words.drive_words(-1);
-        begin
-          env.read(REG_STATUS, data);
-          if ((data & STATUS_SNR_VALID) != 0) sb.fail("SNR_VALID is set before any window");
-          env.write_ok(REG_IRQ_ENABLE, IRQ_SNR);
-
-          // clean levels with DC removal and adaptation off give E = 0
-          env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 0, 0, 0, 0));
-          env.write_ok(REG_DC, dc_value(0, 12));
-          env.write_ok(REG_SNR_CFG, snr_cfg_value(1, 3));
-          commit_running(COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL);
-          wait_words(sb.words + 40);
-          env.cycles(30);
-          env.read(REG_SNR_DB, data);
-          if (data != 32767) sb.fail($sformatf("SNR_DB 0x%08h with ideal levels, expected 32767", data));
-          env.read(REG_STATUS, data);
-          if ((data & STATUS_SNR_VALID) == 0) sb.fail("SNR_VALID is clear after a window closed");
-          env.read(REG_IRQ_STATUS, data);
-          if ((data & IRQ_SNR) == 0) sb.fail("SNR interrupt not set after a window");
-          env.write_ok(REG_IRQ_STATUS, IRQ_SNR);
-
-          // level registers at zero give S = 0
-          env.write_ok(REG_LEVEL01, pair_value(0, 0));
-          env.write_ok(REG_LEVEL23, pair_value(0, 0));
-          commit_running(COMMIT_RELOAD_LVL);
-          wait_words(sb.words + 40);
-          env.cycles(30);
-          env.read(REG_SNR_DB, data);
-          if (data != 'h0000_8000) sb.fail($sformatf("SNR_DB 0x%08h with zero levels, expected -32768", data));
-
-          // a noisy source, adaptation on, windows of 1 to 64 words in both modulations
-          env.write_ok(REG_LEVEL01, reset_field(REG_LEVEL01));
-          env.write_ok(REG_LEVEL23, reset_field(REG_LEVEL23));
-          env.write_ok(REG_DC, reset_field(REG_DC));
-          env.write_ok(REG_MODE, reset_field(REG_MODE));
-          if (record != "") env.words.source.use_record(record);
-          else env.words.source.use_pattern("spread");
-          commit_running(COMMIT_RELOAD_LVL | COMMIT_RELOAD_FFE);
-          windows = 0;
-          while (sb.words < words_or(3000)) begin
-            int choice;
-            choice = rng.range(0, 9);
-            env.wait_not_pending();
-            if (choice < 4) begin
-              env.write_ok(REG_SNR_CFG, snr_cfg_value(rng.chance(85), rng.range(0, 6)));
-              commit_running();
-            end else if (choice < 5) begin
-              env.write_ok(REG_MODE, mode_value(rng.chance(60), rng.range(0, 3), 1, 1, 1, 0));
-              commit_running(COMMIT_RELOAD_LVL);
-            end else if (choice < 6) begin
-              // every window interrupt cleared as it comes
-              repeat (rng.range(2, 6)) begin
-                env.read(REG_IRQ_STATUS, data);
-                if ((data & IRQ_SNR) != 0) env.write_ok(REG_IRQ_STATUS, IRQ_SNR);
-              end
-            end else if (choice < 7) begin
-              env.write_ok(REG_CTRL, rng.chance(50) ? CTRL_FREEZE : 0);
-            end else begin
-              check_snr(db);
-              windows++;
-            end
-            env.cycles(rng.range(0, 80));
-          end
-          env.write_ok(REG_CTRL, 0);
-          env.words.stop();
-        end
-      join
-      env.drain();
-      checkpoint(values);
-      monitor_reads(6);
-      $display("%s: SNR_DB compared with 10 log10(S/E) %0d times", name, snr_checked);
-      if (snr_checked < 5) sb.fail($sformatf("only %0d SNR windows could be compared", snr_checked));
-    endtask
-
-    // Counter words between two quiet points, against what the traffic added.
-    task quiet_read(int addr, output int unsigned value);
-      env.words.paused = 1'b1;
-      env.cycles(30);
-      env.read(addr, value);
-    endtask
-
-    task monitor_counters();
-      int unsigned data;
-      int unsigned values[$];
-      int unsigned count_before;
-      int unsigned count_after;
-      int unsigned status;
-      longint words_before;
-      int half = 1 << (prm.y_w - 1);
-      bit pam4 = 1'b1;
-      use_source("pam4");
-      fork
-        env.words.drive_words(-1);
-        begin
-          env.write_ok(REG_IRQ_ENABLE, IRQ_CNT_SAT);
-          env.cycles(100);
-
-          // PE_BITS counts 2P per PAM4 word and P per NRZ word
-          repeat (2) begin
-            quiet_read(REG_PE_BITS, count_before);
-            words_before = sb.words;
-            env.words.paused = 1'b0;
-            env.cycles(rng.range(50, 200));
-            quiet_read(REG_PE_BITS, count_after);
-            if (count_after - count_before != (pam4 ? 2 : 1) * prm.p * (sb.words - words_before)) begin
-              sb.fail($sformatf("PE_BITS rose by %0d over %0d %s words", count_after - count_before,
-                                sb.words - words_before, pam4 ? "PAM4" : "NRZ"));
-            end
-            env.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
-            env.words.paused = 1'b0;
-            commit_running();
-            pam4 = 1'b0;
-          end
-          env.write_ok(REG_MODE, reset_field(REG_MODE));
-          commit_running();
-
-          // margin zero counts nothing
-          if (record != "") env.words.source.use_record(record);
-          else env.words.source.use_pattern("random");
-          env.write_ok(REG_PE_MARGIN, 0);
-          commit_running();
-          quiet_read(REG_PE_ERRORS, count_before);
-          env.words.paused = 1'b0;
-          env.cycles(200);
-          quiet_read(REG_PE_ERRORS, count_after);
-          if (count_after != count_before) sb.fail($sformatf("PE_ERRORS rose by %0d with a zero margin", count_after - count_before));
-          env.words.paused = 1'b0;
-
-          // a wide margin makes every symbol a pseudo-error, so the counter saturates in one word
-          env.write_ok(REG_PE_MARGIN, half - 1);
-          commit_running();
-          env.write_ok(REG_IRQ_STATUS, IRQ_ALL_MONITORS);
-          env.write_ok(REG_PE_ERRORS, 32'hFFFF_FFFF - prm.p - 3);
-          env.cycles(40);
-          env.read(REG_PE_ERRORS, data);
-          if (data != 32'hFFFF_FFFF) sb.fail($sformatf("PE_ERRORS 0x%08h, expected it saturated", data));
-          env.read(REG_STATUS, status);
-          if ((status & STATUS_CNT_SAT) == 0) sb.fail("CNT_SAT clear with a saturated counter");
-          env.read(REG_IRQ_STATUS, data);
-          if ((data & IRQ_CNT_SAT) == 0) sb.fail("saturation interrupt not set");
-          env.write_ok(REG_IRQ_STATUS, IRQ_CNT_SAT);
-          env.cycles(40);
-          env.read(REG_IRQ_STATUS, data);
-          if ((data & IRQ_CNT_SAT) != 0) sb.fail("saturation interrupt set again by a counter already saturated");
-
-          // a load to the top never raises the interrupt
-          env.write_ok(REG_PRBS_ERRORS, 32'hFFFF_FFFF);
-          env.cycles(10);
-          env.read(REG_IRQ_STATUS, data);
-          if ((data & IRQ_CNT_SAT) != 0) sb.fail("a load to 2^32-1 set the saturation interrupt");
-
-          // loads and clears against the increments of every word, with partial strobes
-          env.write_ok(REG_PE_MARGIN, rng.range(1, half / 4));
-          commit_running();
-          for (int i = 0; i < 40; i++) begin
-            int addr;
-            int list[] = '{REG_PE_ERRORS, REG_PE_BITS, REG_PRBS_ERRORS, REG_PRBS_BITS};
-            addr = list[rng.range(0, 3)];
-            case (rng.range(0, 5))
-              0: env.write(REG_CTRL, CTRL_CNT_CLEAR | (rng.chance(30) ? CTRL_FREEZE : 0));
-              1: env.write(addr, 32'hFFFF_FFFF - rng.range(0, 4 * prm.p), 4'(rng.range(1, 15)));
-              2: env.write(addr, rng.next(), 'hF);
-              default: monitor_reads(2);
-            endcase
-            env.bus.idle_max = rng.range(0, 3);
-            env.cycles(rng.range(0, 30));
-          end
-          env.write_ok(REG_CTRL, CTRL_CNT_CLEAR);
-          env.cycles(5);
-          env.read(REG_STATUS, status);
-          if ((status & STATUS_CNT_SAT) != 0) sb.fail("CNT_SAT still set count_after CNT_CLEAR");
-          env.words.stop();
-        end
-      join
-      env.drain();
-      checkpoint(values);
-      monitor_reads(8);
-    endtask
-
-    // PRBS counters from a locked checker, near saturation. Training runs for
-    // its first 300 words after the lock, so SNR windows take the error
-    // against the reference symbols there and against the decisions after.
-    task monitor_prbs_counters();
-      int unsigned data;
-      int unsigned values[$];
-      use_source("pam4");
-      train_setup(1'b1, train_value(1, 1, 64, 300));
-      env.write_ok(REG_SNR_CFG, snr_cfg_value(1, 3));
-      env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_CNT_SAT | IRQ_SNR);
       env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(words_or(1200));
@@ -2471,64 +2220,6 @@ package tme_tb_tests_pkg;
                                                                             values[5 + j]));
               end
             end
-          wait_words(700);
-          env.read(REG_PRBS_BITS, data);
-          if (data == 0) sb.fail("PRBS_BITS is zero 700 words into a PRBS record");
-          env.write_ok(REG_PRBS_BITS, 32'hFFFF_FFFF - 5 * 2 * prm.p);
-          env.write_ok(REG_PRBS_ERRORS, 32'hFFFF_FFF0);
-          env.cycles(30);
-          env.read(REG_PRBS_BITS, data);
-          if (data != 32'hFFFF_FFFF) sb.fail($sformatf("PRBS_BITS 0x%08h, expected it saturated", data));
-          env.read(REG_IRQ_STATUS, data);
-          if ((data & IRQ_CNT_SAT) == 0) sb.fail("saturation interrupt not set by PRBS_BITS");
-          monitor_traffic();
-        end
-      join
-      env.drain();
-      checkpoint(values);
-      monitor_reads(4);
-      train_report();
-      if (train_locks == 0 || train_words_done == 0) sb.fail("the checker never locked, so no word was trained");
-    endtask
-
-    // Histogram readback with threshold control off: the bins are empty, so the
-    // words test the address path, HOLD and HELD, and the refusals.
-    task monitor_hist_hold();
-      int unsigned data;
-      int index;
-      bit err;
-      use_source("pam4");
-      fork
-        play_words(words_or(1500));
-        begin
-          env.read(REG_HIST_CTRL, data);
-          if (data != 0) sb.fail($sformatf("HIST_CTRL 0x%08h after reset", data));
-          for (int round = 0; round < 6 && !traffic_done; round++) begin
-            env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
-            env.read(REG_HIST_CTRL, data);
-            if (data != (HIST_CTRL_HOLD | HIST_CTRL_HELD)) sb.fail($sformatf("HIST_CTRL 0x%08h with ATC off after HOLD", data));
-            env.read(REG_STATUS, data);
-            if ((data & STATUS_HIST_HELD) == 0) sb.fail("STATUS.HIST_CTRL_HELD clear while held");
-            for (int i = 0; i < 24; i++) begin
-              index = rng.chance(30) ? rng.range(384, 391) : rng.range(0, HIST_WORDS - 1);
-              env.bus.transfer(1'b0, REG_HIST + 4 * index, 0, 0, data, err, rng.range(0, 1));
-            end
-            env.write(REG_HIST_CTRL, 0, 4'b1110);
-            env.read(REG_HIST_CTRL, data);
-            if ((data & HIST_CTRL_HOLD) == 0) sb.fail("a write without byte 0 cleared HOLD");
-
-            // reads that straddle the release
-            env.write_ok(REG_HIST_CTRL, 0);
-            for (int i = 0; i < 6; i++) begin
-              env.bus.transfer(1'b0, rng.chance(50) ? REG_HIST + 4 * 384 : REG_HIST_CTRL, 0, 0, data, err, 0);
-            end
-            env.write_err(REG_HIST + 4 * rng.range(0, HIST_WORDS - 1), rng.next(), 'hF, err);
-            if (!err) sb.fail("write to a histogram word was accepted");
-            env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD | HIST_CTRL_HELD);
-            env.register_reset(rng.range(1, 4));
-            env.read(REG_HIST_CTRL, data);
-            if (data != 0) sb.fail($sformatf("HIST_CTRL 0x%08h after presetn", data));
-            env.cycles(rng.range(0, 100));
           end
         end
       join
@@ -2939,6 +2630,323 @@ package tme_tb_tests_pkg;
       env.adc.rst_n = 1'b1;
       env.register_reset(3);
       read_all_documented();
+    endtask
+    // MONITORS
+    // Every read below is also compared with the model by the scoreboard. The
+    // checks written here come from the design's own reads.
+    task monitor_reads(int count);
+      int unsigned data;
+      int list[] = '{REG_SNR_DB, REG_SNR_SIGNAL, REG_SNR_ERROR, REG_PE_ERRORS, REG_PE_BITS,
+                     REG_PRBS_ERRORS, REG_PRBS_BITS, REG_STATUS, REG_IRQ_STATUS, REG_HIST_CTRL,
+                     REG_HIST + 4 * 384, REG_CTRL};
+      repeat (count) begin
+        env.read(list[rng.range(0, list.size() - 1)], data);
+        env.cycles(rng.range(0, 12));
+      end
+    endtask
+
+    task monitor_traffic();
+      while (!traffic_done) monitor_reads(1);
+    endtask
+
+    // Reads S, E and the SNR twice over and, when the window did not change in
+    // between, checks SNR_DB against 10 log10(S/E) over the range that S >> 16
+    // and E >> 16 allow. The table holds the middle of 32 intervals per octave,
+    // so lg is within 23 units and the SNR within 0.14 dB of the exact value.
+    int snr_checked;
+
+    task check_snr(output int db);
+      int unsigned signal;
+      int unsigned error;
+      int unsigned value;
+      int unsigned signal_after;
+      int unsigned error_after;
+      real low;
+      real high;
+      env.read(REG_SNR_SIGNAL, signal);
+      env.read(REG_SNR_ERROR, error);
+      env.read(REG_SNR_DB, value);
+      env.read(REG_SNR_SIGNAL, signal_after);
+      env.read(REG_SNR_ERROR, error_after);
+      db = int'(signed'(value[15:0]));
+      if (value[31:16] != 0) sb.fail($sformatf("SNR_DB 0x%08h has bits above 15", value));
+      if (signal != signal_after || error != error_after || signal == 0 || error == 0) return;
+      low = 2560.0 * $log10(real'(signal) / (real'(error) + 1.0)) - 36.0;
+      high = 2560.0 * $log10((real'(signal) + 1.0) / real'(error)) + 36.0;
+      snr_checked++;
+      if (db < low || db > high) begin
+        sb.fail($sformatf("SNR_DB %0d (%.2f dB) for S>>16 %0d and E>>16 %0d, allowed %.2f to %.2f dB",
+                          db, db / 256.0, signal, error, low / 256.0, high / 256.0));
+      end
+    endtask
+
+    // Commits with the traffic running and waits for the flag.
+    task commit_running(int unsigned bits = 0);
+      env.commit(bits);
+    endtask
+
+    task monitor_snr();
+      int unsigned data;
+      int unsigned values[$];
+      int db;
+      int windows;
+      env.words.source.use_pattern("pam4");
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.read(REG_STATUS, data);
+          if ((data & STATUS_SNR_VALID) != 0) sb.fail("SNR_VALID is set before any window");
+          env.write_ok(REG_IRQ_ENABLE, IRQ_SNR);
+
+          // clean levels with DC removal and adaptation off give E = 0
+          env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 0, 0, 0, 0));
+          env.write_ok(REG_DC, dc_value(0, 12));
+          env.write_ok(REG_SNR_CFG, snr_cfg_value(1, 3));
+          commit_running(COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL);
+          wait_words(sb.words + 40);
+          env.cycles(30);
+          env.read(REG_SNR_DB, data);
+          if (data != 32767) sb.fail($sformatf("SNR_DB 0x%08h with ideal levels, expected 32767", data));
+          env.read(REG_STATUS, data);
+          if ((data & STATUS_SNR_VALID) == 0) sb.fail("SNR_VALID is clear after a window closed");
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_SNR) == 0) sb.fail("SNR interrupt not set after a window");
+          env.write_ok(REG_IRQ_STATUS, IRQ_SNR);
+
+          // level registers at zero give S = 0
+          env.write_ok(REG_LEVEL01, pair_value(0, 0));
+          env.write_ok(REG_LEVEL23, pair_value(0, 0));
+          commit_running(COMMIT_RELOAD_LVL);
+          wait_words(sb.words + 40);
+          env.cycles(30);
+          env.read(REG_SNR_DB, data);
+          if (data != 'h0000_8000) sb.fail($sformatf("SNR_DB 0x%08h with zero levels, expected -32768", data));
+
+          // a noisy source, adaptation on, windows of 1 to 64 words in both modulations
+          env.write_ok(REG_LEVEL01, reset_field(REG_LEVEL01));
+          env.write_ok(REG_LEVEL23, reset_field(REG_LEVEL23));
+          env.write_ok(REG_DC, reset_field(REG_DC));
+          env.write_ok(REG_MODE, reset_field(REG_MODE));
+          if (record != "") env.words.source.use_record(record);
+          else env.words.source.use_pattern("spread");
+          commit_running(COMMIT_RELOAD_LVL | COMMIT_RELOAD_FFE);
+          windows = 0;
+          while (sb.words < words_or(3000)) begin
+            int choice;
+            choice = rng.range(0, 9);
+            env.wait_not_pending();
+            if (choice < 4) begin
+              env.write_ok(REG_SNR_CFG, snr_cfg_value(rng.chance(85), rng.range(0, 6)));
+              commit_running();
+            end else if (choice < 5) begin
+              env.write_ok(REG_MODE, mode_value(rng.chance(60), rng.range(0, 3), 1, 1, 1, 0));
+              commit_running(COMMIT_RELOAD_LVL);
+            end else if (choice < 6) begin
+              // every window interrupt cleared as it comes
+              repeat (rng.range(2, 6)) begin
+                env.read(REG_IRQ_STATUS, data);
+                if ((data & IRQ_SNR) != 0) env.write_ok(REG_IRQ_STATUS, IRQ_SNR);
+              end
+            end else if (choice < 7) begin
+              env.write_ok(REG_CTRL, rng.chance(50) ? CTRL_FREEZE : 0);
+            end else begin
+              check_snr(db);
+              windows++;
+            end
+            env.cycles(rng.range(0, 80));
+          end
+          env.write_ok(REG_CTRL, 0);
+          env.words.stop();
+        end
+      join
+      env.drain();
+      checkpoint(values);
+      monitor_reads(6);
+      $display("%s: SNR_DB compared with 10 log10(S/E) %0d times", name, snr_checked);
+      if (snr_checked < 5) sb.fail($sformatf("only %0d SNR windows could be compared", snr_checked));
+    endtask
+
+    // Counter words between two quiet points, against what the traffic added.
+    task quiet_read(int addr, output int unsigned value);
+      env.words.paused = 1'b1;
+      env.cycles(30);
+      env.read(addr, value);
+    endtask
+
+    task monitor_counters();
+      int unsigned data;
+      int unsigned values[$];
+      int unsigned count_before;
+      int unsigned count_after;
+      int unsigned status;
+      longint words_before;
+      int half = 1 << (prm.y_w - 1);
+      bit pam4 = 1'b1;
+      use_source("pam4");
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.write_ok(REG_IRQ_ENABLE, IRQ_CNT_SAT);
+          env.cycles(100);
+
+          // PE_BITS counts 2P per PAM4 word and P per NRZ word
+          repeat (2) begin
+            quiet_read(REG_PE_BITS, count_before);
+            words_before = sb.words;
+            env.words.paused = 1'b0;
+            env.cycles(rng.range(50, 200));
+            quiet_read(REG_PE_BITS, count_after);
+            if (count_after - count_before != (pam4 ? 2 : 1) * prm.p * (sb.words - words_before)) begin
+              sb.fail($sformatf("PE_BITS rose by %0d over %0d %s words", count_after - count_before,
+                                sb.words - words_before, pam4 ? "PAM4" : "NRZ"));
+            end
+            env.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
+            env.words.paused = 1'b0;
+            commit_running();
+            pam4 = 1'b0;
+          end
+          env.write_ok(REG_MODE, reset_field(REG_MODE));
+          commit_running();
+
+          // margin zero counts nothing
+          if (record != "") env.words.source.use_record(record);
+          else env.words.source.use_pattern("random");
+          env.write_ok(REG_PE_MARGIN, 0);
+          commit_running();
+          quiet_read(REG_PE_ERRORS, count_before);
+          env.words.paused = 1'b0;
+          env.cycles(200);
+          quiet_read(REG_PE_ERRORS, count_after);
+          if (count_after != count_before) sb.fail($sformatf("PE_ERRORS rose by %0d with a zero margin", count_after - count_before));
+          env.words.paused = 1'b0;
+
+          // a wide margin makes every symbol a pseudo-error, so the counter saturates in one word
+          env.write_ok(REG_PE_MARGIN, half - 1);
+          commit_running();
+          env.write_ok(REG_IRQ_STATUS, IRQ_ALL_MONITORS);
+          env.write_ok(REG_PE_ERRORS, 32'hFFFF_FFFF - prm.p - 3);
+          env.cycles(40);
+          env.read(REG_PE_ERRORS, data);
+          if (data != 32'hFFFF_FFFF) sb.fail($sformatf("PE_ERRORS 0x%08h, expected it saturated", data));
+          env.read(REG_STATUS, status);
+          if ((status & STATUS_CNT_SAT) == 0) sb.fail("CNT_SAT clear with a saturated counter");
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_CNT_SAT) == 0) sb.fail("saturation interrupt not set");
+          env.write_ok(REG_IRQ_STATUS, IRQ_CNT_SAT);
+          env.cycles(40);
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_CNT_SAT) != 0) sb.fail("saturation interrupt set again by a counter already saturated");
+
+          // a load to the top never raises the interrupt
+          env.write_ok(REG_PRBS_ERRORS, 32'hFFFF_FFFF);
+          env.cycles(10);
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_CNT_SAT) != 0) sb.fail("a load to 2^32-1 set the saturation interrupt");
+
+          // loads and clears against the increments of every word, with partial strobes
+          env.write_ok(REG_PE_MARGIN, rng.range(1, half / 4));
+          commit_running();
+          for (int i = 0; i < 40; i++) begin
+            int addr;
+            int list[] = '{REG_PE_ERRORS, REG_PE_BITS, REG_PRBS_ERRORS, REG_PRBS_BITS};
+            addr = list[rng.range(0, 3)];
+            case (rng.range(0, 5))
+              0: env.write(REG_CTRL, CTRL_CNT_CLEAR | (rng.chance(30) ? CTRL_FREEZE : 0));
+              1: env.write(addr, 32'hFFFF_FFFF - rng.range(0, 4 * prm.p), 4'(rng.range(1, 15)));
+              2: env.write(addr, rng.next(), 'hF);
+              default: monitor_reads(2);
+            endcase
+            env.bus.idle_max = rng.range(0, 3);
+            env.cycles(rng.range(0, 30));
+          end
+          env.write_ok(REG_CTRL, CTRL_CNT_CLEAR);
+          env.cycles(5);
+          env.read(REG_STATUS, status);
+          if ((status & STATUS_CNT_SAT) != 0) sb.fail("CNT_SAT still set count_after CNT_CLEAR");
+          env.words.stop();
+        end
+      join
+      env.drain();
+      checkpoint(values);
+      monitor_reads(8);
+    endtask
+
+    // PRBS counters from a locked checker, near saturation. Training runs for
+    // its first 300 words after the lock, so SNR windows take the error
+    // against the reference symbols there and against the decisions after.
+    task monitor_prbs_counters();
+      int unsigned data;
+      int unsigned values[$];
+      use_source("pam4");
+      train_setup(1'b1, train_value(1, 1, 64, 300));
+      env.write_ok(REG_SNR_CFG, snr_cfg_value(1, 3));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_CNT_SAT | IRQ_SNR);
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(1200));
+        begin
+          wait_words(700);
+          env.read(REG_PRBS_BITS, data);
+          if (data == 0) sb.fail("PRBS_BITS is zero 700 words into a PRBS record");
+          env.write_ok(REG_PRBS_BITS, 32'hFFFF_FFFF - 5 * 2 * prm.p);
+          env.write_ok(REG_PRBS_ERRORS, 32'hFFFF_FFF0);
+          env.cycles(30);
+          env.read(REG_PRBS_BITS, data);
+          if (data != 32'hFFFF_FFFF) sb.fail($sformatf("PRBS_BITS 0x%08h, expected it saturated", data));
+          env.read(REG_IRQ_STATUS, data);
+          if ((data & IRQ_CNT_SAT) == 0) sb.fail("saturation interrupt not set by PRBS_BITS");
+          monitor_traffic();
+        end
+      join
+      env.drain();
+      checkpoint(values);
+      monitor_reads(4);
+      train_report();
+      if (train_locks == 0 || train_words_done == 0) sb.fail("the checker never locked, so no word was trained");
+    endtask
+
+    // Histogram readback with threshold control off: the bins are empty, so the
+    // words test the address path, HOLD and HELD, and the refusals.
+    task monitor_hist_hold();
+      int unsigned data;
+      int index;
+      bit err;
+      use_source("pam4");
+      fork
+        play_words(words_or(1500));
+        begin
+          env.read(REG_HIST_CTRL, data);
+          if (data != 0) sb.fail($sformatf("HIST_CTRL 0x%08h after reset", data));
+          for (int round = 0; round < 6 && !traffic_done; round++) begin
+            env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
+            env.read(REG_HIST_CTRL, data);
+            if (data != (HIST_CTRL_HOLD | HIST_CTRL_HELD)) sb.fail($sformatf("HIST_CTRL 0x%08h with ATC off after HOLD", data));
+            env.read(REG_STATUS, data);
+            if ((data & STATUS_HIST_HELD) == 0) sb.fail("STATUS.HIST_CTRL_HELD clear while held");
+            for (int i = 0; i < 24; i++) begin
+              index = rng.chance(30) ? rng.range(384, 391) : rng.range(0, HIST_WORDS - 1);
+              env.bus.transfer(1'b0, REG_HIST + 4 * index, 0, 0, data, err, rng.range(0, 1));
+            end
+            env.write(REG_HIST_CTRL, 0, 4'b1110);
+            env.read(REG_HIST_CTRL, data);
+            if ((data & HIST_CTRL_HOLD) == 0) sb.fail("a write without byte 0 cleared HOLD");
+
+            // reads that straddle the release
+            env.write_ok(REG_HIST_CTRL, 0);
+            for (int i = 0; i < 6; i++) begin
+              env.bus.transfer(1'b0, rng.chance(50) ? REG_HIST + 4 * 384 : REG_HIST_CTRL, 0, 0, data, err, 0);
+            end
+            env.write_err(REG_HIST + 4 * rng.range(0, HIST_WORDS - 1), rng.next(), 'hF, err);
+            if (!err) sb.fail("write to a histogram word was accepted");
+            env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD | HIST_CTRL_HELD);
+            env.register_reset(rng.range(1, 4));
+            env.read(REG_HIST_CTRL, data);
+            if (data != 0) sb.fail($sformatf("HIST_CTRL 0x%08h after presetn", data));
+            env.cycles(rng.range(0, 100));
+          end
+        end
+      join
+      env.drain();
     endtask
 
     // Histogram readback with threshold control running. Once HELD is seen, two
