@@ -718,7 +718,7 @@ static enum kind classify(unsigned addr)
     if (addr >= TME_EDC_SP_OFFSET(0, 0) && addr < TME_EDC_SP_OFFSET(SEARCH_ENTRIES, 0) && (addr & 0xFu) != 0xCu)
         return SHADOW;
     if (addr >= TME_EDC_HIST_OFFSET(0) && addr <= TME_EDC_HIST_OFFSET(HIST_INDEXES - 1))
-        return COUNTER;
+        return MONITOR;
     return UNMAPPED;
 }
 
@@ -2324,6 +2324,8 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
         {
             uint32_t value[COUNTERS] = {0};
             int index = monitor_counter_index(addr);
+            if (index < 0)
+                return 1;
             value[index] = (mon.view.counter[index] & ~mask) | (wdata & mask);
             monitor_load(1u << index, value);
         }
