@@ -1729,6 +1729,8 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
         {
             uint32_t value[COUNTERS] = {0};
             int index = monitor_counter_index(addr);
+            if (index < 0)
+                return 1;
             value[index] = (mon.view.counter[index] & ~mask) | (wdata & mask);
             monitor_load(1u << index, value);
         }
