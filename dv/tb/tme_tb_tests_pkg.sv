@@ -2105,6 +2105,7 @@ package tme_tb_tests_pkg;
     // words test the address path, HOLD and HELD, and the refusals.
     task monitor_hist_hold();
       int unsigned data;
+      int unsigned values[$];
       int index;
       bit err;
       use_source("pam4");
@@ -2143,6 +2144,7 @@ package tme_tb_tests_pkg;
         end
       join
       env.drain();
+      checkpoint(values);
     endtask
 
     // Histogram readback with threshold control running. Once HELD is seen, two
@@ -2162,6 +2164,7 @@ package tme_tb_tests_pkg;
       int unsigned first[$];
       int unsigned second[$];
       int unsigned data;
+      int unsigned values[$];
       int holds = 0;
       bit held;
       use_source("spread");
@@ -2201,6 +2204,7 @@ package tme_tb_tests_pkg;
         end
       join
       env.drain();
+      checkpoint(values);
       if (holds < 2) sb.fail($sformatf("only %0d holds were read out", holds));
     endtask
 
