@@ -419,7 +419,12 @@ level target, because ``L_0`` and ``L_3`` do not adapt and the minimum-MSE
 gain leaves the outer levels some y units inside them. A centre off by d moves
 the estimate by about 2d. The mean lags by one window, and the skew of
 square-law beat noise still biases the estimate slightly toward the wider
-level.
+level. Note also that a level's other side is seen only as far as the next
+threshold on that side, because beyond it the symbols are decided as the
+neighbouring level. Where the threshold under search lies farther from an
+inner level than that neighbour, the reflected tail is cut off short of the
+optimum and the result leans away from that level. Labelled windows have
+neither limit.
 
 Windows
 ^^^^^^^
