@@ -2368,6 +2368,32 @@ package tme_tb_tests_pkg;
       endcase
     endtask
 
+    // A datapath reset long enough for accesses inside it: CNT_CLEAR is taken,
+    // the counters and results refuse access, and the counters read zero right
+    // after it, with a word and an access in the first cycle after it.
+    task datapath_reset_with_accesses();
+      longint start;
+      int length;
+      int unsigned data;
+      bit err;
+      start = sb.cycle;
+      length = rng.range(14, 20);
+      env.words.force_cycle = start + length;
+      env.adc.rst_n = 1'b0;
+      env.bus.transfer(1'b1, REG_CTRL, CTRL_CNT_CLEAR, 'hF, data, err, 0);
+      if (err) sb.fail("CNT_CLEAR during rst_n was refused");
+      env.bus.transfer(1'b0, REG_PE_ERRORS, 0, 0, data, err, 0);
+      if (!err) sb.fail("PE_ERRORS read during rst_n completed without PSLVERR");
+      env.bus.transfer(1'b1, REG_PRBS_BITS, 5, 'hF, data, err, 0);
+      if (!err) sb.fail("PRBS_BITS write during rst_n completed without PSLVERR");
+      env.bus.transfer(1'b0, REG_SNR_DB, 0, 0, data, err, 0);
+      if (!err) sb.fail("SNR_DB read during rst_n completed without PSLVERR");
+      while (sb.cycle < start + length) env.cycles(1);
+      env.adc.rst_n = 1'b1;
+      env.bus.transfer(1'b0, REG_PE_BITS, 0, 0, data, err, 0);
+      if (err || data != 0) sb.fail($sformatf("PE_BITS 0x%08h (pslverr %0d) right after rst_n", data, err));
+    endtask
+
     task reset_monitor_test(bit datapath, bit registers);
       int unsigned values[$];
       int resets = 0;
@@ -2396,7 +2422,8 @@ package tme_tb_tests_pkg;
                 default: monitor_access(-1);
               endcase
             end
-            reset_pulse(datapath, registers);
+            if (datapath && !registers && rng.chance(30)) datapath_reset_with_accesses();
+            else reset_pulse(datapath, registers);
             resets++;
             env.wait_not_pending();
             if (registers || datapath) begin
