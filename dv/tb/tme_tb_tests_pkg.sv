@@ -2371,6 +2371,8 @@ package tme_tb_tests_pkg;
     // A datapath reset long enough for accesses inside it: CNT_CLEAR is taken,
     // the counters and results refuse access, and the counters read zero right
     // after it, with a word and an access in the first cycle after it.
+    int long_resets;
+
     task datapath_reset_with_accesses();
       longint start;
       int length;
@@ -2392,6 +2394,7 @@ package tme_tb_tests_pkg;
       env.adc.rst_n = 1'b1;
       env.bus.transfer(1'b0, REG_PE_BITS, 0, 0, data, err, 0);
       if (err || data != 0) sb.fail($sformatf("PE_BITS 0x%08h (pslverr %0d) right after rst_n", data, err));
+      long_resets++;
     endtask
 
     task reset_monitor_test(bit datapath, bit registers);
@@ -2439,6 +2442,8 @@ package tme_tb_tests_pkg;
       monitor_reads(6);
       $display("%s: %0d resets under traffic, %0d words and %0d register accesses in the first cycle after one",
                name, resets, sb.words_after_reset, sb.accesses_after_reset);
+      if (datapath && !registers) $display("%s: %0d of them with accesses inside the reset", name, long_resets);
+      if (datapath && !registers && long_resets == 0) sb.fail("no reset had accesses inside it");
       if (resets == 0) sb.fail("no reset was applied");
       if (datapath && sb.words_after_reset < resets) sb.fail("a reset was not followed by a word at once");
       if (sb.accesses_after_reset < resets) sb.fail("a reset was not followed by a register access at once");
