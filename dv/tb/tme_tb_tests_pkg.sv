@@ -2201,6 +2201,14 @@ package tme_tb_tests_pkg;
             env.write_ok(REG_HIST_CTRL, 0);
             holds++;
           end
+
+          // pseudo-errors against moving thresholds, then against reloaded ones
+          monitor_reads(6);
+          env.wait_not_pending();
+          env.write_ok(REG_THR01, pair_value(scaled(-300, prm.adc_w), scaled(20, prm.adc_w)));
+          env.write_ok(REG_THR2, pair_value(scaled(230, prm.adc_w), 0));
+          env.commit(COMMIT_RELOAD_LVL);
+          monitor_reads(6);
         end
       join
       env.drain();
