@@ -86,10 +86,11 @@ Tests
        ``monitor_counters_p8``, ``monitor_prbs_counters``,
        ``monitor_hist_hold``, ``monitor_hist_atc``
      - SNR windows (ideal levels give 32767, zero levels -32768, and SNR_DB
-       against 10 log10(S/E) from the design's own sums), pseudo-error and bit
-       counts between quiet points, loads near saturation, CNT_CLEAR, CNT_SAT
-       and interrupt bits 6 and 7, HOLD and HELD with threshold control off
-       and on, and two held readouts that must agree
+       against 10 log10(S/E) from the design's own sums), windows during
+       training against the reference symbols, pseudo-error and bit counts
+       between quiet points, loads near saturation, CNT_CLEAR, CNT_SAT and
+       interrupt bits 6 and 7, HOLD and HELD with threshold control off and
+       on, and two held readouts that must agree
    * - mixed reconfiguration
      - ``reconfig_mix``, ``reconfig_mix_pattern``, ``reconfig_mix_p16_sps2``,
        ``reconfig_mix_random_init``
@@ -101,7 +102,8 @@ Tests
        ``reset_monitors_both``, ``reset_monitors_both_p8``,
        ``reset_datapath_random_init``, ``reset_register_random_init``
      - the reset pulses of the reset tests with the monitors enabled, monitor
-       registers among the accesses and in the first cycle after each reset
+       registers among the accesses and in the first cycle after each reset,
+       and accesses to the counters and results inside a datapath reset
 
 The top-level checker follows the commit sequencer and the block phase from
 the ports alone (COMMIT and MODE writes, valid words, both resets). It checks
