@@ -106,11 +106,6 @@ static int sign_of(int64_t value)
     return (value > 0) - (value < 0);
 }
 
-static uint32_t add_saturated(uint32_t value, uint32_t add)
-{
-    return value > UINT32_MAX - add ? UINT32_MAX : value + add;
-}
-
 static int parity(uint32_t value)
 {
     int bit = 0;
@@ -233,6 +228,7 @@ struct config {
     int search_en, search_points, search_hold;
     int sp[SEARCH_ENTRIES][SEARCH_SPAN];
     int spb[SEARCH_ENTRIES];
+    int snr_en, snr_win, pe_margin;
 };
 
 struct adaptive {
@@ -246,6 +242,7 @@ struct publish {
     long long cycle;  /* word cycle in the consumer queue, publish cycle in the snapshot queue */
     long long generation;
     struct adaptive state;
+    long long word;   /* index of the publishing word since rst_n */
 };
 
 struct thr_change {
@@ -262,7 +259,11 @@ struct los_change {
 struct block {
     long long cycle;
     uint32_t bits[8];
+    int epoch;
+    long long set_word;  /* word whose publish the block uses, -1 for the state held at the epoch start */
 };
+
+#define BLOCK_LOG 64
 
 /* Changes of STATUS[7:6], the PRBS counters and their interrupts; -1 keeps a bit */
 struct train_change {
@@ -394,6 +395,10 @@ static struct {
     int64_t wb;
     int64_t wl[4];
     struct adaptive consumer;
+    long long consumer_word;
+    int block_epoch;
+    struct block block_log[BLOCK_LOG];  /* recent blocks by output cycle */
+    int block_log_next;
     int block_thr[3];
     int decision_thr[3];  /* held by the blocks until a result of their own epoch */
     uint32_t block_bits[8];
@@ -480,6 +485,8 @@ static struct {
     struct vector transmitted; /* int8_t per transmitted symbol */
 } m;
 
+#include "tme_model_monitor.inc"
+
 /* REGISTER IMAGES */
 static int reg_index(unsigned addr)
 {
@@ -555,6 +562,8 @@ static void build_reset_image(void)
         img[reg_index(TME_EDC_SP_OFFSET(q, 2))] = place_signed(value[4], TME_EDC_HALF_MASK(0), 0) |
             place_signed(entry[SEARCH_SPAN], TME_EDC_HALF_MASK(1), 16);
     }
+    img[reg_index(TME_EDC_SNR_CFG_OFFSET)] = PLACE(10, TME_EDC_SNR_CFG_WIN);
+    img[reg_index(TME_EDC_PE_MARGIN_OFFSET)] = PLACE(scaled(32), TME_EDC_PE_MARGIN_M);
 }
 
 static void decode_config(const uint32_t *img, struct config *cfg)
@@ -627,10 +636,14 @@ static void decode_config(const uint32_t *img, struct config *cfg)
                 TME_EDC_HALF_SHIFT(d));
         cfg->spb[q] = (int)field_signed(img[reg_index(TME_EDC_SP_OFFSET(q, 2))], TME_EDC_HALF_MASK(1), 16);
     }
+    cfg->snr_en = FIELD(img[reg_index(TME_EDC_SNR_CFG_OFFSET)], TME_EDC_SNR_CFG_EN);
+    cfg->snr_win = FIELD(img[reg_index(TME_EDC_SNR_CFG_OFFSET)], TME_EDC_SNR_CFG_WIN);
+    cfg->pe_margin = FIELD(img[reg_index(TME_EDC_PE_MARGIN_OFFSET)], TME_EDC_PE_MARGIN_M);
 }
 
 /* ADDRESS MAP */
-enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER, HIST_CTRL };
+enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER, HIST_CTRL,
+            MONITOR };
 
 static enum kind classify(unsigned addr)
 {
@@ -672,13 +685,21 @@ static enum kind classify(unsigned addr)
     case TME_EDC_RELOCK_OFFSET:
     case TME_EDC_SEARCH_OFFSET:
     case TME_EDC_ATC_MARGIN_OFFSET:
+    case TME_EDC_SNR_CFG_OFFSET:
+    case TME_EDC_PE_MARGIN_OFFSET:
         return SHADOW;
     case TME_EDC_HIST_CTRL_OFFSET:
         return HIST_CTRL;
     case TME_EDC_PRBS_ERRORS_OFFSET:
     case TME_EDC_PRBS_BITS_OFFSET:
     case TME_EDC_SEARCH_STATUS_OFFSET:
+    case TME_EDC_PE_ERRORS_OFFSET:
+    case TME_EDC_PE_BITS_OFFSET:
         return COUNTER;
+    case TME_EDC_SNR_DB_OFFSET:
+    case TME_EDC_SNR_SIGNAL_OFFSET:
+    case TME_EDC_SNR_ERROR_OFFSET:
+        return MONITOR;
     case TME_EDC_SNAP_OFFSET:
         return SNAP;
     case TME_EDC_TAP_RB_OFFSET:
@@ -697,7 +718,7 @@ static enum kind classify(unsigned addr)
     if (addr >= TME_EDC_SP_OFFSET(0, 0) && addr < TME_EDC_SP_OFFSET(SEARCH_ENTRIES, 0) && (addr & 0xFu) != 0xCu)
         return SHADOW;
     if (addr >= TME_EDC_HIST_OFFSET(0) && addr <= TME_EDC_HIST_OFFSET(HIST_INDEXES - 1))
-        return COUNTER;
+        return MONITOR;
     return UNMAPPED;
 }
 
@@ -755,6 +776,10 @@ static uint32_t defined_bits(unsigned addr)
         return TME_EDC_RELOCK_WIN_MASK | TME_EDC_RELOCK_LIMIT_MASK;
     case TME_EDC_SEARCH_OFFSET:
         return TME_EDC_SEARCH_EN_MASK | TME_EDC_SEARCH_POINTS_MASK | TME_EDC_SEARCH_HOLD_MASK;
+    case TME_EDC_SNR_CFG_OFFSET:
+        return TME_EDC_SNR_CFG_EN_MASK | TME_EDC_SNR_CFG_WIN_MASK;
+    case TME_EDC_PE_MARGIN_OFFSET:
+        return TME_EDC_PE_MARGIN_M_MASK;
     default:
         if (addr >= TME_EDC_SP_OFFSET(0, 0))
             return TME_EDC_HALF_MASK(0) | TME_EDC_HALF_MASK(1);
@@ -838,6 +863,10 @@ static int shadow_legal(unsigned addr, uint32_t value)
         return FIELD(value, TME_EDC_PRBS_POLY_TAPS) != 0;
     case TME_EDC_RELOCK_OFFSET:
         return FIELD(value, TME_EDC_RELOCK_WIN) >= TME_EDC_RELOCK_WIN_MIN;
+    case TME_EDC_SNR_CFG_OFFSET:
+        return FIELD(value, TME_EDC_SNR_CFG_WIN) <= TME_EDC_SNR_WIN_MAX;
+    case TME_EDC_PE_MARGIN_OFFSET:
+        return FIELD(value, TME_EDC_PE_MARGIN_M) <= (1u << (m.y_w - 1)) - 1u;
     default:
         if (addr >= TME_EDC_SP_OFFSET(0, 0)) {
             int tap_half = (addr & 0xFu) == 0x8u;
@@ -930,6 +959,7 @@ static void datapath_reset(void)
     load_ffe(&m.cfg);
     load_levels(&m.cfg);
     initial_state(&m.cfg, &m.consumer);
+    m.consumer_word = -1;
     memcpy(m.block_thr, m.cfg.thr, sizeof m.block_thr);
     memset(m.block_bits, 0, sizeof m.block_bits);
     memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
@@ -1019,6 +1049,7 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 
     build_reset_image();
     decode_config(m.reset_image, &m.reset_cfg);
+    monitor_init();
     tme_wiener_setup(p, ntaps, sps, coef_w);
 
     m.started = 0;
@@ -1027,6 +1058,8 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.presetn = 0;
     memset(&m.cur, 0, sizeof m.cur);
     register_reset();
+    memset(m.block_log, 0, sizeof m.block_log);
+    m.block_log_next = 0;
     m.take_cycle = NONE;
     m.snap_at = NONE;
     m.staged_count = 0;
@@ -1122,6 +1155,7 @@ static void finish_cycle(void)
         m.take_cycle = t;
     }
     *status |= m.events;
+    monitor_finish_cycle(t, status);
     if (m.snap_at == t) {
         m.cur.snap = m.latest;
         memcpy(m.cur.snap_thr, m.slicer_thr, sizeof m.cur.snap_thr);
@@ -1213,8 +1247,7 @@ static void begin_cycle(long long c, int rst_n, int presetn)
             m.cur.locked = change->locked;
         if (change->training >= 0)
             m.cur.training = change->training;
-        m.cur.prbs_errors = add_saturated(m.cur.prbs_errors, change->errors);
-        m.cur.prbs_bits = add_saturated(m.cur.prbs_bits, change->bits);
+        monitor_prbs_increment(change->errors, change->bits);
         m.events |= change->irq;
         vector_pop_front(&m.train_queue);
     }
@@ -1230,6 +1263,7 @@ static void begin_cycle(long long c, int rst_n, int presetn)
     atc_finalize(c);
 
     m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.take_cycle + IN_FLIGHT_END;
+    monitor_begin_cycle(c);
 }
 
 void tme_model_cycle(long long cycle, int rst_n, int presetn)
@@ -1395,6 +1429,7 @@ static void atc_slicer_word(struct atc_word *w, long long c)
 
     if (!w->resolved)
         abort();
+    monitor_slicer_word(w->cycle, cfg, w->x, thr);
     if (m.level_mean_from != NONE && w->cycle >= m.level_mean_from) {
         memcpy(m.level_mean, m.level_mean_next, sizeof m.level_mean);
         m.level_mean_from = NONE;
@@ -1965,6 +2000,7 @@ static void resolve_words(long long now)
         }
         if (load >= 0)
             freeze = 1;
+        monitor_error_word(w->cycle, w->flagged, cfg, error, decision);
         if (!freeze)
             adapt(cfg, w->regressor, error, decision, previous);
         if (load >= 0) {
@@ -1982,6 +2018,7 @@ static void resolve_words(long long now)
             struct publish *entry = vector_push(&m.consumer_queue);
             entry->cycle = w->cycle;
             entry->generation = w->generation;
+            entry->word = w->n;
             state_from_owner(&entry->state);
             struct publish *snap = vector_push(&m.publish_queue);
             snap->cycle = w->cycle + AT_PUBLISH;
@@ -2096,11 +2133,16 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
                 struct publish *entry = vector_at(&m.consumer_queue, 0);
                 if (entry->cycle > t - PUBLISH_LAG)
                     break;
-                if (entry->generation == m.generation)
+                if (entry->generation == m.generation) {
                     m.consumer = entry->state;
+                    m.consumer_word = entry->word;
+                }
                 vector_pop_front(&m.consumer_queue);
             }
+        } else {
+            m.consumer_word = -1;
         }
+        m.block_epoch = (m.cur.epoch + flagged) & 3;
         memcpy(m.block_thr, m.decision_thr, sizeof m.block_thr);
         memset(m.block_bits, 0, sizeof m.block_bits);
     }
@@ -2176,6 +2218,10 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         struct block *out = vector_push(&m.block_queue);
         out->cycle = t + AT_RECEIVE;
         memcpy(out->bits, m.block_bits, sizeof out->bits);
+        out->epoch = m.block_epoch;
+        out->set_word = m.consumer_word;
+        m.block_log[m.block_log_next] = *out;
+        m.block_log_next = (m.block_log_next + 1) % BLOCK_LOG;
     }
     m.nrz_second = !cfg->pam4 && block_start;
 
@@ -2270,14 +2316,30 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
     case UNMAPPED:
     case READ_ONLY:
     case READBACK:
-    case COUNTER:
+    case MONITOR:
         return 1;
+    case COUNTER:
+        if (m.view.rst_low)
+            return 1;
+        {
+            uint32_t value[COUNTERS] = {0};
+            int index = monitor_counter_index(addr);
+            if (index < 0)
+                return 1;
+            value[index] = (mon.view.counter[index] & ~mask) | (wdata & mask);
+            monitor_load(1u << index, value);
+        }
+        return 0;
     case CTRL:
     case IRQ_ENABLE:
         old = m.cur.reg[reg_index(addr)];
         merged = (old & ~mask) | (wdata & mask);
         if (kind == CTRL && FIELD(merged, TME_EDC_CTRL_DD_NOW))
             dd_now_write(m.now);
+        if (kind == CTRL && FIELD(merged, TME_EDC_CTRL_CNT_CLEAR)) {
+            uint32_t zero[COUNTERS] = {0};
+            monitor_load((1u << COUNTERS) - 1u, zero);
+        }
         stage_write(addr, merged & (kind == CTRL ? TME_EDC_CTRL_FREEZE_MASK : TME_EDC_IRQ_ALL_MASK));
         return 0;
     case IRQ_STATUS:
@@ -2344,7 +2406,8 @@ static int apb_read(unsigned addr, uint32_t *rdata)
     *rdata = 0;
     if (kind == UNMAPPED)
         return 1;
-    if ((kind == SNAP || kind == READBACK || kind == COUNTER || kind == HIST_CTRL) && v->rst_low)
+    if ((kind == SNAP || kind == READBACK || kind == COUNTER || kind == HIST_CTRL || kind == MONITOR) &&
+        v->rst_low)
         return 1;
     if (addr >= TME_EDC_HIST_OFFSET(0)) {
         *rdata = hist_word(m.now - 2, (addr - TME_EDC_HIST_OFFSET(0)) / 4u);
@@ -2370,17 +2433,28 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         *rdata = PLACE(v->pending, TME_EDC_STATUS_PENDING) | PLACE(v->in_flight, TME_EDC_STATUS_IN_FLIGHT) |
             PLACE(v->los, TME_EDC_STATUS_LOS) | PLACE(v->rst_low, TME_EDC_STATUS_RESET) |
             PLACE(v->epoch, TME_EDC_STATUS_EPOCH) | PLACE(v->locked, TME_EDC_STATUS_LOCKED) |
-            PLACE(v->training, TME_EDC_STATUS_TRAINING) | (v->hist_held ? TME_EDC_STATUS_HIST_HELD_MASK : 0u);
+            PLACE(v->training, TME_EDC_STATUS_TRAINING) | (v->hist_held ? TME_EDC_STATUS_HIST_HELD_MASK : 0u) |
+            monitor_status_bits();
         return 0;
     case TME_EDC_PRBS_ERRORS_OFFSET:
-        *rdata = v->prbs_errors;
-        return 0;
     case TME_EDC_PRBS_BITS_OFFSET:
-        *rdata = v->prbs_bits;
+    case TME_EDC_PE_ERRORS_OFFSET:
+    case TME_EDC_PE_BITS_OFFSET:
+        *rdata = mon.view.counter[monitor_counter_index(addr)];
         return 0;
     case TME_EDC_SEARCH_STATUS_OFFSET:
         *rdata = v->search_status;
         return 0;
+    case TME_EDC_SNR_DB_OFFSET:
+        *rdata = place_signed(mon.view.snr_db, TME_EDC_SNR_DB_VALUE_MASK, TME_EDC_SNR_DB_VALUE_SHIFT);
+        return 0;
+    case TME_EDC_SNR_SIGNAL_OFFSET:
+        *rdata = mon.view.snr_signal;
+        return 0;
+    case TME_EDC_SNR_ERROR_OFFSET:
+        *rdata = mon.view.snr_error;
+        return 0;
+
     case TME_EDC_SNAP_OFFSET:
         *rdata = PLACE(v->snap_done, TME_EDC_SNAP_DONE);
         return 0;
@@ -2444,6 +2518,21 @@ int tme_model_pop_block(long long *cycle, unsigned int *bits)
         bits[i] = out->bits[i];
     vector_pop_front(&m.block_queue);
     return 1;
+}
+
+int tme_model_block_info(long long cycle, int *epoch, long long *set_word)
+{
+    for (int i = 0; i < BLOCK_LOG; i++) {
+        const struct block *entry = &m.block_log[i];
+        if (entry->cycle == cycle && entry->cycle > 0) {
+            *epoch = entry->epoch;
+            *set_word = entry->set_word;
+            return 1;
+        }
+    }
+    *epoch = -1;
+    *set_word = -2;
+    return 0;
 }
 
 int tme_model_los(long long cycle)
