@@ -10,7 +10,7 @@
 #define MAX_P 128
 #define MAX_NS 256
 #define MAX_POS 8
-#define REG_WORDS (0x180 / 4)
+#define REG_WORDS (0x1000 / 4)
 #define HISTORY 1024  /* ingress samples kept for the FFE, power of two */
 #define AF 20
 #define B_W 10
@@ -196,12 +196,14 @@ struct config {
     int train_en, hold, lock_run, train_words;
     uint32_t poly;
     int relock_win, relock_limit;
+    int table_init[4][4];
 };
 
 struct adaptive {
     int coef[MAX_TAPS];
     int tap;
     int level[4];
+    int table[4][4];
 };
 
 struct publish {
@@ -294,6 +296,7 @@ static struct {
     int reload_ffe, reload_lvl;
     int irq_line;
     long long take_cycle;
+    long long flag_end;  /* last cycle of the flag in flight */
     long long snap_at;
     struct staged_write staged[4];
     int staged_count;
@@ -375,6 +378,33 @@ static struct {
     struct vector transmitted; /* int8_t per transmitted symbol */
 } m;
 
+/* A word between its arrival and the slicer */
+#define NOT_YET (INT64_MAX / 4)
+
+struct word_record {
+    long long n;
+    long long t;
+    long long slicer;  /* slicer cycle, NOT_YET until the decisions are complete */
+    long long generation;
+    struct config cfg;
+    int block_start, flagged, reload_ffe, reload_lvl, mod_change, train_restart, freeze;
+    int taken, bank;
+    int table[4][4];
+    int64_t y[MAX_P];
+    int has_symbols;
+    int symbols[MAX_P];
+    int regressor[REGRESSOR_BACK + MAX_NS];
+};
+
+static void build_reset_image(void);
+static void decode_config(const uint32_t *img, struct config *cfg);
+static void register_reset(void);
+static void datapath_reset(void);
+static void initial_state(const struct config *cfg, struct adaptive *state);
+
+/* MLSE BUILD */
+#include "tme_model_mlse.c"
+
 /* REGISTER IMAGES */
 static int reg_index(unsigned addr)
 {
@@ -427,6 +457,7 @@ static void build_reset_image(void)
         PLACE(4096, TME_EDC_TRAIN_WORDS);
     img[reg_index(TME_EDC_PRBS_POLY_OFFSET)] = TME_EDC_PRBS_POLY_PRBS31;
     img[reg_index(TME_EDC_RELOCK_OFFSET)] = PLACE(16, TME_EDC_RELOCK_WIN) | PLACE(400, TME_EDC_RELOCK_LIMIT);
+    mlse_reset_registers(img);
 }
 
 static void decode_config(const uint32_t *img, struct config *cfg)
@@ -486,6 +517,7 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     cfg->poly = FIELD(img[reg_index(TME_EDC_PRBS_POLY_OFFSET)], TME_EDC_PRBS_POLY_TAPS);
     cfg->relock_win = FIELD(relock, TME_EDC_RELOCK_WIN);
     cfg->relock_limit = FIELD(relock, TME_EDC_RELOCK_LIMIT);
+    mlse_decode(img, cfg);
 }
 
 /* ADDRESS MAP */
@@ -548,7 +580,16 @@ static enum kind classify(unsigned addr)
         return SHADOW;
     if (addr >= TME_EDC_COEF_RB_OFFSET(0) && addr < TME_EDC_COEF_RB_OFFSET(m.ntaps))
         return READBACK;
-    return UNMAPPED;
+    switch (mlse_register(addr)) {
+    case MLSE_READ_ONLY:
+        return READ_ONLY;
+    case MLSE_SHADOW:
+        return SHADOW;
+    case MLSE_READBACK:
+        return READBACK;
+    default:
+        return UNMAPPED;
+    }
 }
 
 /* Bits of a shadow register that hold fields. Others are dropped and read as zero. */
@@ -670,6 +711,8 @@ static int shadow_legal(unsigned addr, uint32_t value)
     case TME_EDC_RELOCK_OFFSET:
         return FIELD(value, TME_EDC_RELOCK_WIN) >= TME_EDC_RELOCK_WIN_MIN;
     default:
+        if (mlse_register(addr) == MLSE_SHADOW)
+            return signed_field_legal(value, TABLE_FIELD_MASK, 0, m.y_w);
         return signed_field_legal(value, TME_EDC_COEF_INIT_VALUE_MASK, TME_EDC_COEF_INIT_VALUE_SHIFT, m.coef_w);
     }
 }
@@ -682,6 +725,7 @@ static void state_from_owner(struct adaptive *state)
     state->tap = (int)floor_shift(m.wb, AF);
     for (int l = 0; l < 4; l++)
         state->level[l] = (int)floor_shift(m.wl[l], AF);
+    mlse_owner_table(state->table);
 }
 
 static void load_ffe(const struct config *cfg)
@@ -695,6 +739,7 @@ static void load_levels(const struct config *cfg)
     m.wb = shift_left(cfg->tap_init, AF);
     for (int l = 0; l < 4; l++)
         m.wl[l] = shift_left(cfg->level[l], AF);
+    mlse_load_table(cfg);
 }
 
 static void initial_state(const struct config *cfg, struct adaptive *state)
@@ -705,6 +750,7 @@ static void initial_state(const struct config *cfg, struct adaptive *state)
     state->tap = cfg->tap_init;
     for (int l = 0; l < 4; l++)
         state->level[l] = cfg->level[l];
+    memcpy(state->table, cfg->table_init, sizeof state->table);
 }
 
 /* PRBS CHECKER RESTART */
@@ -764,6 +810,7 @@ static void datapath_reset(void)
     m.restart_slicer = m.now + 1;
     m.deferred_head = 0;
     m.deferred_count = 0;
+    mlse_datapath_reset();
 }
 
 /* Registers at their presetn values. */
@@ -955,6 +1002,7 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         change->value = 0;
         datapath_reset();
     }
+    mlse_cycle(c);
     resolve_words(c);
 
     while (m.los_queue.count > 0) {
@@ -996,7 +1044,7 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         vector_pop_front(&m.train_queue);
     }
 
-    m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.take_cycle + IN_FLIGHT_END;
+    m.cur.in_flight = m.take_cycle != NONE && c >= m.take_cycle + 1 && c <= m.flag_end;
 }
 
 void tme_model_cycle(long long cycle, int rst_n, int presetn)
@@ -1111,6 +1159,7 @@ static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_
     decode_config(m.cur.reg, &m.cfg);
     m.generation++;
     m.last_take = t;
+    m.flag_end = ml.enabled ? NOT_YET : t + IN_FLIGHT_END;
     m.took = 1;
     *reload_ffe = m.reload_ffe || m.cfg.cursor != old.cursor;
     *mod_change = m.cfg.pam4 != old.pam4;
@@ -1120,8 +1169,8 @@ static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_
         cfg->relock_win != old.relock_win || cfg->relock_limit != old.relock_limit;
 }
 
-/* Reload, tap mask and epoch start of every unit at a flagged word. */
-static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_change)
+/* Reload, tap mask and epoch start of the units before the slicer at a flagged word. */
+static void start_epoch(int reload_ffe)
 {
     struct adaptive initial;
 
@@ -1130,16 +1179,21 @@ static void start_epoch(long long t, int reload_ffe, int reload_lvl, int mod_cha
         memcpy(m.consumer.coef, initial.coef, sizeof initial.coef);
     for (int j = m.cfg.nact; j < MAX_TAPS; j++)
         m.consumer.coef[j] = 0;
+    vector_clear(&m.consumer_queue);
+    m.los_count = 0;
+    m.los_words = 0;
+}
+
+/* The same at the slicer, at the flagged word's slicer cycle t + 17. */
+static void start_slicer_epoch(long long t, int reload_lvl, int mod_change)
+{
     if (reload_lvl) {
-        m.consumer.tap = initial.tap;
-        memcpy(m.consumer.level, initial.level, sizeof initial.level);
+        m.consumer.tap = m.cfg.tap_init;
+        memcpy(m.consumer.level, m.cfg.level, sizeof m.consumer.level);
         memcpy(m.atc_thr, m.cfg.thr, sizeof m.atc_thr);
         memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
         thr_queue_push(t + AT_THR_RELOAD, m.cfg.thr, 0);
     }
-    vector_clear(&m.consumer_queue);
-    m.los_count = 0;
-    m.los_words = 0;
     m.atc_open = 0;
     m.atc_wait = NONE;
     if (mod_change)
@@ -1230,6 +1284,10 @@ static void adapt(const struct config *cfg, const int *regressor, const int64_t 
             int64_t leak = cfg->leak ? floor_shift(m.w[j], cfg->leak) : 0;
             m.w[j] = saturate(m.w[j] - leak + step, width);
         }
+    }
+    if (ml.enabled) {
+        mlse_adapt_table(cfg, error, decision, previous);
+        return;
     }
     if (cfg->adapt_tap)
         m.wb = saturate(m.wb - floor_shift(shift_left(tap_sum, bsh), cfg->step_tap), B_W + AF);
@@ -1432,6 +1490,7 @@ static void resolve_words(long long now)
             snap->cycle = w->cycle + AT_PUBLISH;
             snap->generation = w->generation;
             snap->state = entry->state;
+            mlse_queue_publish(w->cycle + AT_PUBLISH, w->generation, &entry->state);
         }
 
         m.deferred_head = (m.deferred_head + 1) % DEFERRED_MAX;
@@ -1455,30 +1514,20 @@ static void record_symbols(const int *symbols)
     }
 }
 
-void tme_model_word(long long cycle, const int *samples, const int *symbols)
+/* Slicer side of a word: decisions, slicer, training, output bits, threshold
+   control and the error word to adaptation. t is the cycle that the slicer
+   cycle is counted from, so the word is at the slicer in cycle t + 17. */
+static void slicer_word_at(struct word_record *w, long long t)
 {
-    long long t = cycle;
-    long long n = m.words;
-    int block_start = !m.nrz_second;
-    int flagged = 0, reload_ffe = 0, reload_lvl = 0, mod_change = 0, train_restart = 0;
-    int freeze;
+    long long n = w->n;
+    int block_start = w->block_start;
+    int flagged = w->flagged;
+    int freeze = w->freeze;
     struct pending_word *pending;
-    int align;
-    int64_t sum = 0, dc_int, count = 0;
-    int64_t y[MAX_P], x[MAX_P], error[MAX_P], level_tap[4];
+    int64_t x[MAX_P], error[MAX_P], level_tap[4], level[4];
     int decision[MAX_P];
     int previous, d;
-    int u_word[MAX_NS];
     struct config *cfg = &m.cfg;
-
-    if (!m.ready || !m.rst_n)
-        return;
-
-    /* commit */
-    if (block_start && m.cur.pending && m.presetn && (m.last_take == NONE || t - m.last_take >= COMMIT_GAP)) {
-        take_commit(t, &reload_ffe, &reload_lvl, &mod_change, &train_restart);
-        flagged = 1;
-    }
 
     /* threshold result reaching this word */
     if (m.atc_result_slicer && flagged && t - m.atc_result_cycle <= THR_DROP_LAG) {
@@ -1496,7 +1545,142 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         m.atc_result = 0;
     }
     if (flagged)
-        start_epoch(t, reload_ffe, reload_lvl, mod_change);
+        start_slicer_epoch(t, w->reload_lvl, w->mod_change);
+    if (block_start) {
+        memcpy(m.block_thr, m.decision_thr, sizeof m.block_thr);
+        memset(m.block_bits, 0, sizeof m.block_bits);
+    }
+
+    /* decisions and slicer */
+    previous = m.carry;
+    if (ml.enabled) {
+        mlse_decide(w, previous, decision, x, error);
+        for (int l = 0; l < 4; l++)
+            level[l] = w->table[l][l];
+        d = decision[m.p - 1];
+    } else {
+        for (int l = 0; l < 4; l++)
+            level[l] = m.consumer.level[l];
+        for (int h = 0; h < 4; h++)
+            level_tap[h] = floor_shift((int64_t)m.consumer.tap * m.consumer.level[h] + (1 << (BF - 1)), BF);
+        d = previous;
+        for (int p = 0; p < m.p; p++) {
+            x[p] = w->y[p] - level_tap[d];
+            if (cfg->pam4)
+                d = (x[p] >= m.block_thr[0]) + (x[p] >= m.block_thr[1]) + (x[p] >= m.block_thr[2]);
+            else
+                d = x[p] >= m.block_thr[1] ? 3 : 0;
+            decision[p] = d;
+            error[p] = saturate(m.consumer.level[d] - x[p], m.y_w);
+        }
+    }
+    m.carry = d;
+
+    /* training */
+    pending = defer_word();
+    if (w->train_restart) {
+        struct train_change change = no_change(t + AT_TRAIN_STATUS);
+        checker_restart(t);
+        change.locked = 0;
+        change.training = cfg->train_en;
+        train_push(&change);
+    }
+    pending->uses_ref = prbs_word(t, n, decision, pending->ref_symbol, &pending->ref_previous);
+    for (int p = 0; p < m.p; p++) {
+        pending->ref_error[p] = pending->uses_ref ? saturate(level[pending->ref_symbol[p]] - x[p], m.y_w) : 0;
+    }
+
+    /* bits */
+    for (int p = 0; p < m.p; p++) {
+        if (cfg->pam4) {
+            int first = decision[p] >= 2;
+            int second = decision[p] == 1 || decision[p] == 2;
+            m.block_bits[(2 * p) / 32] |= (uint32_t)first << ((2 * p) % 32);
+            m.block_bits[(2 * p + 1) / 32] |= (uint32_t)second << ((2 * p + 1) % 32);
+        } else {
+            int bit = (block_start ? 0 : m.p) + p;
+            m.block_bits[bit / 32] |= (uint32_t)(decision[p] == 3) << (bit % 32);
+        }
+    }
+    if (cfg->pam4 || !block_start) {
+        struct block *out = vector_push(&m.block_queue);
+        out->cycle = t + AT_RECEIVE;
+        memcpy(out->bits, m.block_bits, sizeof out->bits);
+    }
+
+    /* measurements */
+    record_symbols(w->has_symbols ? w->symbols : NULL);
+    for (int p = 0; p < m.p; p++) {
+        int16_t *e = vector_push(&m.errors);
+        int8_t *dec = vector_push(&m.decisions);
+        int32_t *true_error = vector_push(&m.true_errors);
+        int16_t *input = vector_push(&m.inputs);
+        long long q = (long long)m.errors.count - 1 - m.dsym;
+        int8_t sent = q >= 0 ? *(int8_t *)vector_at(&m.transmitted, (size_t)q) : -1;
+        *e = (int16_t)error[p];
+        *dec = (int8_t)decision[p];
+        *input = (int16_t)x[p];
+        *true_error = sent >= 0 ? (int32_t)(level[sent] - x[p]) : INT32_MIN;
+    }
+
+    /* threshold control */
+    atc_count(t, x, freeze);
+
+    /* adaptation and publish */
+    pending->cycle = t;
+    pending->n = n;
+    pending->generation = m.generation;
+    pending->cfg = *cfg;
+    pending->flagged = flagged;
+    pending->reload_ffe = w->reload_ffe;
+    pending->reload_lvl = w->reload_lvl;
+    pending->restart = w->train_restart;
+    pending->freeze = freeze;
+    pending->previous = previous;
+    memcpy(pending->decision, decision, sizeof decision[0] * m.p);
+    memcpy(pending->error, error, sizeof error[0] * m.p);
+    memcpy(pending->regressor, w->regressor, sizeof pending->regressor);
+    resolve_words(ml.enabled ? m.now : t);
+}
+
+/* In the MLSE build a word reaches the slicer after later words have arrived,
+   so it runs with its own configuration and epoch in place of the active ones. */
+static void slicer_word(struct word_record *w)
+{
+    struct config active = m.cfg;
+    long long generation = m.generation;
+
+    m.cfg = w->cfg;
+    m.generation = w->generation;
+    slicer_word_at(w, w->slicer - AT_SLICER);
+    m.cfg = active;
+    m.generation = generation;
+}
+
+void tme_model_word(long long cycle, const int *samples, const int *symbols)
+{
+    static struct word_record local;
+    long long t = cycle;
+    long long n = m.words;
+    int block_start = !m.nrz_second;
+    int flagged = 0, reload_ffe = 0, reload_lvl = 0, mod_change = 0, train_restart = 0;
+    int freeze;
+    int align;
+    int64_t sum = 0, dc_int, count = 0;
+    int u_word[MAX_NS];
+    struct config *cfg = &m.cfg;
+    struct word_record *w;
+
+    if (!m.ready || !m.rst_n)
+        return;
+
+    /* commit */
+    if (block_start && m.cur.pending && m.presetn && (m.last_take == NONE || t > m.flag_end)) {
+        take_commit(t, &reload_ffe, &reload_lvl, &mod_change, &train_restart);
+        flagged = 1;
+    }
+    if (flagged)
+        start_epoch(reload_ffe);
 
     /* ingress */
     dc_int = cfg->dc_en ? floor_shift(m.dc + (1 << 15), 16) : 0;
@@ -1536,20 +1720,38 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     freeze = m.los_state || FIELD(m.cur.reg[reg_index(TME_EDC_CTRL_OFFSET)], TME_EDC_CTRL_FREEZE);
 
     /* adaptive state for the block */
-    if (block_start) {
-        if (!flagged) {
-            while (m.consumer_queue.count > 0) {
-                struct publish *entry = vector_at(&m.consumer_queue, 0);
-                if (entry->cycle > t - PUBLISH_LAG)
-                    break;
-                if (entry->generation == m.generation)
-                    m.consumer = entry->state;
-                vector_pop_front(&m.consumer_queue);
-            }
+    if (block_start && !flagged) {
+        while (m.consumer_queue.count > 0) {
+            struct publish *entry = vector_at(&m.consumer_queue, 0);
+            if (entry->cycle > t - PUBLISH_LAG)
+                break;
+            if (entry->generation == m.generation)
+                m.consumer = entry->state;
+            vector_pop_front(&m.consumer_queue);
         }
-        memcpy(m.block_thr, m.decision_thr, sizeof m.block_thr);
-        memset(m.block_bits, 0, sizeof m.block_bits);
     }
+
+    /* word record */
+    w = ml.enabled ? mlse_new_word(n) : &local;
+    if (!ml.enabled)
+        memset(w, 0, sizeof *w);
+    w->n = n;
+    w->t = t;
+    w->slicer = t + AT_SLICER;
+    w->generation = m.generation;
+    w->cfg = *cfg;
+    w->block_start = block_start;
+    w->flagged = flagged;
+    w->reload_ffe = reload_ffe;
+    w->reload_lvl = reload_lvl;
+    w->mod_change = mod_change;
+    w->train_restart = train_restart;
+    w->freeze = freeze;
+    w->has_symbols = symbols != NULL;
+    if (symbols)
+        memcpy(w->symbols, symbols, sizeof w->symbols[0] * m.p);
+    for (int i = 0; i < REGRESSOR_BACK + m.ns; i++)
+        w->regressor[i] = sample_at(n * m.ns - REGRESSOR_BACK + i);
 
     /* FFE */
     align = m.ds - cfg->cursor;
@@ -1558,96 +1760,16 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
         int64_t acc = 0;
         for (int j = 0; j < cfg->nact; j++)
             acc += (int64_t)m.consumer.coef[j] * sample_at(base - j);
-        y[p] = saturate(floor_shift(acc + (1 << (m.cf - 3)), m.cf - 2), m.y_w);
-    }
-
-    /* DFE and slicer */
-    for (int h = 0; h < 4; h++)
-        level_tap[h] = floor_shift((int64_t)m.consumer.tap * m.consumer.level[h] + (1 << (BF - 1)), BF);
-    previous = m.carry;
-    d = previous;
-    for (int p = 0; p < m.p; p++) {
-        x[p] = y[p] - level_tap[d];
-        if (cfg->pam4)
-            d = (x[p] >= m.block_thr[0]) + (x[p] >= m.block_thr[1]) + (x[p] >= m.block_thr[2]);
-        else
-            d = x[p] >= m.block_thr[1] ? 3 : 0;
-        decision[p] = d;
-        error[p] = saturate(m.consumer.level[d] - x[p], m.y_w);
-    }
-    m.carry = d;
-
-    /* training */
-    pending = defer_word();
-    if (train_restart) {
-        struct train_change change = no_change(t + AT_TRAIN_STATUS);
-        checker_restart(t);
-        change.locked = 0;
-        change.training = cfg->train_en;
-        train_push(&change);
-    }
-    pending->uses_ref = prbs_word(t, n, decision, pending->ref_symbol, &pending->ref_previous);
-    for (int p = 0; p < m.p; p++) {
-        pending->ref_error[p] = pending->uses_ref ? saturate(m.consumer.level[pending->ref_symbol[p]] - x[p], m.y_w)
-                                                  : 0;
-    }
-
-    /* bits */
-    for (int p = 0; p < m.p; p++) {
-        if (cfg->pam4) {
-            int first = decision[p] >= 2;
-            int second = decision[p] == 1 || decision[p] == 2;
-            m.block_bits[(2 * p) / 32] |= (uint32_t)first << ((2 * p) % 32);
-            m.block_bits[(2 * p + 1) / 32] |= (uint32_t)second << ((2 * p + 1) % 32);
-        } else {
-            int bit = (block_start ? 0 : m.p) + p;
-            m.block_bits[bit / 32] |= (uint32_t)(decision[p] == 3) << (bit % 32);
-        }
-    }
-    if (cfg->pam4 || !block_start) {
-        struct block *out = vector_push(&m.block_queue);
-        out->cycle = t + AT_RECEIVE;
-        memcpy(out->bits, m.block_bits, sizeof out->bits);
-    }
-    m.nrz_second = !cfg->pam4 && block_start;
-
-    /* measurements */
-    record_symbols(symbols);
-    for (int p = 0; p < m.p; p++) {
-        int16_t *e = vector_push(&m.errors);
-        int8_t *dec = vector_push(&m.decisions);
-        int32_t *true_error = vector_push(&m.true_errors);
-        int16_t *input = vector_push(&m.inputs);
-        long long q = (long long)m.errors.count - 1 - m.dsym;
-        int8_t sent = q >= 0 ? *(int8_t *)vector_at(&m.transmitted, (size_t)q) : -1;
-        *e = (int16_t)error[p];
-        *dec = (int8_t)decision[p];
-        *input = (int16_t)x[p];
-        *true_error = sent >= 0 ? (int32_t)(m.consumer.level[sent] - x[p]) : INT32_MIN;
+        w->y[p] = saturate(floor_shift(acc + (1 << (m.cf - 3)), m.cf - 2), m.y_w);
     }
     tme_wiener_word(u_word, symbols);
-
-    /* threshold control */
-    atc_count(t, x, freeze);
-
-    /* adaptation and publish */
-    pending->cycle = t;
-    pending->n = n;
-    pending->generation = m.generation;
-    pending->cfg = *cfg;
-    pending->flagged = flagged;
-    pending->reload_ffe = reload_ffe;
-    pending->reload_lvl = reload_lvl;
-    pending->restart = train_restart;
-    pending->freeze = freeze;
-    pending->previous = previous;
-    memcpy(pending->decision, decision, sizeof decision[0] * m.p);
-    memcpy(pending->error, error, sizeof error[0] * m.p);
-    for (int i = 0; i < REGRESSOR_BACK + m.ns; i++)
-        pending->regressor[i] = sample_at(n * m.ns - REGRESSOR_BACK + i);
-    resolve_words(t);
-
+    m.nrz_second = !cfg->pam4 && block_start;
     m.words++;
+
+    if (ml.enabled)
+        mlse_word(w);
+    else
+        slicer_word_at(w, t);
 }
 
 /* APB */
@@ -1728,7 +1850,7 @@ static uint32_t build_value(void)
 {
     return PLACE(m.p, TME_EDC_BUILD_P) | PLACE(m.ntaps, TME_EDC_BUILD_NTAPS) | PLACE(m.adc_w, TME_EDC_BUILD_ADC_W) |
         PLACE(m.coef_w, TME_EDC_BUILD_COEF_W) | PLACE(m.sps, TME_EDC_BUILD_SPS) |
-        PLACE(m.max_pos, TME_EDC_BUILD_MAX_POS) | PLACE(0, TME_EDC_BUILD_MLSE);
+        PLACE(m.max_pos, TME_EDC_BUILD_MAX_POS) | PLACE(ml.enabled, TME_EDC_BUILD_MLSE);
 }
 
 static uint32_t pair_value(const int *values, int first, int count)
@@ -1789,6 +1911,16 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         return 0;
     case TME_EDC_THR2_RB_OFFSET:
         *rdata = pair_value(v->snap_thr, 2, 1);
+        return 0;
+    default:
+        break;
+    }
+    switch (mlse_register(addr)) {
+    case MLSE_READ_ONLY:
+        *rdata = mlse_cfg_value();
+        return 0;
+    case MLSE_READBACK:
+        *rdata = place_signed(mlse_table_rb(&v->snap, addr), TABLE_FIELD_MASK, 0);
         return 0;
     default:
         break;

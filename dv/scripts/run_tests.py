@@ -15,10 +15,14 @@ ROOT = Path(__file__).resolve().parents[2]
 TESTS_FILE = ROOT / "dv" / "tests" / "tests.toml"
 CHANNEL = ROOT / "dv" / "scripts" / "tme_channel.py"
 FILELIST = "dv/tb/tb.f"
+FILELISTS = {"DFE": "dv/tb/tb.f", "MLSE": "dv/tb/tb_mlse.f"}
+BUILDS = {"DFE": 0, "MLSE": 1}
 TOP = "tb_tme_edc"
 DUT = "tme_edc"
 MODEL_SOURCES = ("dv/model/tme_model.c", "dv/model/tme_wiener.c")
-PARAM_ORDER = ("P", "NTAPS", "ADC_W", "COEF_W", "SPS", "MAX_POS")
+MODEL_INCLUDED = ("dv/model/tme_model_mlse.c", "dv/model/tme_model_mlse.h")  # compiled with tme_model.c
+PARAM_ORDER = ("P", "NTAPS", "ADC_W", "COEF_W", "SPS", "MAX_POS", "BUILD", "MLSE_BLOCK", "MLSE_ACQ",
+               "MLSE_TB")
 ERROR_LINE = re.compile(r"^(%?Error|ERROR|FATAL|%Fatal)", re.IGNORECASE)
 
 
@@ -50,7 +54,23 @@ def config_key(test):
 
 
 def config_name(key):
-    return "_".join(f"{name.lower()}{value}" for name, value in key)
+    return "_".join(f"{name.lower()}{str(value).lower()}" for name, value in key)
+
+
+# The build is named in tests.toml and passed to the testbench as a number.
+def build_of(test):
+    build = test["params"].get("BUILD", "DFE")
+    if build not in BUILDS:
+        raise RuntimeError(f"unknown BUILD {build}")
+    return build
+
+
+def param_value(name, value):
+    return BUILDS[value] if name == "BUILD" else value
+
+
+def filelist_of(key):
+    return FILELISTS[dict(key).get("BUILD", "DFE")]
 
 
 # RECORDS
@@ -87,9 +107,11 @@ def plusargs(test, build):
     return args
 
 
-def simulator_command(test, build, sources, filelist=FILELIST):
+def simulator_command(test, build, sources, filelist=None):
     param_template = template("TME_SIM_PARAM")
-    params = [param_template.format(name=name, value=value) for name, value in config_key(test)]
+    params = [param_template.format(name=name, value=param_value(name, value))
+              for name, value in config_key(test)]
+    filelist = filelist or FILELISTS[build_of(test)]
     extra = ""
     if test.get("random_init"):
         extra = template("TME_SIM_RANDOM_INIT").format(seed=test["seed"], module=DUT)
@@ -101,9 +123,10 @@ def simulator_command(test, build, sources, filelist=FILELIST):
 
 # Build and run templates (used for Verilator) compile a configuration once.
 def build_command(key, build, sources):
-    params = [template("TME_SIM_PARAM").format(name=name, value=value) for name, value in key]
+    params = [template("TME_SIM_PARAM").format(name=name, value=param_value(name, value))
+              for name, value in key]
     return template("TME_BUILD").format(
-        top=TOP, filelist=FILELIST, sources=" ".join(sources), params=" ".join(params),
+        top=TOP, filelist=filelist_of(key), sources=" ".join(sources), params=" ".join(params),
         out=build / "obj" / config_name(key))
 
 
@@ -160,7 +183,7 @@ def main():
     parser.add_argument("--filter", default="", help="run only tests whose entry has this key set")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", action="store_true")
-    parser.add_argument("--filelist", default=FILELIST, help="testbench file list")
+    parser.add_argument("--filelist", help="testbench file list, by default the one of the test's build")
     parser.add_argument("--report", type=Path, help="write one verdict line per test to this file")
     args = parser.parse_args()
 
@@ -186,7 +209,7 @@ def main():
     build = args.build.resolve()
     (build / "logs").mkdir(parents=True, exist_ok=True)
     sources = list(MODEL_SOURCES)
-    missing = [source for source in sources if not (ROOT / source).exists()]
+    missing = [source for source in sources + list(MODEL_INCLUDED) if not (ROOT / source).exists()]
 
     # records and builds
     broken = {}

@@ -30,6 +30,15 @@ package tme_tb_pkg;
                                                      output longint trained_words,
                                                      output longint errors, output longint bits);
 
+  // REFERENCE MODEL OF THE MLSE BUILD
+  import "DPI-C" function void tme_model_mlse_init(input int block, input int acquisition,
+                                                   input int traceback);
+  import "DPI-C" function void tme_model_mlse_stats(output longint decisions, output longint agree,
+                                                    output longint blocks_checked,
+                                                    output longint violations, output longint faults);
+  import "DPI-C" function void tme_model_mlse_table(output int table[16]);
+  import "DPI-C" function int tme_model_blocks_queued();
+
   // BUILD PARAMETERS
   class tme_tb_params;
     int p;
@@ -43,6 +52,14 @@ package tme_tb_pkg;
     int dsym;
     int y_w;
 
+    // MLSE build
+    bit mlse;
+    int mlse_block;
+    int mlse_acq;
+    int mlse_tb;
+    int mlse_win;
+    int mlse_wl;
+
     function new(int p, int ntaps, int adc_w, int coef_w, int sps, int max_pos);
       this.p = p;
       this.ntaps = ntaps;
@@ -54,6 +71,20 @@ package tme_tb_pkg;
       ds = decision_delay(ntaps, sps);
       dsym = ds / sps;
       y_w = adc_w + 4;
+    endfunction
+
+    function void set_mlse(int block, int acquisition, int traceback);
+      mlse = 1'b1;
+      mlse_block = block;
+      mlse_acq = acquisition;
+      mlse_tb = traceback;
+      mlse_win = acquisition + block + traceback;
+      mlse_wl = 1 + (traceback - 1) / p;
+    endfunction
+
+    // Cycles from the last word a block needs to its rx_bits
+    function int output_lag();
+      return mlse ? mlse_win + 20 : 20;
     endfunction
 
     function int code_max();
@@ -567,6 +598,8 @@ package tme_tb_pkg;
         fail($sformatf("block expected at cycle %0d is still outstanding", block_cycle));
       end else if (tme_model_pop_block(block_cycle, block_bits) != 0) begin
         fail($sformatf("model holds a block for cycle %0d after the run", block_cycle));
+      end else if (tme_model_blocks_queued() != 0) begin
+        fail($sformatf("model holds %0d blocks for later cycles after the run", tme_model_blocks_queued()));
       end
     endfunction
   endclass
@@ -763,6 +796,7 @@ package tme_tb_pkg;
       int rst_cycles;
       int presetn_cycles;
       tme_model_init(prm.p, prm.ntaps, prm.adc_w, prm.coef_w, prm.sps, prm.max_pos);
+      if (prm.mlse) tme_model_mlse_init(prm.mlse_block, prm.mlse_acq, prm.mlse_tb);
       adc.rst_n = 1'b0;
       apb.presetn = 1'b0;
       words.put_idle();
@@ -849,14 +883,27 @@ package tme_tb_pkg;
       list.push_back(REG_THR01_RB);
       list.push_back(REG_THR2_RB);
       for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_RB + 4 * j);
+      if (prm.mlse) for (int e = 0; e < 16; e++) list.push_back(REG_TABLE_RB + 4 * e);
     endfunction
 
     // Leaves the inputs idle until every expected block has come out.
     task drain(int limit = 200);
+      limit += prm.output_lag();
       for (int i = 0; i < limit; i++) begin
         next_drive();
-        if (!sb.have_block && i > 40) break;
+        if (!sb.have_block && tme_model_blocks_queued() == 0 && i > 40) break;
       end
+    endtask
+
+    // In the MLSE build the decisions of a word wait for the words after it,
+    // so every word of the test is followed by WL + 1 words at the end (one
+    // more for an NRZ block). The blocks of these last words stay inside.
+    task flush();
+      if (!prm.mlse || sb.words == 0) return;
+      words.paused = 1'b0;
+      words.gap_percent = 0;
+      words.gap_left = 0;
+      words.drive_words(prm.mlse_wl + 1);
     endtask
 
     // DATAPATH RESET
@@ -903,10 +950,36 @@ package tme_tb_pkg;
       open = window_open != 0;
     endfunction
 
+    // Every MLSE block whose survivors merged inside it must equal the
+    // untruncated Viterbi. Returns the share of agreeing decisions in percent.
+    function real mlse_invariant(string name);
+      longint decisions;
+      longint agree;
+      longint checked;
+      longint violations;
+      longint faults;
+      real rate;
+      tme_model_mlse_stats(decisions, agree, checked, violations, faults);
+      rate = (decisions > 0) ? 100.0 * real'(agree) / real'(decisions) : 0.0;
+      $display("%s: %0d of %0d MLSE decisions agree with the untruncated Viterbi (%.4f%%)", name,
+               agree, decisions, rate);
+      $display("%s: %0d MLSE blocks with merged survivors checked against the untruncated Viterbi, %0d differ",
+               name, checked, violations);
+      if (violations != 0) begin
+        sb.fail($sformatf("%0d MLSE blocks with merged survivors differ from the untruncated Viterbi",
+                          violations));
+      end
+      if (faults != 0) sb.fail($sformatf("the model's detector reports %0d faults", faults));
+      if (decisions > 0 && checked == 0) sb.fail("no MLSE block had merged survivors, the invariant was not checked");
+      return rate;
+    endfunction
+
     // Closing line of every test.
     task finish(string name);
+      flush();
       drain();
       sb.check_drained();
+      if (prm.mlse) void'(mlse_invariant(name));
       $display("%s: %0d words, %0d blocks checked, %0d transfers (%0d refused), %0d cycles", name,
                sb.words, sb.blocks, sb.transfers, sb.refused, sb.cycle);
       if (sb.blocks == 0 && sb.words > 1) sb.fail("no block was checked");

@@ -69,6 +69,10 @@ package tme_tb_tests_pkg;
         "train_restart": train_restart();
         "train_regs": train_regs();
         "converge_train": converge_train();
+        "mlse_accept": mlse_accept();
+        "mlse_play": mlse_play();
+        "mlse_table": mlse_table();
+        "mlse_commit": mlse_commit();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -119,6 +123,14 @@ package tme_tb_tests_pkg;
         if (!fits_signed(values[5 + j], prm.coef_w)) begin
           sb.fail($sformatf("COEF_RB_%0d 0x%08h is not a %0d-bit signed value", j, values[5 + j],
                             prm.coef_w));
+        end
+      end
+      if (prm.mlse) begin
+        for (int e = 0; e < 16; e++) begin
+          if (!fits_signed(values[5 + prm.ntaps + e], prm.y_w)) begin
+            sb.fail($sformatf("TABLE_RB_%0d%0d 0x%08h is not a %0d-bit signed value", e / 4, e % 4,
+                              values[5 + prm.ntaps + e], prm.y_w));
+          end
         end
       end
     endfunction
@@ -1800,6 +1812,170 @@ package tme_tb_tests_pkg;
                (train_locks > 0) ? "locked" : "never locked", mse_last, count, mmse, gap_db);
       if (train_locks == 0) sb.fail("the PRBS checker never locked");
       if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
+    endtask
+
+    // MLSE BUILD
+    task require_mlse();
+      int unsigned data;
+      if (!prm.mlse) $fatal(1, "%s runs on the MLSE build only", name);
+      env.read(REG_BUILD, data);
+      env.read(REG_MLSE_CFG, data);
+    endtask
+
+    // Snapshots at random times until the traffic ends. The model checks every
+    // read, and the table readbacks are kept to see that the table moved.
+    int table_snapshots;
+    int table_changes;
+    int unsigned last_table[16];
+
+    task table_checkpoints(int low, int high);
+      int unsigned values[$];
+      while (!traffic_done) begin
+        env.cycles(rng.range(low, high));
+        if (traffic_done) break;
+        checkpoint(values);
+        note_table(values);
+      end
+    endtask
+
+    function void note_table(int unsigned values[$]);
+      bit changed = 1'b0;
+      for (int e = 0; e < 16; e++) begin
+        if (table_snapshots > 0 && values[5 + prm.ntaps + e] != last_table[e]) changed = 1'b1;
+        last_table[e] = values[5 + prm.ntaps + e];
+      end
+      table_snapshots++;
+      if (changed) table_changes++;
+    endfunction
+
+    // Acceptance on a dispersion-limited record with continuous input, so the
+    // latency on the ports is the specified t_(n+WL) - t_n + WIN + 20.
+    task mlse_accept();
+      longint count;
+      int specified;
+      real rate;
+      require_mlse();
+      use_source("pam4");
+      count = (record != "") ? words_or(record_words()) : words_or(2000);
+      env.words.gap_percent = 0;
+      sb.measure_latency = 1'b1;
+      sb.count_errors = 1'b1;
+      fork
+        play_words(count);
+        table_checkpoints(500, 3000);
+      join
+      env.flush();
+      env.drain();
+      print_decisions();
+      rate = env.mlse_invariant(name);
+      if (rate < 99.99) sb.fail($sformatf("%.4f%% of the MLSE decisions agree with the untruncated Viterbi, below 99.99%%", rate));
+      specified = prm.mlse_wl + prm.mlse_win + 20;
+      if (sb.latency_max < 0) begin
+        sb.fail("no block came out, latency not measured");
+      end else begin
+        $display("%s: latency from adc_data to rx_bits %0d to %0d cycles (specified %0d, limit 110)", name,
+                 sb.latency_min, sb.latency_max, specified);
+        if (sb.latency_max > 110) sb.fail($sformatf("latency %0d exceeds 110 cycles", sb.latency_max));
+      end
+    endtask
+
+    // Record playback with random gaps, +gap percent of cycles idle and up to
+    // +gap_max idle cycles in a row, PAM4 or NRZ by +nrz.
+    task mlse_play();
+      longint count;
+      int gap_max;
+      bit nrz;
+      require_mlse();
+      nrz = $test$plusargs("nrz");
+      use_source(nrz ? "nrz" : "pam4");
+      if ($value$plusargs("gap_max=%d", gap_max)) env.words.gap_max = gap_max;
+      count = (record != "") ? words_or(record_words()) : words_or(1000);
+      sb.count_errors = 1'b1;
+      sb.pam4 = !nrz;
+      if (nrz) begin
+        env.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
+        env.wait_not_pending();
+        env.write_ok(REG_COMMIT, COMMIT_GO);
+      end
+      fork
+        play_words(count);
+        table_checkpoints(300, 2000);
+      join
+      print_decisions();
+      $display("%s: %0d snapshots, the table moved between %0d of them", name, table_snapshots,
+               table_changes);
+    endtask
+
+    // Table publishes under traffic with the adaptation on. The table must move.
+    task mlse_table();
+      longint count;
+      require_mlse();
+      use_source("pam4");
+      count = (record != "") ? words_or(record_words()) : words_or(2000);
+      env.write_ok(REG_STEP, step_value(10, 10, rng.range(8, 12), 0));
+      env.wait_not_pending();
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(count);
+        table_checkpoints(40, 400);
+      join
+      $display("%s: %0d snapshots, the table moved between %0d of them", name, table_snapshots,
+               table_changes);
+      if (table_changes == 0) sb.fail("the table never moved between snapshots");
+    endtask
+
+    // Commits under traffic that load the table from TABLE_INIT, by
+    // RELOAD_LVL or by a change of modulation, and commits that keep it.
+    task mlse_commit();
+      int unsigned values[$];
+      int reloads = 0;
+      int modulation_changes = 0;
+      int keeps = 0;
+      bit pam4 = 1'b1;
+      int nominal[4];
+      require_mlse();
+      use_source("pam4");
+      for (int l = 0; l < 4; l++) nominal[l] = env.words.source.level_code(l) * 4;
+      fork
+        env.words.drive_words(-1);
+        begin
+          while (sb.words < words_or(1500)) begin
+            int kind;
+            env.cycles(rng.range(0, 200));
+            kind = rng.range(0, 3);
+            for (int i = 0; i < 4; i++) begin
+              for (int j = 0; j < 4; j++) begin
+                if (rng.chance(60)) begin
+                  int entry;
+                  entry = nominal[j] + (nominal[i] - nominal[1]) / rng.range(3, 12) + rng.range(-20, 20);
+                  env.write_ok(REG_TABLE_INIT + 4 * (4 * i + j), 32'(entry) & 'hFFFF);
+                end
+              end
+            end
+            if (kind == 0) begin
+              pam4 = !pam4;
+              env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, 1, 1, 1, 0));
+              modulation_changes++;
+              env.commit(rng.chance(50) ? COMMIT_RELOAD_LVL : 0);
+            end else if (kind == 1) begin
+              keeps++;
+              env.commit(rng.chance(50) ? COMMIT_RELOAD_FFE : 0);
+            end else begin
+              reloads++;
+              env.commit(COMMIT_RELOAD_LVL);
+            end
+            if (rng.chance(70)) begin
+              checkpoint(values);
+              note_table(values);
+            end
+          end
+          env.words.stop();
+        end
+      join
+      checkpoint(values);
+      $display("%s: %0d reloads by RELOAD_LVL, %0d modulation changes, %0d commits that keep the table",
+               name, reloads, modulation_changes, keeps);
+      if (reloads == 0 || modulation_changes == 0) sb.fail("no reload or no modulation change was taken");
     endtask
   endclass
 
