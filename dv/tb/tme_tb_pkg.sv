@@ -36,7 +36,7 @@ package tme_tb_pkg;
   import "DPI-C" function void tme_model_mlse_stats(output longint decisions, output longint agree,
                                                     output longint blocks_checked,
                                                     output longint violations, output longint faults);
-  import "DPI-C" function void tme_model_mlse_table(output int table[16]);
+  import "DPI-C" function void tme_model_mlse_table(output int entries[16]);
   import "DPI-C" function int tme_model_blocks_queued();
 
   // BUILD PARAMETERS
