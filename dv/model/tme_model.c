@@ -34,7 +34,7 @@
 #define AT_DD_NOW 2         /* slicer cycle of a DD_NOW write after its completion */
 #define DD_NOW_LAG (AT_SLICER - AT_DD_NOW + 1)
 #define REGRESSOR_BACK 64   /* samples before a word that its gradient may read */
-#define DEFERRED_MAX 64
+#define DEFERRED_MAX 512  /* the MLSE build defers a word from t_n + 11 to its slicer cycle */
 #define RUN_CAP 0xFFFFu
 
 #define FIELD(value, NAME) (((uint32_t)(value) & NAME##_MASK) >> NAME##_SHIFT)

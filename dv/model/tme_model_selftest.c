@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "tme_model.h"
+#include "tme_model_mlse.h"
 #include "../../include/tme_edc_regs.h"
 
 #define P 16
@@ -903,6 +904,123 @@ static void test_training_registers(void)
     rst_n = 1;
 }
 
+/* MLSE BUILD */
+#define MLSE_BLOCK 4
+#define MLSE_ACQ 8
+#define MLSE_TB 8
+#define MLSE_WIN (MLSE_ACQ + MLSE_BLOCK + MLSE_TB)
+#define TABLE_INIT(i, j) (0x500u + 4u * (4u * (i) + (j)))
+#define TABLE_RB(i, j) (0x580u + 4u * (4u * (i) + (j)))
+
+static void start_mlse(void)
+{
+    start();
+    tme_model_mlse_init(MLSE_BLOCK, MLSE_ACQ, MLSE_TB);
+}
+
+/* Channel with a quarter of the previous symbol, and a table that knows it. */
+static int isi_sample(int symbol, int previous)
+{
+    return code_level[symbol] + code_level[previous] / 4;
+}
+
+static void test_mlse_isi(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    uint32_t mode = TME_EDC_MODE_PAM4_MASK;
+    uint32_t value;
+    int previous = 0, first_word, wrong_bits = 0, wrong_cycles = 0, table_ok = 1;
+    long long decisions, agree, checked, violations, faults;
+
+    start_mlse();
+    check(read_reg(TME_EDC_BUILD_OFFSET, &value) == 0 && (value & TME_EDC_BUILD_MLSE_MASK), "mlse: BUILD shows the MLSE build");
+    check(read_reg(0x0A0u, &value) == 0 && value == (MLSE_BLOCK | MLSE_ACQ << 8 | MLSE_TB << 16), "mlse: MLSE_CFG");
+    check(read_reg(TABLE_INIT(2, 1), &value) == 0 && value == (uint32_t)(-128 & 0xFFFF), "mlse: TABLE_INIT reset is LEVEL_j");
+    check(write_reg(TABLE_INIT(0, 0), 0x1000u, 0xF) == 1, "mlse: TABLE_INIT beyond Y_W refused");
+    for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++)
+            check(write_reg(TABLE_INIT(i, j), (uint32_t)(4 * isi_sample(j, i)) & 0xFFFFu, 0xF) == 0, "mlse: TABLE_INIT write");
+    check(write_reg(TME_EDC_MODE_OFFSET, mode, 0xF) == 0, "mlse: MODE with adaptation off");
+    check(write_reg(TME_EDC_DC_OFFSET, 12u << TME_EDC_DC_SHIFT_SHIFT, 0xF) == 0, "mlse: DC off");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK | TME_EDC_COMMIT_RELOAD_LVL_MASK, 0xF) == 0,
+          "mlse: commit with reload");
+    idle(2);
+
+    for (int n = 0; n < 300; n++) {
+        for (int k = 0; k < P; k++) {
+            symbols[k] = (int)(next_random() & 3u);
+            samples[k] = isi_sample(symbols[k], previous);
+            previous = symbols[k];
+        }
+        send_word(samples, symbols);
+    }
+    idle(MLSE_WIN + 40);
+
+    /* every word but the last has its block, WIN + 20 after the word after it */
+    check(got.count == sent.count - 1, "mlse: one block per word but the last");
+    first_word = 2;
+    for (int b = 0; b < got.count && b + 1 < sent.count; b++) {
+        if (got.cycle[b] != sent.cycle[b + 1] + MLSE_WIN + 20)
+            wrong_cycles++;
+        for (int k = 0; k < P && b >= first_word; k++) {
+            int s = sent.symbol[b * P + k - DSYM];
+            if (bit_of(got.bits[b], 2 * k) != gray[s][0] || bit_of(got.bits[b], 2 * k + 1) != gray[s][1])
+                wrong_bits++;
+        }
+    }
+    check(wrong_cycles == 0, "mlse: rx_bits at t_(n+1) + WIN + 20");
+    check(wrong_bits == 0, "mlse: decisions equal the transmitted symbols through a known channel");
+
+    tme_model_mlse_stats(&decisions, &agree, &checked, &violations, &faults);
+    check(decisions == 299 * P && agree == decisions, "mlse: untruncated Viterbi agrees on every decision");
+    check(checked > 0 && violations == 0 && faults == 0, "mlse: merged blocks checked without violation");
+
+    check(write_reg(TME_EDC_SNAP_OFFSET, 1, 0xF) == 0, "mlse: snapshot");
+    for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++)
+            if (read_reg(TABLE_RB(i, j), &value) != 0 || value != ((uint32_t)(4 * isi_sample(j, i)) & 0xFFFFu))
+                table_ok = 0;
+    check(table_ok, "mlse: TABLE_RB holds TABLE_INIT with adaptation off");
+}
+
+/* A commit waits for the flagged word's publish at s_f + 9, which waits for word f + 1. */
+static void test_mlse_commit_wait(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    uint32_t status;
+    long long flagged_cycle;
+
+    start_mlse();
+    for (int n = 0; n < 10; n++) {
+        random_pam4_word(symbols, samples);
+        send_word(samples, symbols);
+    }
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "mlse commit: first GO");
+    idle(2);
+    random_pam4_word(symbols, samples);
+    send_word(samples, symbols);
+    flagged_cycle = now;
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "mlse commit: second GO");
+    idle(200);
+    check(read_reg(TME_EDC_STATUS_OFFSET, &status) == 0 && (status & TME_EDC_STATUS_PENDING_MASK) &&
+          (status & TME_EDC_STATUS_IN_FLIGHT_MASK), "mlse commit: pending and in flight while idle");
+    random_pam4_word(symbols, samples);
+    send_word(samples, symbols);
+    idle(2);
+    check(read_reg(TME_EDC_STATUS_OFFSET, &status) == 0 && (status & TME_EDC_STATUS_PENDING_MASK),
+          "mlse commit: the word that completes the flagged word does not take the commit");
+    while (now < sent.cycle[sent.count - 1] + MLSE_WIN + 17 + 9)
+        tick();
+    check(read_reg(TME_EDC_STATUS_OFFSET, &status) == 0 && !(status & TME_EDC_STATUS_IN_FLIGHT_MASK),
+          "mlse commit: in flight ends with the flagged word's publish");
+    random_pam4_word(symbols, samples);
+    send_word(samples, symbols);
+    idle(2);
+    check(read_reg(TME_EDC_STATUS_OFFSET, &status) == 0 && !(status & TME_EDC_STATUS_PENDING_MASK),
+          "mlse commit: taken by the next word");
+    (void)flagged_cycle;
+}
+
 int main(void)
 {
     test_pam4_decode();
@@ -919,6 +1037,8 @@ int main(void)
     test_prbs_nrz();
     test_prbs_delay_one();
     test_training();
+    test_mlse_isi();
+    test_mlse_commit_wait();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
