@@ -801,6 +801,43 @@ latest publish of its own epoch made at a cycle up to ``t_m + 2``, which in
 the DFE build is the rule ``t_n <= t_m - 24`` above. The thresholds serve only
 the pseudo-error monitor and the histogram in this build.
 
+The slicer-side rules then read as follows, where ``t_r`` after ``rst_n`` is
+the first cycle with ``rst_n`` high, as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - DFE build
+     - MLSE build
+   * - training lock allowed after ``rst_n``
+     - ``t_n >= t_r + 512``
+     - ``s_n >= t_r + 529``
+   * - training lock allowed after a restart by flagged word f
+     - ``t_n >= t_f + 512``
+     - ``s_n >= s_f + 512``
+   * - ``DD_NOW`` written at ``t_c`` ends training for word n
+     - ``t_n + 17 >= t_c + 2``
+     - ``s_n >= t_c + 2``
+   * - lock, loss of lock and counters of word n in ``STATUS`` and registers
+     - ``t_n + 19``
+     - ``s_n + 2``
+   * - a restart clears ``STATUS`` bit 6
+     - ``t_f + 19``
+     - ``s_f + 2``
+   * - threshold-control window of closing word j published
+     - ``t_j + 40``
+     - ``s_j + 23``
+   * - next window starts with counted word m
+     - ``t_m >= t_j + 30``
+     - ``s_m >= s_j + 30``
+   * - search of closing word j dropped by flagged word f
+     - ``t_f - t_j <= 22``
+     - ``s_f - s_j <= 22``
+   * - slicer thresholds reloaded by flagged word f
+     - ``t_f + 18``
+     - ``s_f + 1``
+
 Previous decision and slicer input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
