@@ -866,6 +866,12 @@ The decision before position 0 is the word's ``d_(-1)``. The current-symbol
 swing ``T[0][3] - T[0][0]`` is the gain reference, so those two entries move
 together: both take the update computed from ``g[0][0] + g[0][3]``. Every other
 entry adapts, ``T[3][3]`` included. Each accumulator saturates to its width.
+The table adapts in NRZ as well. There only the four entries with ``i, j`` in
+{0, 3} see errors, and the others keep their values.
+
+During training the error of symbol k is ``sat_Y_W(T[r_k][r_k] - x_k)``
+with ``r`` the reference symbols and ``x_k`` the slicer input formed from the
+MLSE decisions, and the update above takes the pair ``(r_(p-1), r_p)``.
 The FFE adapts by the rules above with this error. There is no DFE tap, and
 ``MODE.ADAPT_TAP`` and ``STEP.TAP`` have no effect.
 
@@ -936,6 +942,11 @@ Registers of the MLSE build
      - RO
      - entry ``T[i][j]`` from the snapshot, under the snapshot rule of the
        coefficients. Unmapped in the DFE build
+
+``TABLE_INIT`` is a shadow register and not a datapath window, although it
+lies above 0x200, so it can be written while ``rst_n`` is low. In the MLSE
+build ``TAP_RB`` reads zero, and ``LEVEL01_RB`` and ``LEVEL23_RB`` read the
+table diagonal ``T[l][l]`` of the same snapshot.
 
 Untruncated reference
 ~~~~~~~~~~~~~~~~~~~~~
