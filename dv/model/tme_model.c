@@ -1898,13 +1898,13 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         *rdata = PLACE(v->snap_done, TME_EDC_SNAP_DONE);
         return 0;
     case TME_EDC_TAP_RB_OFFSET:
-        *rdata = place_signed(v->snap.tap, TME_EDC_TAP_RB_VALUE_MASK, TME_EDC_TAP_RB_VALUE_SHIFT);
+        *rdata = ml.enabled ? 0 : place_signed(v->snap.tap, TME_EDC_TAP_RB_VALUE_MASK, TME_EDC_TAP_RB_VALUE_SHIFT);
         return 0;
     case TME_EDC_LEVEL01_RB_OFFSET:
-        *rdata = pair_value(v->snap.level, 0, 2);
+        *rdata = pair_value(mlse_levels(&v->snap), 0, 2);
         return 0;
     case TME_EDC_LEVEL23_RB_OFFSET:
-        *rdata = pair_value(v->snap.level, 2, 2);
+        *rdata = pair_value(mlse_levels(&v->snap), 2, 2);
         return 0;
     case TME_EDC_THR01_RB_OFFSET:
         *rdata = pair_value(v->snap_thr, 0, 2);

@@ -116,6 +116,17 @@ static int mlse_table_rb(const struct adaptive *snap, unsigned addr)
     return snap->table[entry / 4][entry % 4];
 }
 
+/* The level readbacks show the table diagonal in the MLSE build. */
+static const int *mlse_levels(const struct adaptive *snap)
+{
+    static int diagonal[4];
+    if (!ml.enabled)
+        return snap->level;
+    for (int l = 0; l < 4; l++)
+        diagonal[l] = snap->table[l][l];
+    return diagonal;
+}
+
 /* TABLE ADAPTATION */
 static void mlse_load_table(const struct config *cfg)
 {
