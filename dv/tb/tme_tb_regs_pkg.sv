@@ -41,13 +41,13 @@ package tme_tb_regs_pkg;
   localparam int REG_THR01_RB     = 'h210;
   localparam int REG_THR2_RB      = 'h214;
   localparam int REG_COEF_RB      = 'h280;  // plus 4j
-
-  // MLSE BUILD
-  localparam int REG_MLSE_CFG     = 'h0A0;
-  localparam int REG_TABLE_INIT   = 'h500;  // plus 4(4i + j)
-  localparam int REG_TABLE_RB     = 'h580;  // plus 4(4i + j)
   localparam int REG_PRBS_ERRORS  = 'h300;
   localparam int REG_PRBS_BITS    = 'h304;
+
+  // MLSE BUILD
+  localparam int REG_MLSE_CFG     = 'h0A0;  // zero in the DFE build
+  localparam int REG_TABLE_INIT   = 'h500;  // plus 4*(4i+j), MLSE build only
+  localparam int REG_TABLE_RB     = 'h580;  // plus 4*(4i+j), MLSE build only
 
   // FIELDS
   localparam int unsigned COMMIT_GO         = 32'h1;
