@@ -86,6 +86,51 @@ Every test runs with random valid gaps. The parameter matrix covers P = 8, 16,
 100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,
 COEF_W 8 and 10, and MAX_POS 1 and 3.
 
+MLSE build
+----------
+
+The MLSE build runs on the same testbench. A test selects it with ``BUILD =
+"MLSE"`` and the three MLSE parameters in its ``params``, and the runner then
+compiles ``dv/tb/tb_mlse.f``, which takes ``rtl/tme_edc_mlse.f`` and binds only
+the port-level checker. The model keeps the detector, the banks and the table
+adaptation in ``dv/model/tme_model_mlse.c``, which is compiled as part of
+``tme_model.c``. In this build the model holds every word from its arrival
+until the word ``WL`` later has arrived and its bank is taken, and then runs
+the slicer side of the word with the configuration and epoch it carried.
+
+The model also runs one untruncated Viterbi over each record, with the table
+each symbol's block used and unbounded path metrics. At the end of every MLSE
+test each block whose survivors merged inside the block is compared with it,
+and a single difference fails the test. A test ends with ``WL + 1`` further
+words, so the decisions of its last words come out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - what is checked
+   * - ``mlse_accept``, ``mlse_accept_strong``
+     - every block on the dispersion-limited records, at least 99.99% of the
+       decisions equal to the untruncated Viterbi, and the latency from
+       ``adc_data`` to ``rx_bits`` on the ports, at most 110 cycles at P = 100
+   * - ``mlse_gaps``, ``mlse_nrz``
+     - random valid gaps of up to 30 cycles, and NRZ
+   * - ``mlse_table``, ``mlse_commit``
+     - table publishes under traffic with the table readbacks at short
+       intervals, and commits that reload the table, change the modulation or
+       keep the table
+   * - ``mlse_reset``, ``mlse_reset_both``, ``mlse_reconfig``
+     - resets in mid-traffic and random commits
+   * - ``mlse_matrix_*``
+     - P = 8, 16, 100 and 128 at 5, 15 and 31 taps, with MLSE_BLOCK 4, 8, 50
+       and 64 and traceback lengths that give ``WL`` = 2 at P = 8 and 16
+
+The records ``cd_mlse_pam4`` and ``cd_mlse_nrz`` carry 60 ps/nm at 1550 nm,
+where the DFE build leaves symbol errors, and ``cd_strong_pam4`` carries
+160 ps/nm. The model self-test adds a known ISI channel with a matching
+``TABLE_INIT``, whose decisions must equal the transmitted symbols, and the
+commit rule of this build with idle input.
+
 Formal
 ------
 
