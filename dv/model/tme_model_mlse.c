@@ -1,6 +1,8 @@
 /* This file is compiled as part of tme_model.c, which includes it after the
    model state, so that both builds share one model. */
 
+#include <stdio.h>
+
 #include "tme_model_mlse.h"
 
 /* REGISTERS AND LIMITS */
@@ -50,6 +52,7 @@ static struct {
     struct vector survivors;  /* uint8_t per symbol, two bits per state */
     struct vector decided;    /* int8_t MLSE decision per symbol */
     struct vector merged;     /* long long first symbol of each block whose survivors merged */
+    struct vector word_key;   /* uint64_t table and modulation of each word, for reports */
     int64_t pm[4];
 
     /* totals of finished records */
@@ -282,7 +285,26 @@ static void untruncated_symbol(int64_t y, int pam4, int table[4][4], int decisio
 }
 
 /* Traces the record back from its best final state and counts the agreement. */
-static void untruncated_count(long long *decisions, long long *agree, long long *checked, long long *violations)
+/* A block that differs is reported with whether its window reaches words
+   with another table or modulation, whose symbols it decodes with its own. */
+static void report_violation(long long first)
+{
+    long long word = first / m.p;
+    long long low = first - ml.acq, high = first + ml.block + ml.tb - 1;
+    uint64_t key = *(uint64_t *)vector_at(&ml.word_key, (size_t)word);
+    int mixed = 0;
+
+    for (long long k = low < 0 ? 0 : low; k <= high; k++) {
+        size_t other = (size_t)(k / m.p);
+        if (other < ml.word_key.count && *(uint64_t *)vector_at(&ml.word_key, other) != key)
+            mixed = 1;
+    }
+    printf("model: MLSE block at symbol %lld (word %lld) differs from the untruncated Viterbi; its window %s\n",
+           first, word, mixed ? "reaches a word with another table or modulation" : "has one table and modulation");
+}
+
+static void untruncated_count(long long *decisions, long long *agree, long long *checked, long long *violations,
+                              int report)
 {
     size_t count = ml.decided.count;
     int8_t *path;
@@ -312,6 +334,8 @@ static void untruncated_count(long long *decisions, long long *agree, long long 
                 same = 0;
         (*checked)++;
         *violations += !same;
+        if (!same && report)
+            report_violation(first);
     }
     free(path);
 }
@@ -320,7 +344,7 @@ static void untruncated_restart(void)
 {
     long long decisions, agree, checked, violations;
 
-    untruncated_count(&decisions, &agree, &checked, &violations);
+    untruncated_count(&decisions, &agree, &checked, &violations, 1);
     ml.decisions += decisions;
     ml.agree += agree;
     ml.blocks_checked += checked;
@@ -328,6 +352,7 @@ static void untruncated_restart(void)
     vector_clear(&ml.survivors);
     vector_clear(&ml.decided);
     vector_clear(&ml.merged);
+    vector_clear(&ml.word_key);
     memset(ml.pm, 0, sizeof ml.pm);
 }
 
@@ -335,7 +360,12 @@ static void untruncated_restart(void)
 static void mlse_decide(struct word_record *w, int previous, int *decision, int64_t *x, int64_t *error)
 {
     int pam4 = w->cfg.pam4;
+    uint64_t key = (uint64_t)pam4;
 
+    for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++)
+            key = key * 1000003u + (uint64_t)(uint32_t)w->table[i][j];
+    *(uint64_t *)vector_push(&ml.word_key) = key;
     for (int b = 0; b < ml.nb; b++) {
         long long block_first = w->n * m.p + (long long)b * ml.block;
         if (mlse_window(block_first - ml.acq, pam4, w->table, decision + b * ml.block))
@@ -516,6 +546,7 @@ void tme_model_mlse_init(int block, int acquisition, int traceback)
     vector_init(&ml.survivors, sizeof(uint8_t));
     vector_init(&ml.decided, sizeof(int8_t));
     vector_init(&ml.merged, sizeof(long long));
+    vector_init(&ml.word_key, sizeof(uint64_t));
     memset(ml.pm, 0, sizeof ml.pm);
     ml.decisions = ml.agree = ml.blocks_checked = ml.violations = ml.faults = 0;
 
@@ -531,7 +562,7 @@ void tme_model_mlse_init(int block, int acquisition, int traceback)
 void tme_model_mlse_stats(long long *decisions, long long *agree, long long *blocks_checked,
                           long long *violations, long long *faults)
 {
-    untruncated_count(decisions, agree, blocks_checked, violations);
+    untruncated_count(decisions, agree, blocks_checked, violations, 1);
     *decisions += ml.decisions;
     *agree += ml.agree;
     *blocks_checked += ml.blocks_checked;

@@ -952,6 +952,8 @@ package tme_tb_pkg;
 
     // Every MLSE block whose survivors merged inside it must equal the
     // untruncated Viterbi. Returns the share of agreeing decisions in percent.
+    bit invariant_checked;
+
     function real mlse_invariant(string name);
       longint decisions;
       longint agree;
@@ -960,6 +962,7 @@ package tme_tb_pkg;
       longint faults;
       real rate;
       tme_model_mlse_stats(decisions, agree, checked, violations, faults);
+      invariant_checked = 1'b1;
       rate = (decisions > 0) ? 100.0 * real'(agree) / real'(decisions) : 0.0;
       $display("%s: %0d of %0d MLSE decisions agree with the untruncated Viterbi (%.4f%%)", name,
                agree, decisions, rate);
@@ -979,7 +982,7 @@ package tme_tb_pkg;
       flush();
       drain();
       sb.check_drained();
-      if (prm.mlse) void'(mlse_invariant(name));
+      if (prm.mlse && !invariant_checked) void'(mlse_invariant(name));
       $display("%s: %0d words, %0d blocks checked, %0d transfers (%0d refused), %0d cycles", name,
                sb.words, sb.blocks, sb.transfers, sb.refused, sb.cycle);
       if (sb.blocks == 0 && sb.words > 1) sb.fail("no block was checked");

@@ -1860,8 +1860,14 @@ package tme_tb_tests_pkg;
       env.words.gap_percent = 0;
       sb.measure_latency = 1'b1;
       sb.count_errors = 1'b1;
+      // Only words followed at once by the next are measured, so the
+      // measurement stops one output lag after the last word.
       fork
-        play_words(count);
+        begin
+          play_words(count + prm.mlse_wl);
+          env.cycles(prm.output_lag() + 10);
+          sb.measure_latency = 1'b0;
+        end
         table_checkpoints(500, 3000);
       join
       env.flush();
@@ -1933,6 +1939,7 @@ package tme_tb_tests_pkg;
       int keeps = 0;
       bit pam4 = 1'b1;
       int nominal[4];
+      int round = 0;
       require_mlse();
       use_source("pam4");
       for (int l = 0; l < 4; l++) nominal[l] = env.words.source.level_code(l) * 4;
@@ -1942,7 +1949,8 @@ package tme_tb_tests_pkg;
           while (sb.words < words_or(1500)) begin
             int kind;
             env.cycles(rng.range(0, 200));
-            kind = rng.range(0, 3);
+            kind = round % 3;
+            round++;
             for (int i = 0; i < 4; i++) begin
               for (int j = 0; j < 4; j++) begin
                 if (rng.chance(60)) begin
