@@ -930,8 +930,8 @@ Registers of the MLSE build
    * - 0x0A0
      - ``MLSE_CFG``
      - RO
-     - [6:0] MLSE_BLOCK, [13:8] MLSE_ACQ, [21:16] MLSE_TB. Zero in the DFE
-       build
+     - [6:0] MLSE_BLOCK, [13:8] MLSE_ACQ, [21:16] MLSE_TB. Reads zero in
+       the DFE build, where it is mapped too
    * - 0x500 + 4*(4i + j)
      - ``TABLE_INIT_ij`` S
      - RW
@@ -954,9 +954,27 @@ Untruncated reference
 For acceptance the reference model also runs one Viterbi over the whole record
 from the first symbol after ``rst_n``, with the same branch metrics (each
 symbol with the table its block used) and unbounded path metrics. At least
-99.99% of the MLSE decisions must agree with it. Where the four survivors of
-a window, traced back from its last stage, merge at or before the last symbol
-of its block, the block's decisions must equal the untruncated ones.
+99.99% of the MLSE decisions must agree with it. Across a modulation change
+the untruncated Viterbi uses the states of each symbol's own modulation, and a
+state that was not used before the change starts from a metric that no path
+reaches.
+
+A window differs from the untruncated Viterbi in three ways only: it starts
+from equal path metrics, it ends after its traceback symbols, and it decodes
+its acquisition and traceback symbols with its own block's table. Its
+decisions must therefore equal the untruncated ones wherever all three make
+no difference, which the model checks on every MLSE block where:
+
+- every symbol of the window has the same table in the untruncated Viterbi
+  as the block,
+- the window's path metrics before the block's first stage differ from the
+  untruncated path metrics at that symbol by one constant over all active
+  states (the acquisition has merged), and
+- the four survivors of the window, traced back from its last stage, pass
+  through one state at the block's last stage (the traceback has merged).
+
+The model reports the number of blocks checked, the number left out by each
+condition and every block whose decisions differ, which fails the test.
 
 Rules for parts not built yet
 -----------------------------
