@@ -22,6 +22,22 @@
 
 enum { MLSE_NONE, MLSE_READ_ONLY, MLSE_SHADOW, MLSE_READBACK };
 
+struct block_check {
+    long long first;  /* first symbol of the block */
+    int acquired;     /* window path metrics a constant apart from the untruncated ones */
+    int merged;       /* survivors of every final state meet at the block's last stage */
+};
+
+struct word_table {
+    int table[4][4];
+};
+
+struct mlse_totals {
+    long long decisions, agree;
+    long long checked, violations;
+    long long left_table, left_acquisition, left_traceback;
+};
+
 struct bank_publish {
     long long cycle;
     long long generation;
@@ -51,12 +67,13 @@ static struct {
     /* untruncated Viterbi of the record since rst_n */
     struct vector survivors;  /* uint8_t per symbol, two bits per state */
     struct vector decided;    /* int8_t MLSE decision per symbol */
-    struct vector merged;     /* long long first symbol of each block whose survivors merged */
-    struct vector word_key;   /* uint64_t table and modulation of each word, for reports */
+    struct vector blocks;     /* struct block_check of every MLSE block */
+    struct vector tables;     /* struct word_table of every word */
     int64_t pm[4];
 
     /* totals of finished records */
-    long long decisions, agree, blocks_checked, violations, faults;
+    struct mlse_totals total;
+    long long faults;
 } ml;
 
 static void slicer_word(struct word_record *w);
@@ -182,7 +199,7 @@ static int64_t symbol_y(long long symbol)
 
 /* One window. Returns the block's decisions and whether the survivors of every
    final state pass through one state at the block's last stage. */
-static int mlse_window(long long first, int pam4, int table[4][4], int *decision)
+static int mlse_window(long long first, int pam4, int table[4][4], int *decision, int64_t *before_block)
 {
     static uint8_t survivor[MAX_WIN][4];
     int64_t pm[4] = {0, 0, 0, 0};
@@ -195,6 +212,9 @@ static int mlse_window(long long first, int pam4, int table[4][4], int *decision
     for (int s = 0; s < ml.win; s++) {
         int64_t y = symbol_y(first + s);
         int all = 1;
+
+        if (s == ml.acq)
+            memcpy(before_block, pm, sizeof pm);
 
         /* normalization */
         for (int i = 0; i < 4; i++)
@@ -285,98 +305,138 @@ static void untruncated_symbol(int64_t y, int pam4, int table[4][4], int decisio
 }
 
 /* Traces the record back from its best final state and counts the agreement. */
-/* A block that differs is reported with whether its window reaches words
-   with another table or modulation, whose symbols it decodes with its own. */
-static void report_violation(long long first)
+/* The window's tables must be the block's own for the whole window, which
+   the untruncated Viterbi holds only for symbols from 0 up to its last. */
+static int same_tables(long long first)
 {
-    long long word = first / m.p;
     long long low = first - ml.acq, high = first + ml.block + ml.tb - 1;
-    uint64_t key = *(uint64_t *)vector_at(&ml.word_key, (size_t)word);
-    int mixed = 0;
+    struct word_table *own = vector_at(&ml.tables, (size_t)(first / m.p));
 
-    for (long long k = low < 0 ? 0 : low; k <= high; k++) {
-        size_t other = (size_t)(k / m.p);
-        if (other < ml.word_key.count && *(uint64_t *)vector_at(&ml.word_key, other) != key)
-            mixed = 1;
-    }
-    printf("model: MLSE block at symbol %lld (word %lld) differs from the untruncated Viterbi; its window %s\n",
-           first, word, mixed ? "reaches a word with another table or modulation" : "has one table and modulation");
+    if (low < 0 || high >= (long long)ml.decided.count)
+        return 0;
+    for (long long word = low / m.p; word <= high / m.p; word++)
+        if (memcmp(vector_at(&ml.tables, (size_t)word), own, sizeof *own) != 0)
+            return 0;
+    return 1;
 }
 
-static void untruncated_count(long long *decisions, long long *agree, long long *checked, long long *violations,
-                              int report)
+/* Traces the record back from its best final state and counts the agreement.
+   A block is checked where its tables, its acquisition and its traceback all
+   leave the window equal to the untruncated Viterbi. */
+static void untruncated_count(struct mlse_totals *count, int report)
 {
-    size_t count = ml.decided.count;
+    size_t symbols = ml.decided.count;
     int8_t *path;
     int state = 0;
 
-    *decisions = *agree = *checked = *violations = 0;
-    if (count == 0)
+    memset(count, 0, sizeof *count);
+    if (symbols == 0)
         return;
-    path = malloc(count);
+    path = malloc(symbols);
     if (!path)
         abort();
     for (int j = 1; j < 4; j++)
         if (ml.pm[j] < ml.pm[state])
             state = j;
-    for (size_t k = count; k-- > 0;) {
+    for (size_t k = symbols; k-- > 0;) {
         path[k] = (int8_t)state;
         state = (*(uint8_t *)vector_at(&ml.survivors, k) >> (2 * state)) & 3;
     }
-    for (size_t k = 0; k < count; k++)
-        *agree += path[k] == *(int8_t *)vector_at(&ml.decided, k);
-    *decisions = (long long)count;
-    for (size_t b = 0; b < ml.merged.count; b++) {
-        long long first = *(long long *)vector_at(&ml.merged, b);
-        int same = 1;
-        for (long long k = first; k < first + ml.block; k++)
+    for (size_t k = 0; k < symbols; k++)
+        count->agree += path[k] == *(int8_t *)vector_at(&ml.decided, k);
+    count->decisions = (long long)symbols;
+
+    for (size_t b = 0; b < ml.blocks.count; b++) {
+        struct block_check *block = vector_at(&ml.blocks, b);
+        int tables = same_tables(block->first);
+        int differ = 0;
+
+        count->left_table += !tables;
+        count->left_acquisition += !block->acquired;
+        count->left_traceback += !block->merged;
+        if (!tables || !block->acquired || !block->merged)
+            continue;
+        for (long long k = block->first; k < block->first + ml.block; k++)
             if (path[k] != *(int8_t *)vector_at(&ml.decided, (size_t)k))
-                same = 0;
-        (*checked)++;
-        *violations += !same;
-        if (!same && report)
-            report_violation(first);
+                differ++;
+        count->checked++;
+        if (differ) {
+            count->violations++;
+            if (report)
+                printf("model: MLSE block at symbol %lld (word %lld) differs from the untruncated Viterbi in %d symbols\n",
+                       block->first, block->first / m.p, differ);
+        }
     }
     free(path);
 }
 
+static void add_totals(struct mlse_totals *sum, const struct mlse_totals *part)
+{
+    sum->decisions += part->decisions;
+    sum->agree += part->agree;
+    sum->checked += part->checked;
+    sum->violations += part->violations;
+    sum->left_table += part->left_table;
+    sum->left_acquisition += part->left_acquisition;
+    sum->left_traceback += part->left_traceback;
+}
+
 static void untruncated_restart(void)
 {
-    long long decisions, agree, checked, violations;
+    struct mlse_totals count;
 
-    untruncated_count(&decisions, &agree, &checked, &violations, 1);
-    ml.decisions += decisions;
-    ml.agree += agree;
-    ml.blocks_checked += checked;
-    ml.violations += violations;
+    untruncated_count(&count, 1);
+    add_totals(&ml.total, &count);
     vector_clear(&ml.survivors);
     vector_clear(&ml.decided);
-    vector_clear(&ml.merged);
-    vector_clear(&ml.word_key);
+    vector_clear(&ml.blocks);
+    vector_clear(&ml.tables);
     memset(ml.pm, 0, sizeof ml.pm);
 }
 
 /* DECISIONS OF A WORD */
+/* The acquisition has merged when the window's path metrics before the block
+   are the untruncated ones plus one constant over the active states. */
+static int acquired(int pam4, const int64_t *window)
+{
+    int64_t offset = 0;
+    int first = 1;
+
+    for (int j = 0; j < 4; j++) {
+        if (!state_active(pam4, j))
+            continue;
+        if (ml.pm[j] >= UNREACHED)
+            return 0;
+        if (first)
+            offset = window[j] - ml.pm[j];
+        else if (window[j] - ml.pm[j] != offset)
+            return 0;
+        first = 0;
+    }
+    return 1;
+}
+
 static void mlse_decide(struct word_record *w, int previous, int *decision, int64_t *x, int64_t *error)
 {
     int pam4 = w->cfg.pam4;
-    uint64_t key = (uint64_t)pam4;
 
-    for (int i = 0; i < 4; i++)
-        for (int j = 0; j < 4; j++)
-            key = key * 1000003u + (uint64_t)(uint32_t)w->table[i][j];
-    *(uint64_t *)vector_push(&ml.word_key) = key;
+    memcpy(((struct word_table *)vector_push(&ml.tables))->table, w->table, sizeof w->table);
     for (int b = 0; b < ml.nb; b++) {
         long long block_first = w->n * m.p + (long long)b * ml.block;
-        if (mlse_window(block_first - ml.acq, pam4, w->table, decision + b * ml.block))
-            *(long long *)vector_push(&ml.merged) = block_first;
+        int64_t before_block[4];
+        struct block_check *check = vector_push(&ml.blocks);
+
+        check->first = block_first;
+        check->merged = mlse_window(block_first - ml.acq, pam4, w->table, decision + b * ml.block, before_block);
+        check->acquired = acquired(pam4, before_block);
+        for (int p = b * ml.block; p < (b + 1) * ml.block; p++)
+            untruncated_symbol(w->y[p], pam4, w->table, decision[p]);
     }
     for (int p = 0; p < m.p; p++) {
         int d = decision[p];
         int before = p == 0 ? previous : decision[p - 1];
         x[p] = saturate(w->y[p] - w->table[before][d] + w->table[d][d], m.y_w + 1);
         error[p] = saturate(w->table[d][d] - x[p], m.y_w);
-        untruncated_symbol(w->y[p], pam4, w->table, d);
     }
 }
 
@@ -545,10 +605,11 @@ void tme_model_mlse_init(int block, int acquisition, int traceback)
     vector_init(&ml.publishes, sizeof(struct bank_publish));
     vector_init(&ml.survivors, sizeof(uint8_t));
     vector_init(&ml.decided, sizeof(int8_t));
-    vector_init(&ml.merged, sizeof(long long));
-    vector_init(&ml.word_key, sizeof(uint64_t));
+    vector_init(&ml.blocks, sizeof(struct block_check));
+    vector_init(&ml.tables, sizeof(struct word_table));
     memset(ml.pm, 0, sizeof ml.pm);
-    ml.decisions = ml.agree = ml.blocks_checked = ml.violations = ml.faults = 0;
+    memset(&ml.total, 0, sizeof ml.total);
+    ml.faults = 0;
 
     /* the reset image and the reset state with the table */
     build_reset_image();
@@ -560,13 +621,19 @@ void tme_model_mlse_init(int block, int acquisition, int traceback)
 }
 
 void tme_model_mlse_stats(long long *decisions, long long *agree, long long *blocks_checked,
-                          long long *violations, long long *faults)
+                          long long *violations, long long *left_out, long long *faults)
 {
-    untruncated_count(decisions, agree, blocks_checked, violations, 1);
-    *decisions += ml.decisions;
-    *agree += ml.agree;
-    *blocks_checked += ml.blocks_checked;
-    *violations += ml.violations;
+    struct mlse_totals count;
+
+    untruncated_count(&count, 1);
+    add_totals(&count, &ml.total);
+    *decisions = count.decisions;
+    *agree = count.agree;
+    *blocks_checked = count.checked;
+    *violations = count.violations;
+    left_out[0] = count.left_table;
+    left_out[1] = count.left_acquisition;
+    left_out[2] = count.left_traceback;
     *faults = ml.faults;
 }
 

@@ -10,11 +10,13 @@ extern "C" {
 void tme_model_mlse_init(int block, int acquisition, int traceback);
 
 /* Decided symbols compared with the untruncated Viterbi and how many agree,
-   MLSE blocks whose survivors merged inside the block and how many of those
-   differ from it, and detector faults (no free bank for a reload, a path
+   MLSE blocks compared with it and how many of those differ, the blocks left
+   out because a window symbol had another table, because the acquisition had
+   not merged and because the traceback had not merged (one block can count
+   under several), and detector faults (no free bank for a reload, a path
    metric beyond PM_W bits). Counts run from tme_model_mlse_init. */
 void tme_model_mlse_stats(long long *decisions, long long *agree, long long *blocks_checked,
-                          long long *violations, long long *faults);
+                          long long *violations, long long *left_out, long long *faults);
 
 /* The table of the adaptation owner, entry T[i][j] at 4i + j. */
 void tme_model_mlse_table(int *table);

@@ -930,7 +930,7 @@ static void test_mlse_isi(void)
     uint32_t mode = TME_EDC_MODE_PAM4_MASK;
     uint32_t value;
     int previous = 0, first_word, wrong_bits = 0, wrong_cycles = 0, table_ok = 1;
-    long long decisions, agree, checked, violations, faults;
+    long long decisions, agree, checked, violations, faults, left_out[3];
 
     start_mlse();
     check(read_reg(TME_EDC_BUILD_OFFSET, &value) == 0 && (value & TME_EDC_BUILD_MLSE_MASK), "mlse: BUILD shows the MLSE build");
@@ -971,7 +971,7 @@ static void test_mlse_isi(void)
     check(wrong_cycles == 0, "mlse: rx_bits at t_(n+1) + WIN + 20");
     check(wrong_bits == 0, "mlse: decisions equal the transmitted symbols through a known channel");
 
-    tme_model_mlse_stats(&decisions, &agree, &checked, &violations, &faults);
+    tme_model_mlse_stats(&decisions, &agree, &checked, &violations, left_out, &faults);
     check(decisions == 299 * P && agree == decisions, "mlse: untruncated Viterbi agrees on every decision");
     check(checked > 0 && violations == 0 && faults == 0, "mlse: merged blocks checked without violation");
 

@@ -35,7 +35,9 @@ package tme_tb_pkg;
                                                    input int traceback);
   import "DPI-C" function void tme_model_mlse_stats(output longint decisions, output longint agree,
                                                     output longint blocks_checked,
-                                                    output longint violations, output longint faults);
+                                                    output longint violations,
+                                                    output longint left_out[3],
+                                                    output longint faults);
   import "DPI-C" function void tme_model_mlse_table(output int entries[16]);
   import "DPI-C" function int tme_model_blocks_queued();
 
@@ -950,8 +952,10 @@ package tme_tb_pkg;
       open = window_open != 0;
     endfunction
 
-    // Every MLSE block whose survivors merged inside it must equal the
-    // untruncated Viterbi. Returns the share of agreeing decisions in percent.
+    // Every MLSE block whose window has the block's table throughout, whose
+    // acquisition has merged and whose survivors meet at its last stage must
+    // equal the untruncated Viterbi. Returns the share of agreeing decisions
+    // in percent.
     bit invariant_checked;
 
     function real mlse_invariant(string name);
@@ -959,21 +963,23 @@ package tme_tb_pkg;
       longint agree;
       longint checked;
       longint violations;
+      longint left_out[3];
       longint faults;
       real rate;
-      tme_model_mlse_stats(decisions, agree, checked, violations, faults);
+      tme_model_mlse_stats(decisions, agree, checked, violations, left_out, faults);
       invariant_checked = 1'b1;
       rate = (decisions > 0) ? 100.0 * real'(agree) / real'(decisions) : 0.0;
       $display("%s: %0d of %0d MLSE decisions agree with the untruncated Viterbi (%.4f%%)", name,
                agree, decisions, rate);
-      $display("%s: %0d MLSE blocks with merged survivors checked against the untruncated Viterbi, %0d differ",
-               name, checked, violations);
+      $display("%s: %0d MLSE blocks checked against the untruncated Viterbi, %0d differ", name, checked,
+               violations);
+      $display("%s: blocks left out: %0d by another table in the window, %0d by an acquisition that had not merged, %0d by a traceback that had not merged",
+               name, left_out[0], left_out[1], left_out[2]);
       if (violations != 0) begin
-        sb.fail($sformatf("%0d MLSE blocks with merged survivors differ from the untruncated Viterbi",
-                          violations));
+        sb.fail($sformatf("%0d MLSE blocks differ from the untruncated Viterbi", violations));
       end
       if (faults != 0) sb.fail($sformatf("the model's detector reports %0d faults", faults));
-      if (decisions > 0 && checked == 0) sb.fail("no MLSE block had merged survivors, the invariant was not checked");
+      if (decisions > 0 && checked == 0) sb.fail("no MLSE block met the conditions, the invariant was not checked");
       return rate;
     endfunction
 
