@@ -100,9 +100,11 @@ the slicer side of the word with the configuration and epoch it carried.
 
 The model also runs one untruncated Viterbi over each record, with the table
 each symbol's block used and unbounded path metrics. At the end of every MLSE
-test each block whose survivors merged inside the block is compared with it,
-and a single difference fails the test. A test ends with ``WL + 1`` further
-words, so the decisions of its last words come out.
+test it is compared with every block whose window has the block's table
+throughout, whose acquisition has merged and whose survivors meet at the
+block's last stage. The test prints the blocks compared and the blocks each
+condition left out, and a single difference fails it. A test ends with
+``WL + 1`` further words, so the decisions of its last words come out.
 
 .. list-table::
    :header-rows: 1
