@@ -30,6 +30,7 @@ struct block_check {
 
 struct word_table {
     int table[4][4];
+    int pam4;
 };
 
 struct mlse_totals {
@@ -363,11 +364,25 @@ static void untruncated_count(struct mlse_totals *count, int report)
         if (differ) {
             count->violations++;
             if (report)
-                printf("model: MLSE block at symbol %lld (word %lld) differs from the untruncated Viterbi in %d symbols\n",
-                       block->first, block->first / m.p, differ);
+                report_block(block, path, differ);
         }
     }
     free(path);
+}
+
+static void report_block(const struct block_check *block, const int8_t *path, int differ)
+{
+    long long low = block->first - ml.acq, high = block->first + ml.block + ml.tb - 1;
+
+    printf("model: MLSE block at symbol %lld (word %lld) differs from the untruncated Viterbi in %d symbols;"
+           " window words %lld to %lld in", block->first, block->first / m.p, differ, low / m.p, high / m.p);
+    for (long long word = low / m.p; word <= high / m.p; word++)
+        printf(" %s", ((struct word_table *)vector_at(&ml.tables, (size_t)word))->pam4 ? "PAM4" : "NRZ");
+    printf(", record of %zu symbols\n", ml.decided.count);
+    for (long long k = block->first; k < block->first + ml.block; k++)
+        if (path[k] != *(int8_t *)vector_at(&ml.decided, (size_t)k))
+            printf("model:   symbol %lld MLSE %d untruncated %d\n", k, *(int8_t *)vector_at(&ml.decided, (size_t)k),
+                   path[k]);
 }
 
 static void add_totals(struct mlse_totals *sum, const struct mlse_totals *part)
@@ -420,7 +435,10 @@ static void mlse_decide(struct word_record *w, int previous, int *decision, int6
 {
     int pam4 = w->cfg.pam4;
 
-    memcpy(((struct word_table *)vector_push(&ml.tables))->table, w->table, sizeof w->table);
+    struct word_table *own = vector_push(&ml.tables);
+
+    memcpy(own->table, w->table, sizeof w->table);
+    own->pam4 = pam4;
     for (int b = 0; b < ml.nb; b++) {
         long long block_first = w->n * m.p + (long long)b * ml.block;
         int64_t before_block[4];
