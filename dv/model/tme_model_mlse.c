@@ -305,6 +305,21 @@ static void untruncated_symbol(int64_t y, int pam4, int table[4][4], int decisio
     *(int8_t *)vector_push(&ml.decided) = (int8_t)decision;
 }
 
+static void report_block(const struct block_check *block, const int8_t *path, int differ)
+{
+    long long low = block->first - ml.acq, high = block->first + ml.block + ml.tb - 1;
+
+    printf("model: MLSE block at symbol %lld (word %lld) differs from the untruncated Viterbi in %d symbols;"
+           " window words %lld to %lld in", block->first, block->first / m.p, differ, low / m.p, high / m.p);
+    for (long long word = low / m.p; word <= high / m.p; word++)
+        printf(" %s", ((struct word_table *)vector_at(&ml.tables, (size_t)word))->pam4 ? "PAM4" : "NRZ");
+    printf(", record of %zu symbols\n", ml.decided.count);
+    for (long long k = block->first; k < block->first + ml.block; k++)
+        if (path[k] != *(int8_t *)vector_at(&ml.decided, (size_t)k))
+            printf("model:   symbol %lld MLSE %d untruncated %d\n", k, *(int8_t *)vector_at(&ml.decided, (size_t)k),
+                   path[k]);
+}
+
 /* Traces the record back from its best final state and counts the agreement. */
 /* The window's tables must be the block's own for the whole window, which
    the untruncated Viterbi holds only for symbols from 0 up to its last. */
@@ -368,21 +383,6 @@ static void untruncated_count(struct mlse_totals *count, int report)
         }
     }
     free(path);
-}
-
-static void report_block(const struct block_check *block, const int8_t *path, int differ)
-{
-    long long low = block->first - ml.acq, high = block->first + ml.block + ml.tb - 1;
-
-    printf("model: MLSE block at symbol %lld (word %lld) differs from the untruncated Viterbi in %d symbols;"
-           " window words %lld to %lld in", block->first, block->first / m.p, differ, low / m.p, high / m.p);
-    for (long long word = low / m.p; word <= high / m.p; word++)
-        printf(" %s", ((struct word_table *)vector_at(&ml.tables, (size_t)word))->pam4 ? "PAM4" : "NRZ");
-    printf(", record of %zu symbols\n", ml.decided.count);
-    for (long long k = block->first; k < block->first + ml.block; k++)
-        if (path[k] != *(int8_t *)vector_at(&ml.decided, (size_t)k))
-            printf("model:   symbol %lld MLSE %d untruncated %d\n", k, *(int8_t *)vector_at(&ml.decided, (size_t)k),
-                   path[k]);
 }
 
 static void add_totals(struct mlse_totals *sum, const struct mlse_totals *part)
