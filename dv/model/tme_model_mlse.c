@@ -28,6 +28,10 @@ struct block_check {
     int merged;       /* survivors of every final state meet at the block's last stage */
 };
 
+/* A modulation change reloads the table, so a word's modulation counts as
+   part of its table. Otherwise a window across a change to a table of equal
+   entries would be compared, although the untruncated Viterbi runs other
+   states there. */
 struct word_table {
     int table[4][4];
     int pam4;

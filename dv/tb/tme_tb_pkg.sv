@@ -973,7 +973,7 @@ package tme_tb_pkg;
                agree, decisions, rate);
       $display("%s: %0d MLSE blocks checked against the untruncated Viterbi, %0d differ", name, checked,
                violations);
-      $display("%s: blocks left out: %0d by another table in the window, %0d by an acquisition that had not merged, %0d by a traceback that had not merged",
+      $display("%s: blocks left out: %0d by another table or modulation in the window, %0d by an acquisition that had not merged, %0d by a traceback that had not merged",
                name, left_out[0], left_out[1], left_out[2]);
       if (violations != 0) begin
         sb.fail($sformatf("%0d MLSE blocks differ from the untruncated Viterbi", violations));
