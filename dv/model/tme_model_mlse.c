@@ -79,6 +79,7 @@ static struct {
     /* totals of finished records */
     struct mlse_totals total;
     long long faults;
+    long long flag_cycle;
 } ml;
 
 static void slicer_word(struct word_record *w);
@@ -533,8 +534,10 @@ static void mlse_advance(void)
         struct word_record *w = ring_word(ml.next);
         if (w->slicer == NOT_YET || !w->taken)
             break;
-        if (w->flagged)
+        if (w->flagged) {
             m.flag_end = w->slicer + AT_BANK_PUBLISH;
+            ml.flag_cycle = w->slicer - AT_SLICER;
+        }
         slicer_word(w);
         ml.next++;
     }
@@ -666,6 +669,11 @@ void tme_model_mlse_table(int *table)
     for (int i = 0; i < 4; i++)
         for (int j = 0; j < 4; j++)
             table[4 * i + j] = owner[i][j];
+}
+
+long long tme_model_mlse_flag_cycle(void)
+{
+    return m.last_take != NONE && m.flag_end != NOT_YET ? ml.flag_cycle : -1;
 }
 
 int tme_model_blocks_queued(void)

@@ -18,6 +18,10 @@ void tme_model_mlse_init(int block, int acquisition, int traceback);
 void tme_model_mlse_stats(long long *decisions, long long *agree, long long *blocks_checked,
                           long long *violations, long long *left_out, long long *faults);
 
+/* The slicer cycle minus 17 of the latest flagged word, the cycle that its
+   slicer-side rules count from, or -1 while it is not known. */
+long long tme_model_mlse_flag_cycle(void);
+
 /* The table of the adaptation owner, entry T[i][j] at 4i + j. */
 void tme_model_mlse_table(int *table);
 

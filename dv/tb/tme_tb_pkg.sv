@@ -40,6 +40,7 @@ package tme_tb_pkg;
                                                     output longint faults);
   import "DPI-C" function void tme_model_mlse_table(output int entries[16]);
   import "DPI-C" function int tme_model_blocks_queued();
+  import "DPI-C" function longint tme_model_mlse_flag_cycle();
 
   // BUILD PARAMETERS
   class tme_tb_params;

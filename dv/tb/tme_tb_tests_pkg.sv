@@ -170,6 +170,12 @@ package tme_tb_tests_pkg;
       while (sb.words < count && !traffic_done) env.cycles(1);
     endtask
 
+    // In the MLSE build the model decides a word well before the word's slicer
+    // cycle, where STATUS and the counters show it. Waits that long.
+    task slicer_catch_up();
+      if (prm.mlse) env.cycles(prm.output_lag() + 4 * prm.mlse_wl + 10);
+    endtask
+
     function void print_decisions();
       $display("%s: %0d of %0d decisions differ from the transmitted symbols", name,
                sb.decision_errors, sb.decided);
@@ -1040,6 +1046,11 @@ package tme_tb_tests_pkg;
               env.bus.transfer(1'b1, REG_COMMIT, bits, 'hF, rdata, err, 0);
               env.wait_not_pending();
               env.atc_times(closed, taken, open);
+              // The MLSE build compares the slicer cycles of the two words.
+              if (prm.mlse) begin
+                while (tme_model_mlse_flag_cycle() < 0) env.cycles(1);
+                taken = tme_model_mlse_flag_cycle();
+              end
               distance = taken - seen;
               if (distance <= 22) dropped++;
               else if (distance < 30) skip_period++;
@@ -1439,11 +1450,13 @@ package tme_tb_tests_pkg;
 
     task wait_locked(longint limit_words);
       longint start = sb.words;
+      slicer_catch_up();
       train_update();
       while (!train_locked && !traffic_done && sb.words < start + limit_words) begin
         env.cycles(1);
         train_update();
       end
+      slicer_catch_up();
     endtask
 
     // Closing reads. The counts must agree with the bit errors of rx_bits
@@ -1629,6 +1642,7 @@ package tme_tb_tests_pkg;
             env.read(REG_CTRL, status);
             if (status != 0) sb.fail($sformatf("CTRL reads 0x%08h after DD_NOW", status));
             wait_words(sb.words + 20);
+            slicer_catch_up();
             train_update();
             env.read(REG_STATUS, status);
             $display("%s: round %0d, %0d words trained at the DD_NOW write, %0d in the end", name, round,
@@ -1699,6 +1713,7 @@ package tme_tb_tests_pkg;
           env.write_ok(REG_RELOCK, relock_value(8, 300));
           commit_and_poll();
           env.cycles(25);
+          slicer_catch_up();
           env.read(REG_STATUS, status);
           if ((status & STATUS_LOCKED) != 0) sb.fail("STATUS still locked after a restarting commit");
           wait_locked(700);
@@ -1708,6 +1723,7 @@ package tme_tb_tests_pkg;
           env.write_ok(REG_TRAIN, train_value(0, 1, 64, 0));
           commit_and_poll();
           env.cycles(25);
+          slicer_catch_up();
           env.read(REG_STATUS, status);
           if ((status & (STATUS_LOCKED | STATUS_TRAINING)) != 0) begin
             sb.fail($sformatf("STATUS 0x%02h after the commit that clears TRAIN_EN", status));
