@@ -126,6 +126,9 @@ condition left out, and a single difference fails it. A test ends with
    * - ``mlse_matrix_*``
      - P = 8, 16, 100 and 128 at 5, 15 and 31 taps, with MLSE_BLOCK 4, 8, 50
        and 64 and traceback lengths that give ``WL`` = 2 at P = 8 and 16
+   * - ``mlse_train_*``, ``mlse_atc_*``
+     - the training and threshold-control routines of the DFE build, with
+       their waits moved to the slicer cycle ``s_n``
 
 The records ``cd_mlse_pam4`` and ``cd_mlse_nrz`` carry 60 ps/nm at 1550 nm,
 where the DFE build leaves symbol errors, and ``cd_strong_pam4`` carries
