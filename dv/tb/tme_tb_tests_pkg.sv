@@ -1013,9 +1013,13 @@ package tme_tb_tests_pkg;
       int unsigned bits;
       int unsigned rdata;
       bit err;
+      int win = 12;
       use_source("pam4");
+      // The MLSE build takes a commit only after the last flag's publish, so
+      // there a longer window lets a commit follow a close closely.
+      void'($value$plusargs("atc_win=%d", win));
       env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
-      env.write_ok(REG_ATC, atc_value(12, 2, 1, 8));
+      env.write_ok(REG_ATC, atc_value(win, 2, 1, 8));
       env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW | IRQ_COMMIT);
       env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
@@ -1027,7 +1031,7 @@ package tme_tb_tests_pkg;
             rounds++;
             if (rng.chance(30)) pam4 = !pam4;
             env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, 1, 1, 1, 1));
-            if (rng.chance(30)) env.write_ok(REG_ATC, atc_value(12, rng.range(1, 2), rng.range(0, 2), rng.range(4, 16)));
+            if (rng.chance(30)) env.write_ok(REG_ATC, atc_value(win, rng.range(1, 2), rng.range(0, 2), rng.range(4, 16)));
             bits = COMMIT_GO | (rng.chance(40) ? COMMIT_RELOAD_LVL : 0);
 
             if (rng.chance(25)) begin
