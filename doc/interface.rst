@@ -965,8 +965,8 @@ its acquisition and traceback symbols with its own block's table. Its
 decisions must therefore equal the untruncated ones wherever all three make
 no difference, which the model checks on every MLSE block where:
 
-- every symbol of the window has the same table in the untruncated Viterbi
-  as the block,
+- every symbol of the window has the same table and the same modulation in
+  the untruncated Viterbi as the block,
 - the window's path metrics before the block's first stage differ from the
   untruncated path metrics at that symbol by one constant over all active
   states (the acquisition has merged), and
