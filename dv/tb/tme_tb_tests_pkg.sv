@@ -2632,6 +2632,7 @@ package tme_tb_tests_pkg;
       env.adc.rst_n = 1'b1;
       env.register_reset(3);
       read_all_documented();
+    endtask
 
     // MLSE BUILD
     task require_mlse();
