@@ -58,11 +58,6 @@ package tme_tb_regs_pkg;
   localparam int REG_TABLE_INIT   = 'h500;  // plus 4*(4i+j), MLSE build only
   localparam int REG_TABLE_RB     = 'h580;  // plus 4*(4i+j), MLSE build only
 
-  // MLSE BUILD
-  localparam int REG_MLSE_CFG     = 'h0A0;  // zero in the DFE build
-  localparam int REG_TABLE_INIT   = 'h500;  // plus 4*(4i+j), MLSE build only
-  localparam int REG_TABLE_RB     = 'h580;  // plus 4*(4i+j), MLSE build only
-
   // FIELDS
   localparam int unsigned COMMIT_GO         = 32'h1;
   localparam int unsigned COMMIT_RELOAD_FFE = 32'h2;
