@@ -2212,13 +2212,15 @@ static void slicer_word_at(struct word_record *w, long long t)
         slot->freeze = freeze;
         slot->held = 0;
         slot->resolved = 0;
-        slot->labelled = cfg->atc_label && pending->uses_ref;
+        /* the MLSE build labels every word with its decisions, after the reference */
+        slot->labelled = cfg->atc_label && (pending->uses_ref || ml.enabled);
         for (int l = 0; l < 4; l++)
             slot->level[l] = (int)level[l];
         for (int p = 0; p < m.p; p++) {
+            int label = pending->uses_ref ? pending->ref_symbol[p] : decision[p];
             slot->x[p] = x[p];
             slot->d[p] = (int8_t)decision[p];
-            slot->label[p] = (int8_t)(slot->labelled ? pending->ref_symbol[p] : 0);
+            slot->label[p] = (int8_t)(slot->labelled ? label : 0);
         }
         pending->atc_slot = (int)(slot - m.atc_queue);
     }
