@@ -1230,8 +1230,15 @@ package tme_tb_tests_pkg;
             env.bus.transfer(1'b1, REG_COMMIT, bits, 'hF, rdata, err, 0);
             env.wait_not_pending();
             if (open) mid_window++;
-            env.cycles(24);
+            // The MLSE build compares the slicer cycles of the two words.
+            if (prm.mlse) begin
+              while (tme_model_mlse_flag_cycle() < 0) env.cycles(1);
+              while (sb.cycle < tme_model_mlse_flag_cycle() + 41) env.cycles(1);
+            end else begin
+              env.cycles(24);
+            end
             env.atc_times(closed, taken, open);
+            if (prm.mlse) taken = tme_model_mlse_flag_cycle();
             if (closed >= 0 && closed < taken && closed > seen) begin
               distance = taken - closed;
               if (distance <= 22) dropped++;
