@@ -1418,8 +1418,11 @@ static void atc_close(const struct atc_word *w, const int *thr, long long c)
     m.atc_closes++;
     m.atc_labelled_closes += w->labelled;
 
-    /* a flagged word that arrived since the close drops the search */
-    if (m.last_flag_arrival != NONE && m.last_flag_arrival > w->cycle) {
+    /* A flagged word that arrived since the close drops the search. The MLSE
+       build knows of a flagged word well before its slicer cycle, so only one
+       within the drop distance counts. */
+    if (m.last_flag_arrival != NONE && m.last_flag_arrival > w->cycle &&
+        m.last_flag_arrival - w->cycle <= THR_DROP_LAG) {
         m.atc_result = 0;
         m.atc_result_slicer = 0;
         m.atc_result_clamp = 0;
