@@ -1219,7 +1219,11 @@ package tme_tb_tests_pkg;
             rounds++;
             if (rng.chance(30)) pam4 = !pam4;
             env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, 1, 1, 1, 1));
-            if (rng.chance(30)) env.write_ok(REG_ATC, atc_value(win, rng.range(1, 2), rng.range(0, 2), rng.range(4, 16)));
+            if (rng.chance(30)) begin
+              // Windows one size longer now and then reach every commit distance in the MLSE build.
+              int size = win + (prm.mlse ? rng.range(0, 1) : 0);
+              env.write_ok(REG_ATC, atc_value(size, rng.range(1, 2), rng.range(0, 2), rng.range(4, 16)));
+            end
             bits = COMMIT_GO | (rng.chance(40) ? COMMIT_RELOAD_LVL : 0);
 
             // The model decides a close when the word reaches the slicer, so the
