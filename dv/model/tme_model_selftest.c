@@ -1021,6 +1021,8 @@ static void test_monitors(void)
     check(write_reg(TME_EDC_CTRL_OFFSET, TME_EDC_CTRL_CNT_CLEAR_MASK, 0xF) == 0, "monitor: CNT_CLEAR");
     idle(3);
     check(read_now(TME_EDC_PE_BITS_OFFSET) == 0 && read_now(TME_EDC_CTRL_OFFSET) == 0, "monitor: counters cleared");
+}
+
 /* MLSE BUILD */
 #define MLSE_BLOCK 4
 #define MLSE_ACQ 8
