@@ -45,6 +45,14 @@ module tme_slicer #(
   assign reload = restart && (cfg.active.reload_lvl || cfg.active.mod_change);
   assign swap = in.valid && in.tag.block_start && !in.tag.flag && pending_valid_q;
 
+  // The bin centres and mirrors select on the tag alone, to keep the decision word's
+  // valid off the path into the bins. A word without its valid is never counted.
+  logic bin_reload;
+  logic bin_swap;
+
+  assign bin_reload = in.tag.flag && (cfg.active.reload_lvl || cfg.active.mod_change);
+  assign bin_swap   = in.tag.block_start && !in.tag.flag && pending_valid_q;
+
   // SETTINGS OF THE CURRENT EPOCH
   logic               pam4_q;
   logic               atc_en_q;
@@ -436,7 +444,8 @@ module tme_slicer #(
       .level_current   (level_q),
       .level_pending   (pending_level_q),
       .level_reload    (reload_level),
-      .level_swap      (swap),
+      .level_swap      (bin_swap),
+      .bin_reload      (bin_reload),
       .reload_pam4     (cfg.active.pam4),
       .level_error     (error_now),
       .level_symbol    (decision_used),

@@ -5,44 +5,45 @@ module tme_slicer_atc #(
     parameter int                  Y_W             = 12,
     parameter logic [2:0][Y_W-1:0] RESET_THRESHOLD = '0
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 word_valid,
-    input  logic                                 restart,           // flagged word
-    input  logic                                 reload,            // flagged word that reloads
-    input  logic                                 freeze,
-    input  logic [           P*X_W-1:0]          slicer_in,
-    input  logic [             2*P-1:0]          decision,
-    input  logic [             2*P-1:0]          label,
-    input  logic                                 labelled,
-    input  logic [                 3:0][Y_W-1:0] level,             // targets of this word
-    input  logic [                 3:0][Y_W-1:0] level_current,     // candidates of level
-    input  logic [                 3:0][Y_W-1:0] level_pending,
-    input  logic [                 3:0][Y_W-1:0] level_reload,
-    input  logic                                 level_swap,
-    input  logic                                 reload_pam4,
-    input  logic [           P*Y_W-1:0]          level_error,       // errors sent to adaptation
-    input  logic [             2*P-1:0]          level_symbol,      // their symbols
-    input  logic                                 pam4,
-    input  logic                                 enable,
-    input  logic                                 dd_enable,
-    input  logic [                 4:0]          window,            // log2 symbols
-    input  logic [                 2:0]          bin_shift,
-    input  logic                                 held_pam4,         // settings before this word
-    input  logic [                 2:0]          held_bin_shift,
-    input  logic [                 7:0]          held_step,
-    input  logic [                15:0]          held_margin,
-    input  logic [tme_pkg::EPOCH_W-1:0]          epoch,
-    input  logic                                 clamp,             // keep between the levels
-    input  logic [                 3:0][Y_W-1:0] clamp_level,
-    input  logic [                 2:0][Y_W-1:0] reload_threshold,
-    output logic [                 2:0][Y_W-1:0] threshold,
-    output logic                                 publish,
-    output logic [tme_pkg::EPOCH_W-1:0]          publish_epoch,
-    input  logic                                 hist_hold,
-    input  logic [                 8:0]          hist_addr,
-    output logic                                 hist_held,
-    output logic [                31:0]          hist_data
+    input logic clk,
+    input logic rst_n,
+    input logic word_valid,
+    input logic restart,  // flagged word
+    input logic reload,  // flagged word that reloads
+    input logic freeze,
+    input logic [P*X_W-1:0] slicer_in,
+    input logic [2*P-1:0] decision,
+    input logic [2*P-1:0] label,
+    input logic labelled,
+    input logic [3:0][Y_W-1:0] level,  // targets of this word
+    input logic [3:0][Y_W-1:0] level_current,  // candidates of level
+    input logic [3:0][Y_W-1:0] level_pending,
+    input logic [3:0][Y_W-1:0] level_reload,
+    input logic level_swap,
+    input logic bin_reload,  // reload, without the word's valid
+    input logic reload_pam4,
+    input logic [P*Y_W-1:0] level_error,  // errors sent to adaptation
+    input logic [2*P-1:0] level_symbol,  // their symbols
+    input logic pam4,
+    input logic enable,
+    input logic dd_enable,
+    input logic [4:0] window,  // log2 symbols
+    input logic [2:0] bin_shift,
+    input logic held_pam4,  // settings before this word
+    input logic [2:0] held_bin_shift,
+    input logic [7:0] held_step,
+    input logic [15:0] held_margin,
+    input logic [tme_pkg::EPOCH_W-1:0] epoch,
+    input logic clamp,  // keep between the levels
+    input logic [3:0][Y_W-1:0] clamp_level,
+    input logic [2:0][Y_W-1:0] reload_threshold,
+    output logic [2:0][Y_W-1:0] threshold,
+    output logic publish,
+    output logic [tme_pkg::EPOCH_W-1:0] publish_epoch,
+    input logic hist_hold,
+    input logic [8:0] hist_addr,
+    output logic hist_held,
+    output logic [31:0] hist_data
 );
 
   localparam int BINS = tme_pkg::HIST_BINS;
@@ -190,7 +191,7 @@ module tme_slicer_atc #(
     logic [Y_W+1:0] upper_mirror;
 
     // The flagged word opens the window, so it is binned around the reloaded values.
-    assign centre[i] = reload ? reload_threshold[i] : threshold_q[i];
+    assign centre[i] = bin_reload ? reload_threshold[i] : threshold_q[i];
     assign lower_symbol = pam4 ? 2'(i) : 2'd0;
     assign upper_symbol = pam4 ? 2'(i + 1) : 2'd3;
     assign held_lower = held_pam4 ? 2'(i) : 2'd0;
@@ -199,7 +200,7 @@ module tme_slicer_atc #(
     assign reload_upper = reload_pam4 ? 2'(i + 1) : 2'd3;
 
     always_comb begin
-      if (reload) begin
+      if (bin_reload) begin
         lower_mirror =
             mirror(level_reload[reload_lower], mean_error[reload_lower], reload_threshold[i]);
         upper_mirror =
@@ -371,8 +372,9 @@ module tme_slicer_atc #(
   // LEVEL CLAMP
   logic [2:0][Y_W-1:0] kept;
 
-  function automatic logic [Y_W-1:0] between(
-      input logic [Y_W-1:0] value, input logic [Y_W-1:0] low_level, input logic [Y_W-1:0] high_level);
+  function automatic logic [Y_W-1:0] between(input logic [Y_W-1:0] value,
+                                             input logic [Y_W-1:0] low_level,
+                                             input logic [Y_W-1:0] high_level);
     logic signed [Y_W+1:0] low;
     logic signed [Y_W+1:0] high;
     logic signed [Y_W+1:0] result;
