@@ -192,7 +192,10 @@ module tme_edc_checker #(
     end
 
     // register side
-    if (access_done && !pwrite && !pslverr && (paddr == ADDR_STATUS || paddr == ADDR_COMMIT)) begin
+    // In the MLSE build a flight ends with the flagged word's publish, which the
+    // ports do not show, so there the reference model alone checks these reads.
+    if (BUILD == tme_pkg::BUILD_DFE && access_done && !pwrite && !pslverr
+        && (paddr == ADDR_STATUS || paddr == ADDR_COMMIT)) begin
       if (prdata[0] !== pending_q || prdata[1] !== in_flight_q) begin
         $error("read 0x%03h: pending %b in flight %b, derived %b %b", paddr, prdata[0], prdata[1],
                pending_q, in_flight_q);
@@ -202,7 +205,7 @@ module tme_edc_checker #(
                epoch_q);
       end
     end
-    if (go_write && presetn_seen && pslverr !== go_refused) begin
+    if (BUILD == tme_pkg::BUILD_DFE && go_write && presetn_seen && pslverr !== go_refused) begin
       $error("COMMIT.GO write: pslverr %b, expected %b", pslverr, go_refused);
     end
 
