@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ from a merged lcov file, with reasoned exclusions."""
+import argparse
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def read_exclusions(path):
+    excluded = {}
+    if not path.exists():
+        return excluded
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != 3 or not fields[2].strip():
+            sys.exit(f"{path}:{number}: expected file, line and a reason separated by tabs")
+        excluded[(fields[0], int(fields[1]))] = fields[2]
+    return excluded
+
+
+def read_info(path):
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    source = None
+    for text in path.read_text().splitlines():
+        if text.startswith("SF:"):
+            source = Path(text[3:]).resolve()
+            try:
+                source = str(source.relative_to(ROOT))
+            except ValueError:
+                source = str(source)
+        elif text.startswith("DA:"):
+            line, count = text[3:].split(",")[:2]
+            key = int(line)
+            lines[source][key] = lines[source].get(key, 0) + int(count)
+        elif text.startswith("BRDA:"):
+            line, block, branch, count = text[5:].split(",")
+            key = (int(line), block, branch)
+            hits = 0 if count == "-" else int(count)
+            branches[source][key] = branches[source].get(key, 0) + hits
+    return lines, branches
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("info", type=Path)
+    parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage_exclusions.tsv")
+    parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--missed", type=Path, help="write every missed line and branch here")
+    args = parser.parse_args()
+
+    if not args.info.exists():
+        print(f"coverage: {args.info} does not exist")
+        return 1
+    excluded = read_exclusions(args.exclusions)
+    lines, branches = read_info(args.info)
+    sources = sorted(name for name in set(lines) | set(branches) if name.startswith("rtl/"))
+    if not sources:
+        print("coverage: no rtl/ source in the coverage data")
+        return 1
+
+    used = set()
+    missed = []
+    totals = [0, 0, 0, 0]
+    print(f"{'file':34} {'lines':>13} {'branches':>13}")
+    for name in sources:
+        line_hit = line_all = branch_hit = branch_all = 0
+        for line, count in sorted(lines[name].items()):
+            if (name, line) in excluded:
+                used.add((name, line))
+                continue
+            line_all += 1
+            line_hit += count > 0
+            if count == 0:
+                missed.append(f"{name}:{line} line")
+        for (line, block, branch), count in sorted(branches[name].items()):
+            if (name, line) in excluded:
+                used.add((name, line))
+                continue
+            branch_all += 1
+            branch_hit += count > 0
+            if count == 0:
+                missed.append(f"{name}:{line} branch {branch}")
+        totals = [totals[0] + line_hit, totals[1] + line_all, totals[2] + branch_hit,
+                  totals[3] + branch_all]
+        print(f"{name:34} {line_hit:5}/{line_all:<5} {branch_hit:5}/{branch_all:<5}")
+
+    stale = sorted(set(excluded) - used)
+    for name, line in stale:
+        print(f"coverage: exclusion {name}:{line} matches no coverage point")
+    line_rate = 100.0 * totals[0] / max(totals[1], 1)
+    branch_rate = 100.0 * totals[2] / max(totals[3], 1)
+    print(f"coverage: lines {totals[0]}/{totals[1]} ({line_rate:.1f}%), "
+          f"branches {totals[2]}/{totals[3]} ({branch_rate:.1f}%), "
+          f"{len(used)} excluded points, minimum {args.minimum:.0f}%")
+    if args.missed:
+        args.missed.write_text("\n".join(missed) + "\n")
+    if stale or totals[1] == 0 or totals[3] == 0:
+        return 1
+    return 0 if line_rate >= args.minimum and branch_rate >= args.minimum else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
