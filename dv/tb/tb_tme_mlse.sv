@@ -529,14 +529,15 @@ module tb_tme_mlse;
         @(negedge clk);
         if (cycle >= 3) check_output(cycle);
 
-        // Traffic phases: continuous, sparse and bursty input
+        // Traffic phases: continuous, sparse, bursty and idle input
         if (cycle % 500 == 0) begin
           case ($urandom_range(
-              3
+              4
           ))
             0: valid_percent = 100;
             1: valid_percent = 30;
             2: valid_percent = 70;
+            3: valid_percent = 0;
             default: valid_percent = 90;
           endcase
           noise = $urandom_range(scaled(60));
