@@ -18,7 +18,7 @@ LINT_CONFIGS := \
 all: lint test elab
 
 # CONTINUOUS INTEGRATION
-ci: tools-check lint test elab mutants
+ci: tools-check lint test elab mutants coverage
 
 tools-check:
 	@for tool in verilator slang python3 cc $(TOOL_COMMANDS); do \

@@ -35,3 +35,56 @@ test-verilator: export TME_SIM_PARAM = -G{name}={value}
 
 test-verilator:
 	$(TEST_RUNNER) --mode build --suite all --filter verilator --build $(TEST_BUILD)/verilator
+
+# COVERAGE
+# Line, branch and cover-point counts over the tests marked coverage, and the
+# MLSE unit testbench, each built once with coverage. Every run writes its own
+# data file, and the report reads the merge of them all.
+COVERAGE_BUILD ?= build/coverage
+COVERAGE_JOBS ?= 4
+VERILATOR_COVERAGE ?= verilator_coverage
+# Code that runs once, at start and settle, is compiled without optimization,
+# because at -O1 it alone took about ten minutes of the build.
+COVERAGE_FLAGS = $(subst -CFLAGS -O1,-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",$(VERILATOR_FLAGS)) \
+  --coverage-line --coverage-user $(abspath $(COVERAGE_BUILD))/coverage.vlt
+COVERAGE_DATA = $(abspath $(COVERAGE_BUILD))/data
+
+# Coverage is turned off inside extend_field of the register unit. Its only
+# condition compares the loop index with a constant width argument, and
+# instrumented it unrolls into a single function of about 50 MB of C++, which
+# took longer to compile than the whole stage may run.
+COVERAGE_OFF = awk '/function automatic .*extend_field/ {first = NR} \
+  first && /endfunction/ {print "coverage_off -file \"*rtl/tme_csr_regs.sv\" -lines " first "-" NR; exit}' \
+  rtl/tme_csr_regs.sv
+
+.PHONY: coverage coverage-top coverage-mlse-unit
+
+coverage:
+	@rm -rf $(COVERAGE_BUILD); mkdir -p $(COVERAGE_DATA)
+	@{ echo '`verilator_config'; $(COVERAGE_OFF); } > $(COVERAGE_BUILD)/coverage.vlt
+	@grep -q coverage_off $(COVERAGE_BUILD)/coverage.vlt || { echo "coverage: extend_field not found"; exit 1; }
+	@$(MAKE) --no-print-directory coverage-mlse-unit > $(COVERAGE_BUILD)/mlse_unit.log 2>&1 & unit=$$!; \
+	$(MAKE) --no-print-directory coverage-top; top=$$?; \
+	wait $$unit; unit_status=$$?; tail -3 $(COVERAGE_BUILD)/mlse_unit.log; \
+	[ $$unit_status -eq 0 ] || echo "coverage: the MLSE unit testbench failed (see $(COVERAGE_BUILD)/mlse_unit.log)"; \
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/*.dat && \
+	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/coverage.info $(COVERAGE_DATA)/*.dat && \
+	python3 dv/scripts/coverage_report.py $(COVERAGE_BUILD)/coverage.info \
+	  --data $(COVERAGE_BUILD)/merged.dat --missed $(COVERAGE_BUILD)/missed.txt; report=$$?; \
+	[ $$top -eq 0 ] && [ $$unit_status -eq 0 ] && [ $$report -eq 0 ]
+
+coverage-top: export TME_BUILD = gcc -O2 -r -o {out}/tme_model.o {sources} && $(VERILATOR) $(COVERAGE_FLAGS) -f {filelist} {out}/tme_model.o {params} --Mdir {out} -o tb_tme_edc
+coverage-top: export TME_RUN = {out}/tb_tme_edc +verilator+seed+{seed} +verilator+error+limit+20 +verilator+coverage+file+$(COVERAGE_DATA)/{name}.dat {plusargs} {extra}
+coverage-top: export TME_RUN_RANDOM_INIT = +verilator+rand+reset+2
+coverage-top: export TME_SIM_PARAM = -G{name}={value}
+
+coverage-top:
+	python3 dv/scripts/run_tests.py --build $(COVERAGE_BUILD) -j $(COVERAGE_JOBS) --mode build \
+	  --suite all --filter coverage
+
+coverage-mlse-unit:
+	@mkdir -p $(COVERAGE_BUILD)/mlse_unit
+	$(VERILATOR) $(subst -j 4,-j 2,$(subst --top-module tb_tme_edc,--top-module tb_tme_mlse,$(COVERAGE_FLAGS))) \
+	  -f dv/tb/tb_tme_mlse.f --Mdir $(COVERAGE_BUILD)/mlse_unit -o tb_tme_mlse
+	$(COVERAGE_BUILD)/mlse_unit/tb_tme_mlse +verilator+seed+1 \
+	  +verilator+coverage+file+$(COVERAGE_DATA)/mlse_unit.dat

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Line and branch coverage of rtl/ from a merged lcov file, with reasoned exclusions."""
 import argparse
+import re
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -45,12 +46,34 @@ def read_info(path):
     return lines, branches
 
 
+# Cover properties are the points on the user page. A point's name is its
+# comment, and its hierarchy tells the instances of one checker apart.
+def read_cover_points(path):
+    points = defaultdict(int)
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), start=1):
+        if not text.startswith("C "):
+            continue
+        match = pattern.match(text)
+        if not match:
+            sys.exit(f"{path}:{number}: unparsed coverage line")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if not fields.get("page", "").startswith("v_user"):
+            continue
+        name = fields.get("o", "")
+        if not name:
+            sys.exit(f"{path}:{number}: cover point without a name")
+        points[name] += int(match.group(2))
+    return points
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("info", type=Path)
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage_exclusions.tsv")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", type=Path, help="write every missed line and branch here")
+    parser.add_argument("--data", type=Path, help="merged coverage data with the cover points")
     args = parser.parse_args()
 
     if not args.info.exists():
@@ -99,9 +122,34 @@ def main():
           f"{len(used)} excluded points, minimum {args.minimum:.0f}%")
     if args.missed:
         args.missed.write_text("\n".join(missed) + "\n")
-    if stale or totals[1] == 0 or totals[3] == 0:
+    below = line_rate < args.minimum or branch_rate < args.minimum
+    if below:
+        print(f"coverage: {len(missed)} missed points")
+        for point in missed:
+            print(f"  missed {point}")
+
+    # cover points
+    never = []
+    if args.data:
+        if not args.data.exists():
+            print(f"coverage: {args.data} does not exist")
+            return 1
+        points = read_cover_points(args.data)
+        if not points:
+            print("coverage: no cover point in the coverage data")
+            return 1
+        print(f"{'cover point':34} {'hits':>13}")
+        for name, count in sorted(points.items()):
+            print(f"{name:34} {count:13}")
+            if count == 0:
+                never.append(name)
+        print(f"coverage: cover points {len(points) - len(never)}/{len(points)} hit")
+        for name in never:
+            print(f"coverage: cover point {name} never hit")
+
+    if stale or never or totals[1] == 0 or totals[3] == 0:
         return 1
-    return 0 if line_rate >= args.minimum and branch_rate >= args.minimum else 1
+    return 1 if below else 0
 
 
 if __name__ == "__main__":

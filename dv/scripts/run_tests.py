@@ -112,7 +112,7 @@ def run_command(test, build):
     if test.get("random_init"):
         extra = os.environ.get("TME_RUN_RANDOM_INIT", "").format(seed=test["seed"], module=DUT)
     return template("TME_RUN").format(
-        out=build / "obj" / config_name(config_key(test)), seed=test["seed"],
+        out=build / "obj" / config_name(config_key(test)), seed=test["seed"], name=test["name"],
         plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)), extra=extra)
 
 
