@@ -37,8 +37,8 @@ test-verilator:
 	$(TEST_RUNNER) --mode build --suite all --filter verilator --build $(TEST_BUILD)/verilator
 
 # COVERAGE
-# Line, branch and cover-point counts over the tests marked coverage, and the
-# MLSE unit testbench, each built once with coverage. Every run writes its own
+# Line, branch and cover-point counts over the tests marked coverage and the
+# unit testbenches, each built once with coverage. Every run writes its own
 # data file, and the report reads the merge of them all.
 COVERAGE_BUILD ?= build/coverage
 COVERAGE_JOBS ?= 4
@@ -57,16 +57,16 @@ COVERAGE_OFF = awk '/function automatic .*extend_field/ {first = NR} \
   first && /endfunction/ {print "coverage_off -file \"*rtl/tme_csr_regs.sv\" -lines " first "-" NR; exit}' \
   rtl/tme_csr_regs.sv
 
-.PHONY: coverage coverage-top coverage-mlse-unit
+.PHONY: coverage coverage-top coverage-units
 
 coverage:
 	@rm -rf $(COVERAGE_BUILD); mkdir -p $(COVERAGE_DATA)
 	@{ echo '`verilator_config'; $(COVERAGE_OFF); } > $(COVERAGE_BUILD)/coverage.vlt
 	@grep -q coverage_off $(COVERAGE_BUILD)/coverage.vlt || { echo "coverage: extend_field not found"; exit 1; }
-	@$(MAKE) --no-print-directory coverage-mlse-unit > $(COVERAGE_BUILD)/mlse_unit.log 2>&1 & unit=$$!; \
+	@$(MAKE) --no-print-directory coverage-units > $(COVERAGE_BUILD)/units.log 2>&1 & unit=$$!; \
 	$(MAKE) --no-print-directory coverage-top; top=$$?; \
-	wait $$unit; unit_status=$$?; tail -3 $(COVERAGE_BUILD)/mlse_unit.log; \
-	[ $$unit_status -eq 0 ] || echo "coverage: the MLSE unit testbench failed (see $(COVERAGE_BUILD)/mlse_unit.log)"; \
+	wait $$unit; unit_status=$$?; grep -h "passed\|failed\|PASS\|FAIL" $(COVERAGE_BUILD)/units.log; \
+	[ $$unit_status -eq 0 ] || echo "coverage: a unit testbench failed (see $(COVERAGE_BUILD)/units.log)"; \
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/*.dat && \
 	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/coverage.info $(COVERAGE_DATA)/*.dat && \
 	python3 dv/scripts/coverage_report.py $(COVERAGE_BUILD)/coverage.info \
@@ -82,9 +82,15 @@ coverage-top:
 	python3 dv/scripts/run_tests.py --build $(COVERAGE_BUILD) -j $(COVERAGE_JOBS) --mode build \
 	  --suite all --filter coverage
 
-coverage-mlse-unit:
-	@mkdir -p $(COVERAGE_BUILD)/mlse_unit
-	$(VERILATOR) $(subst -j 4,-j 2,$(subst --top-module tb_tme_edc,--top-module tb_tme_mlse,$(COVERAGE_FLAGS))) \
-	  -f dv/tb/tb_tme_mlse.f --Mdir $(COVERAGE_BUILD)/mlse_unit -o tb_tme_mlse
-	$(COVERAGE_BUILD)/mlse_unit/tb_tme_mlse +verilator+seed+1 \
-	  +verilator+coverage+file+$(COVERAGE_DATA)/mlse_unit.dat
+# $(1) unit testbench, $(2) sources and options
+COVERAGE_UNIT = $(VERILATOR) $(subst -j 4,-j 2,$(subst --top-module tb_tme_edc,--top-module $(1),$(COVERAGE_FLAGS))) \
+  $(2) --Mdir $(COVERAGE_BUILD)/$(1) -o $(1) && \
+  $(COVERAGE_BUILD)/$(1)/$(1) +verilator+seed+1 +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
+
+coverage-units:
+	$(call COVERAGE_UNIT,tb_tme_mlse,-f dv/tb/tb_tme_mlse.f)
+	$(call COVERAGE_UNIT,tb_tme_mon_snr,rtl/tme_pkg.sv rtl/tme_mon_snr.sv dv/tb/tb_tme_mon_snr.sv \
+	  dv/checkers/tme_edc_cover.sv)
+	$(call COVERAGE_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv)
+	$(call COVERAGE_UNIT,tb_tme_slicer_search,rtl/tme_pkg.sv rtl/tme_slicer_search.sv \
+	  dv/tb/tb_tme_slicer_search.sv)

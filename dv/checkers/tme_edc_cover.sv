@@ -120,13 +120,20 @@ endmodule
 // MONITORS
 module tme_mon_cover (
     input logic clk,
-    input logic rst_n,
-    input logic snr_done,
     input logic counter_event
 );
 
-  c_snr_window : cover property (@(posedge clk) rst_n && snr_done);
   c_counter_saturation : cover property (@(posedge clk) counter_event);
+
+endmodule
+
+module tme_snr_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic done
+);
+
+  c_snr_window : cover property (@(posedge clk) rst_n && done);
 
 endmodule
 
@@ -176,7 +183,11 @@ bind tme_slicer_start tme_start_cover u_start_cover (
 
 bind tme_mon_csr tme_mon_cover u_mon_cover (
     .clk          (clk),
-    .rst_n        (rst_n),
-    .snr_done     (snr_done),
     .counter_event(counter_event)
+);
+
+bind tme_mon_snr tme_snr_cover u_snr_cover (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .done (done)
 );
