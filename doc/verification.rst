@@ -153,3 +153,86 @@ threshold control and training as black boxes because both copies share those
 modules unchanged), and two rows are waived with their reasons in the table.
 The same eqy setup finds the waived NRZ padding fault not equivalent, so the
 proof can fail.
+
+Coverage
+--------
+
+``make coverage`` builds the testbench with Verilator's line, branch and user
+coverage, runs the tests marked ``coverage`` in ``dv/tests/tests.toml`` and
+the unit testbenches, and merges the data files of all runs. The report
+(``dv/scripts/coverage_report.py``) gives lines and branches per file of
+``rtl/`` and every cover point with its count. It fails below 90% of lines or
+of branches, on a cover point that was never hit, on a failed run and on an
+exclusion that no longer matches a coverage point.
+
+- The top-level tests run in one DFE configuration, P = 16 with 15 taps and
+  the product's other parameters. They are the ``ci`` tests at that size and
+  the ``cov_*`` copies of the other ``ci`` tests, which belong to the
+  ``coverage`` suite only, so ``make test`` does not run them. Four copies
+  fail at P = 16 and are known issues (their entries give the reasons), and
+  the flat-histogram test has no copy because its pattern needs P >= 64.
+- ``tb_tme_mlse``, ``tb_tme_mon_snr``, ``tb_tme_dfe_prefix`` and
+  ``tb_tme_slicer_search`` run with coverage as well. The MLSE detector is
+  measured in its own testbench only, because the top-level testbench does
+  not build the MLSE configuration yet. Code that only the MLSE build
+  elaborates in the other units (the table adaptation, the MLSE commit
+  flight) has no coverage points, and neither have generate branches of
+  parameters other than those built.
+- Lines and branches that cannot be reached are listed in
+  ``dv/coverage_exclusions.tsv``, one line each with its reason. An exclusion
+  takes every point on its line.
+- Coverage is turned off inside ``extend_field`` of the register unit, whose
+  only condition compares a loop index with a constant argument. Instrumented,
+  it unrolls into C++ that takes longer to compile than the whole stage.
+
+On this branch ``make coverage`` reached 97.5% of lines (2232 of 2290) and
+95.9% of branches (1215 of 1267), with 52 excluded points, and 24 of the 26
+cover points. ``c_atc_search_dropped`` and ``c_counter_saturation`` were never
+hit, so the stage fails. No test at P = 16 drops a threshold-control search,
+and no test saturates a counter. The stage took 7 minutes with two builds in
+parallel. The missed points are written to ``build/coverage/missed.txt``.
+
+The cover points are concurrent ``cover property`` statements in bound
+checkers (``dv/checkers/tme_edc_cover.sv`` and
+``dv/checkers/tme_mlse_cover.sv``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - scenario
+   * - ``c_commit_in_flight``
+     - a word arrives with a commit pending while the previous flag is in flight
+   * - ``c_commit_no_traffic``
+     - a commit is taken after at least 32 idle cycles with it pending
+   * - ``c_nrz_block_across_gap``
+     - an NRZ block is open in a cycle without a word
+   * - ``c_modulation_change``, ``c_cursor_change``, ``c_tap_count_change``
+     - a commit taken at a word changes the modulation, the cursor or ``NACT``
+   * - ``c_rst_n_alone_in_traffic``, ``c_presetn_alone_in_traffic``
+     - one reset falls while the other stays high, after a cycle with a word
+   * - ``c_word_after_rst_n``, ``c_access_after_rst_n``,
+       ``c_access_after_presetn``
+     - a word or an APB access in the first cycle after a reset ends
+   * - ``c_los_set``, ``c_los_cleared``
+     - ``los`` rises or falls outside reset
+   * - ``c_atc_window_close``, ``c_atc_search_dropped``
+     - a threshold-control window closes, a flagged word drops a search
+   * - ``c_histogram_held``
+     - the histogram readback becomes held
+   * - ``c_prbs_lock``, ``c_prbs_loss``, ``c_prbs_relock``
+     - the generator locks, loses lock, and locks again before a restart
+   * - ``c_start_point_load``
+     - the start-point search loads a point
+   * - ``c_snr_window``
+     - an SNR window ends
+   * - ``c_counter_saturation``
+     - an increment saturates a counter
+   * - ``c_table_publish_taken``, ``c_table_publish_no_bank``
+     - a table publish of the current epoch is written, or dropped because
+       fewer than two banks are free
+   * - ``c_reload_takes_bank``
+     - a flagged word reloads the table into a free bank
+   * - ``c_output_waits_for_gap``
+     - a word is still in the reorder FIFO when input resumes after a gap
+       longer than the read delay

@@ -157,8 +157,14 @@ would have to take them one by one or at reduced sizes; no layout was run.
 - Not built: the MLSE build and the start-point search of training. The
   histogram readback reads zero and never shows the bins as held, because
   the slicer side of its interface is tied off in `rtl/tme_edc.sv`.
-- Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
-  netlist simulation, and line and branch coverage.
+- Not run: layout (`make pnr`), equivalence of a netlist to the RTL and a
+  netlist simulation.
+- `make coverage` fails on two cover points that no test reaches at P = 16,
+  a dropped threshold-control search and a saturated counter. Lines and
+  branches are above 90% (see `doc/verification.rst`).
+- At P = 16 the coverage copies `cov_full_scale` (Verilator build only),
+  `cov_atc_commit`, `cov_train_regs` and `cov_atc_hist_dd` fail, each for the
+  reason given in `dv/tests/tests.toml`.
 - The DFE proof takes each word's settings from the unit's own selection and
   cuts the tap-times-level products, so those are covered by simulation only.
 - The 21-bit histogram counters cannot saturate within the longest window, so
