@@ -183,10 +183,10 @@ exclusion that no longer matches a coverage point.
   takes every point on its line.
 - Coverage is turned off inside ``extend_field`` of the register unit, whose
   only condition compares a loop index with a constant argument. Instrumented,
-  it unrolls into C++ that takes longer to compile than the whole stage.
+  it unrolls into one C++ function that was still compiling after ten minutes.
 
 On this branch ``make coverage`` reached 97.5% of lines (2232 of 2290) and
-95.9% of branches (1215 of 1267), with 52 excluded points, and 24 of the 26
+95.9% of branches (1215 of 1267), with 52 excluded lines, and 24 of the 26
 cover points. ``c_atc_search_dropped`` and ``c_counter_saturation`` were never
 hit, so the stage fails. No test at P = 16 drops a threshold-control search,
 and no test saturates a counter. The stage took 7 minutes with two builds in

@@ -51,8 +51,8 @@ COVERAGE_DATA = $(abspath $(COVERAGE_BUILD))/data
 
 # Coverage is turned off inside extend_field of the register unit. Its only
 # condition compares the loop index with a constant width argument, and
-# instrumented it unrolls into a single function of about 50 MB of C++, which
-# took longer to compile than the whole stage may run.
+# instrumented it unrolls into one C++ function of about 50 MB that was still
+# compiling after ten minutes.
 COVERAGE_OFF = awk '/function automatic .*extend_field/ {first = NR} \
   first && /endfunction/ {print "coverage_off -file \"*rtl/tme_csr_regs.sv\" -lines " first "-" NR; exit}' \
   rtl/tme_csr_regs.sv

@@ -119,7 +119,7 @@ def main():
     branch_rate = 100.0 * totals[2] / max(totals[3], 1)
     print(f"coverage: lines {totals[0]}/{totals[1]} ({line_rate:.1f}%), "
           f"branches {totals[2]}/{totals[3]} ({branch_rate:.1f}%), "
-          f"{len(used)} excluded points, minimum {args.minimum:.0f}%")
+          f"{len(used)} excluded lines, minimum {args.minimum:.0f}%")
     if args.missed:
         args.missed.write_text("\n".join(missed) + "\n")
     below = line_rate < args.minimum or branch_rate < args.minimum
