@@ -189,8 +189,9 @@ On this branch ``make coverage`` reached 97.5% of lines (2232 of 2290) and
 95.9% of branches (1215 of 1267), with 52 excluded lines, and 24 of the 26
 cover points. ``c_atc_search_dropped`` and ``c_counter_saturation`` were never
 hit, so the stage fails. No test at P = 16 drops a threshold-control search
-(``atc_commit`` does at P = 100, where its windows are short enough to close
-between commits), and no test saturates a counter. The stage took 7 minutes with two builds in
+(``atc_commit`` in the ``ci`` suite requires one at P = 100, where its
+windows are short enough to close between commits, but that size is not built
+here), and no test saturates a counter. The stage took 7 minutes with two builds in
 parallel. The missed points are written to ``build/coverage/missed.txt``.
 
 The cover points are concurrent ``cover property`` statements in bound
