@@ -191,8 +191,9 @@ cover points. ``c_atc_search_dropped`` and ``c_counter_saturation`` were never
 hit, so the stage fails. No test at P = 16 drops a threshold-control search
 (``atc_commit`` in the ``ci`` suite requires one at P = 100, where its
 windows are short enough to close between commits, but that size is not built
-here), and no test saturates a counter. The stage took 416 s and 455 s in two runs, with two builds in
-parallel. The missed points are written to ``build/coverage/missed.txt``.
+here), and no test saturates a counter. The stage took 416 s and 455 s in
+two runs, with two builds in parallel. The missed points are written to
+``build/coverage/missed.txt``.
 
 The cover points are concurrent ``cover property`` statements in bound
 checkers (``dv/checkers/tme_edc_cover.sv`` and
