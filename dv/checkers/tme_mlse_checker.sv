@@ -11,7 +11,8 @@ module tme_mlse_checker #(
     localparam int WL          = 1 + (MLSE_TB - 1) / P,
     localparam int FIFO_DEPTH  = 1 << $clog2(WL + WIN + 5),
     localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH),
-    localparam int HOLD_W      = FIFO_ADDR_W + 1
+    localparam int HOLD_W      = FIFO_ADDR_W + 1,
+    localparam int NB          = P / MLSE_BLOCK
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,7 +41,11 @@ module tme_mlse_checker #(
     input logic [                 2:0]             free,
     input logic                                    table_valid,
     input logic [tme_pkg::EPOCH_W-1:0]             table_epoch,
-    input logic [tme_pkg::EPOCH_W-1:0]             detector_epoch
+    input logic [tme_pkg::EPOCH_W-1:0]             detector_epoch,
+
+    input logic [         1:0]         word_bank,
+    input logic                        launch_valid,
+    input logic [      NB-1:0][   1:0] launch_bank
 );
 
   localparam int OUT_LAG = WIN + 6;
@@ -166,6 +171,77 @@ module tme_mlse_checker #(
                    |-> table_epoch == detector_epoch)
   else $error("MLSE table publish of an older epoch taken");
 
+  // BANKS OF WORDS IN FLIGHT
+  // Each word holds the bank it took on arrival until it leaves. The counts
+  // here follow the words, not the detector's own counters.
+  logic [SHADOW_DEPTH-1:0][1:0]          bank_shadow;
+  logic [             2:0][SHADOW_W:0]   holders;
+  logic [             1:0]               block_bank;
+  logic [             1:0]               leaving_bank;
+  logic [       COUNT_W-1:0]             launched;
+
+  assign leaving_bank = bank_shadow[tag_read];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holders    <= '0;
+      block_bank <= '0;
+      launched   <= '0;
+    end else begin
+      for (int k = 0; k < 3; k++) begin
+        holders[k] <= holders[k] + (SHADOW_W + 1)'(in_valid && word_bank == 2'(k))
+            - (SHADOW_W + 1)'(out_valid && leaving_bank == 2'(k));
+      end
+      if (in_valid && in_tag.block_start) block_bank <= word_bank;
+      if (launch_valid && launched != COUNT_W'(WL)) launched <= launched + 1'b1;
+    end
+    if (in_valid) begin
+      bank_shadow[tag_write] <= word_bank;
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_owner
+    a_write_unheld :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_write && bank_target[k] |-> holders[k] == '0 && current != 2'(k))
+    else $error("MLSE table bank %0d written while a word holds it", k);
+
+    a_hold_count :
+    assert property (@(posedge clk) disable iff (!rst_n) HOLD_W'(holders[k]) == hold[k])
+    else $error("MLSE table bank %0d hold count differs from the words in flight", k);
+  end
+
+  a_start_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && in_tag.block_start && !(in_tag.flag && reload_request)
+                   |-> word_bank == current)
+  else $error("MLSE block-start word did not take the current bank");
+
+  a_reload_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && in_tag.flag && reload_request |-> bank_write && bank_target[word_bank])
+  else $error("MLSE reloading word did not take the bank it wrote");
+
+  a_end_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && !in_tag.block_start |-> word_bank == block_bank)
+  else $error("MLSE block-end word did not take the bank of its block start");
+
+  a_out_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_bank == leaving_bank)
+  else $error("MLSE word left with another word's bank");
+
+  // Lane r decodes a block of the word LAG words before the launching one.
+  for (genvar r = 0; r < NB; r++) begin : g_lane_bank
+    localparam int LAG = tme_mlse_pkg::lane_lag(r, P, MLSE_BLOCK, MLSE_TB);
+
+    a_lane_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     launch_valid && launched >= COUNT_W'(LAG)
+                     |-> launch_bank[r] == bank_shadow[tag_write-SHADOW_W'(LAG+1)])
+    else $error("MLSE lane %0d decoded with another word's bank", r);
+  end
+
 endmodule
 
 bind tme_mlse tme_mlse_checker #(
@@ -198,5 +274,8 @@ bind tme_mlse tme_mlse_checker #(
     .free          (u_bank.free),
     .table_valid   (table_publish.valid),
     .table_epoch   (table_publish.epoch),
-    .detector_epoch(u_bank.epoch_q)
+    .detector_epoch(u_bank.epoch_q),
+    .word_bank     (u_bank.word_bank),
+    .launch_valid  (u_launch.launch_valid),
+    .launch_bank   (u_launch.launch_bank)
 );
