@@ -18,10 +18,10 @@ LINT_CONFIGS := \
 all: lint test elab
 
 # CONTINUOUS INTEGRATION
-ci: tools-check lint test elab mutants
+ci: tools-check lint test elab mutants formal
 
 tools-check:
-	@for tool in verilator slang python3 cc $(TOOL_COMMANDS); do \
+	@for tool in verilator slang python3 cc sby $(TOOL_COMMANDS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
@@ -92,10 +92,23 @@ mutants:
 	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run $(MUTANT_ARGS)
 
 # FORMAL
-# The parallel DFE against a serial DFE at P = 4, unbounded by k-induction.
+# Each proof is a folder name, its script and its task. A proof passes only
+# when its status file reads PASS, so a failed or undecided proof stops here.
+FORMAL_PROOFS := dfe_serial:tme_dfe_serial.sby:prove \
+  mlse_banks:tme_mlse_banks.sby:prove
+
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	cd dv/formal && sby -f tme_dfe_serial.sby -d $(abspath $(BUILD_DIR))/formal/dfe_serial prove
+	@set -e; for proof in $(FORMAL_PROOFS); do \
+	  name=$${proof%%:*}; rest=$${proof#*:}; script=$${rest%%:*}; task=$${rest#*:}; \
+	  folder=$(abspath $(BUILD_DIR))/formal/$$name; \
+	  start=$$(date +%s); \
+	  (cd dv/formal && sby -f $$script -d $$folder $$task) > $(BUILD_DIR)/formal/$$name.log 2>&1 || true; \
+	  status=$$(cat $$folder/status 2>/dev/null || echo MISSING); \
+	  echo "formal $$name: $$status in $$(( $$(date +%s) - start )) s"; \
+	  case "$$status" in PASS*) ;; *) tail -20 $(BUILD_DIR)/formal/$$name.log; exit 1;; esac; \
+	done
+	@echo "formal: passed"
 
 # SYNTHESIS
 SYNTH_CONFIGS := p100 p8 mlse-p100 mlse-p8
