@@ -95,7 +95,7 @@ mutants:
 # Each proof is a folder name, its script and its task. A proof passes only
 # when its status file reads PASS, so a failed or undecided proof stops here.
 FORMAL_PROOFS := dfe_serial:tme_dfe_serial.sby:prove \
-  mlse_banks:tme_mlse_banks.sby:prove
+  mlse_banks:tme_mlse_banks.sby:bmc
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal

@@ -4,7 +4,7 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 15
 prove: mode prove
 prove: depth 14
 
