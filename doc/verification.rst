@@ -141,6 +141,84 @@ swap timing is covered by simulation only, and the tap-times-level products
 are cut to free values in their range. The same property runs as concurrent
 SVA in the DFE checker during every simulation.
 
+MLSE detector
+~~~~~~~~~~~~~
+
+``dv/formal/tme_mlse_formal.sv`` drives ``tme_mlse`` with free words, free
+table publishes of any epoch and free commit settings. The environment keeps
+to the specification: a block starts at the first word after ``rst_n`` and at
+every flagged word, NRZ words alternate between block start and block end, and
+a flagged word reaches the detector only after the previous flagged word has
+left it. One word, picked freely, is followed from arrival to output. The
+harness asserts that:
+
+- no bank is written while it is current or while a word in flight holds it,
+  the current bank is one of the three, and the detector's hold counts equal
+  the words in flight on each bank,
+- a block-start word takes the current bank, or the bank that its own reload
+  wrote, and a block-end word takes the bank of its block start,
+- every word leaves once and in input order, with its own tag and bank, and
+  nothing leaves that did not arrive,
+- the picked word leaves exactly ``WIN + 6`` cycles after the next word
+  arrives, whatever the gaps, with the decisions and level output of its own
+  symbols and bank.
+
+In the proof the branch metrics and the add-compare-select are replaced by
+stand-ins with the same latency (``tme_mlse_metric_abstract.sv`` and
+``tme_mlse_acs_abstract.sv``). The metric stand-in passes the two low bits of
+each symbol, mixed with entry 0 of the bank read in that cycle, and every
+survivor of the add-compare-select stand-in is the previous stage's label.
+Launch, path registers, traceback, reorder chains, word FIFO and banks are the
+RTL's own. The picked word's decisions must then equal its own labels, and a
+wrong word, lane or bank, or a bank written under a window, changes them. The
+Viterbi arithmetic is left to simulation.
+
+The same properties run as concurrent SVA in ``tme_mlse_checker`` during the
+detector's unit testbench: hold counts against the words in flight, the bank
+of every block-start, block-end and leaving word and of every lane launch,
+word order and the exact output cycle. The decision labels exist only in the
+proof. In simulation the testbench compares every decision with its own
+Viterbi model.
+
+Proofs
+~~~~~~
+
+``make formal`` runs each proof in its own folder under ``build/formal`` and
+fails when a proof fails or ends undecided. The run times below were measured
+by ``make formal``, which took 258 s in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - result
+     - run time
+   * - ``dfe_serial``
+     - ``tme_dfe``, P = 4, ADC_W = 6
+     - unbounded, k-induction of depth 10
+     - 85 s
+   * - ``mlse_banks``
+     - ``tme_mlse``, P = 8, MLSE_BLOCK = 2, MLSE_ACQ = 1, MLSE_TB = 1,
+       ADC_W = 6
+     - bounded, depth 15 from reset
+     - 173 s
+
+The MLSE proof is bounded. In 15 cycles from reset at most the first three
+words leave the detector, so the proof covers the first bank releases and the
+publishes and reloads around them, but no state that only a longer run or a
+long gap reaches. The harness also holds the
+invariants that an unbounded proof needs (the word FIFO and the launch history
+against the shadow of words in flight, the hold counts and the reorder chain),
+and its ``prove`` task runs k-induction at MLSE_BLOCK = 4. The base case
+passes to depth 14, but the induction step gave no answer within five minutes,
+so that task is not part of ``make formal``.
+
+Applied to copies of the RTL, each of these deliberate faults makes the
+bounded proof fail: a publish that ignores the hold counts, a block-end word
+that takes the current bank, a word FIFO read one cycle early, a reorder chain
+that is bypassed, and a hold count released on the arriving word's bank.
+
 Deliberate test bugs
 --------------------
 

@@ -78,14 +78,14 @@ and the verification notes are `doc/verification.rst`.
 three configurations of each build), `test` (the C model self-test, two unit
 testbenches and the top-level suite of `dv/tests/tests.toml` against the
 bit-exact model), `elab` (no latch, loop, undriven or multiply driven net)
-and `mutants` (the deliberate test bugs of `dv/mutants.tsv`). Other targets:
+`mutants` (the deliberate test bugs of `dv/mutants.tsv`) and `formal` (the
+proofs listed in `doc/verification.rst`). Other targets:
 
 | target | what it runs |
 |---|---|
 | `make test ONLY="smoke reconfig"` | chosen top-level tests |
 | `make test-long` | the 2^18-symbol convergence runs |
 | `make test-verilator` | four tests built with Verilator |
-| `make formal` | the P = 4 proof of the parallel DFE against a serial DFE |
 | `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`) |
 
 The commands of the simulator, synthesis, the router and the equivalence
@@ -164,6 +164,9 @@ would have to take them one by one or at reduced sizes; no layout was run.
   netlist simulation, and line and branch coverage.
 - The DFE proof takes each word's settings from the unit's own selection and
   cuts the tap-times-level products, so those are covered by simulation only.
+- The MLSE detector proof is bounded (depth 15 at P = 8), and its Viterbi
+  arithmetic is replaced by stand-ins, so the arithmetic and longer runs are
+  covered by simulation only.
 - The 21-bit histogram counters cannot saturate within the longest window, so
   their saturation logic is never exercised.
 - Two deliberate test bugs are waived with their reasons in `dv/mutants.tsv`.
