@@ -155,8 +155,9 @@ harness asserts that:
 - no bank is written while it is current or while a word in flight holds it,
   the current bank is one of the three, and the detector's hold counts equal
   the words in flight on each bank,
-- a block-start word takes the current bank, or the bank that its own reload
-  wrote, and a block-end word takes the bank of its block start,
+- a flagged word that reloads the table finds a free bank and takes the bank
+  that it wrote, any other block-start word takes the current bank, and a
+  block-end word takes the bank of its block start,
 - every word leaves once and in input order, with its own tag and bank, and
   nothing leaves that did not arrive,
 - the picked word leaves exactly ``WIN + 6`` cycles after the next word
@@ -185,7 +186,9 @@ Proofs
 
 ``make formal`` runs each proof in its own folder under ``build/formal`` and
 fails when a proof fails or ends undecided. The run times below were measured
-by ``make formal``, which took 258 s in all.
+by ``make formal`` on a shared machine with eight cores and a load average of
+about 19, and took 341 s in all. The bounded proof runs faster on a quieter
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -197,12 +200,12 @@ by ``make formal``, which took 258 s in all.
    * - ``dfe_serial``
      - ``tme_dfe``, P = 4, ADC_W = 6
      - unbounded, k-induction of depth 10
-     - 85 s
+     - 79 s
    * - ``mlse_banks``
      - ``tme_mlse``, P = 8, MLSE_BLOCK = 2, MLSE_ACQ = 1, MLSE_TB = 1,
        ADC_W = 6
      - bounded, depth 15 from reset
-     - 173 s
+     - 262 s
 
 The MLSE proof is bounded. In 15 cycles from reset at most the first three
 words leave the detector, so the proof covers the first bank releases and the
@@ -217,7 +220,8 @@ so that task is not part of ``make formal``.
 Applied to copies of the RTL, each of these deliberate faults makes the
 bounded proof fail: a publish that ignores the hold counts, a block-end word
 that takes the current bank, a word FIFO read one cycle early, a reorder chain
-that is bypassed, and a hold count released on the arriving word's bank.
+that is bypassed, a hold count released on the arriving word's bank, and a
+publish that takes the last free bank.
 
 Deliberate test bugs
 --------------------

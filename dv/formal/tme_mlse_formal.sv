@@ -291,6 +291,9 @@ module tme_mlse_formal #(
     if (started && rst_n) begin
       assert ((target & ~free) == '0);
       assert (current != 2'd3);
+      if (in_valid && flag && (reload_lvl || mod_change)) begin
+        assert (u_mlse.u_bank.free != '0);
+      end
       if (u_mlse.u_bank.reload) begin
         assert (u_mlse.u_bank.write && word_bank == u_mlse.u_bank.lowest_index);
       end else if (in_valid && in_tag.block_start) begin
