@@ -58,18 +58,18 @@ module tme_csr_regs
     input  logic [ 4*(ADC_W+4)-1:0] snap_level,
     input  logic [ 3*(ADC_W+4)-1:0] snap_thr,
 
-    input  logic                snr_valid,
-    input  logic [SNR_DB_W-1:0] snr_db,
-    input  logic [  DATA_W-1:0] snr_signal,
-    input  logic [  DATA_W-1:0] snr_error,
-    input  logic [  DATA_W-1:0] pe_errors,
-    input  logic [  DATA_W-1:0] pe_bits,
-    input  logic                counter_saturated,
-    output logic [COUNTERS-1:0] count_load,         // load lands at the end of this cycle
-    output logic [  DATA_W-1:0] count_value,
-    output logic                hist_hold,
-    input  logic                hist_held,
-    input  logic [  DATA_W-1:0] hist_data,
+    input  logic                    snr_valid,
+    input  logic [    SNR_DB_W-1:0] snr_db,
+    input  logic [      DATA_W-1:0] snr_signal,
+    input  logic [      DATA_W-1:0] snr_error,
+    input  logic [      DATA_W-1:0] pe_errors,
+    input  logic [      DATA_W-1:0] pe_bits,
+    input  logic                    counter_saturated,
+    output logic [    COUNTERS-1:0] count_load,         // load lands at the end of this cycle
+    output logic [      DATA_W-1:0] count_value,
+    output logic                    hist_hold,
+    input  logic                    hist_held,
+    input  logic [      DATA_W-1:0] hist_data,
     input  logic [16*(ADC_W+4)-1:0] snap_table
 );
 
@@ -170,12 +170,12 @@ module tme_csr_regs
   assign hold_min_shadow = hold_min(shadow_q.lock_run);
 
   // MONITOR REGISTERS
-  logic                            hist_hit;
-  logic                            counter_register;
-  logic          [   COUNTERS-1:0] counter_select;
-  logic                            hist_hold_q;
-  logic          [   COUNTERS-1:0] count_load_q;
-  logic          [     DATA_W-1:0] count_value_q;
+  logic                hist_hit;
+  logic                counter_register;
+  logic [COUNTERS-1:0] counter_select;
+  logic                hist_hold_q;
+  logic [COUNTERS-1:0] count_load_q;
+  logic [  DATA_W-1:0] count_value_q;
 
   // ARRAY DECODE
   assign array_aligned = (address[WORD_LSB-1:0] == '0);

@@ -36,13 +36,13 @@ module tme_mon_csr
     output logic irq,
 
     tme_cfg_if.source cfg,
-    tme_coef_if.sink  coef,
+    tme_coef_if.sink coef,
     tme_level_if.sink level,
     tme_table_if.sink table_bus,
-    tme_thr_if.sink   thr,
+    tme_thr_if.sink thr,
     tme_train_if.sink train,
     tme_error_if.sink err,
-    tme_mon_if.sink   mon,
+    tme_mon_if.sink mon,
     tme_hist_if.monitor hist
 );
 
