@@ -21,7 +21,7 @@ all: lint test elab
 ci: tools-check lint test elab mutants formal coverage
 
 tools-check:
-	@for tool in verilator slang python3 cc sby $(TOOL_COMMANDS); do \
+	@for tool in verilator slang verible-verilog-format python3 cc sby $(TOOL_COMMANDS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
@@ -33,6 +33,10 @@ MLSE_LINT_CONFIGS := \
 
 # LINT
 lint:
+	@unformatted=$$(for file in rtl/*.sv; do \
+	  verible-verilog-format $$file | cmp -s - $$file || echo $$file; \
+	done); \
+	if [ -n "$$unformatted" ]; then echo "lint: the formatter would change" $$unformatted; exit 1; fi
 	@set -e; for cfg in $(LINT_CONFIGS); do \
 	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
 	  echo "lint verilator $$cfg"; \
