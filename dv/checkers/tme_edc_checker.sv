@@ -167,7 +167,9 @@ module tme_edc_checker #(
     if (!rst_n) blocks.delete();
 
     // outputs in order, at their cycle in the DFE build
-    if (rst_seen && rst_n && rx_valid === 1'b1) begin
+    // The block phase follows the commits, which the MLSE build takes after the
+    // flagged word's publish, so there the derived blocks are not checked.
+    if (BUILD == tme_pkg::BUILD_DFE && rst_seen && rst_n && rx_valid === 1'b1) begin
       if (blocks.size() == 0) begin
         $error("rx_valid with no block derived from the input words and commits");
       end else if (BUILD == tme_pkg::BUILD_DFE && blocks[0].cycle != cycle) begin
