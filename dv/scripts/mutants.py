@@ -276,11 +276,26 @@ def run_row(row, args):
     return row, f"no verdict ({status})"
 
 
-# A row whose text moved with later edits follows it. The line is mapped
-# through the diff from the revision the table was last right for, and a row
-# whose line was rewritten falls back to the nearest line with the same text.
-# A row whose text is gone leaves the table.
+# A row whose text moved with later edits follows it. The row's line is mapped
+# through the diff from the newest commit where it still held the row's text,
+# and a row whose line was rewritten falls back to the nearest line with the
+# same text. A row whose text is gone leaves the table.
+def base_lines(row, commits):
+    for commit in commits:
+        shown = subprocess.run(["git", "show", f"{commit}:{row['file']}"], cwd=ROOT,
+                               capture_output=True, text=True)
+        if shown.returncode != 0:
+            continue
+        lines = shown.stdout.splitlines()
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            return lines
+    return None
+
+
 def follow(args):
+    commits = subprocess.run(["git", "log", "--format=%H", "-n", "400"], cwd=ROOT,
+                             capture_output=True, text=True, check=True).stdout.split()
     kept = []
     for row in read_table():
         path = ROOT / row["file"]
@@ -289,11 +304,10 @@ def follow(args):
         if index < len(lines) and lines[index].strip() == row["old"]:
             kept.append(row)
             continue
-        base = subprocess.run(["git", "show", f"{args.base}:{row['file']}"], cwd=ROOT,
-                              capture_output=True, text=True)
+        base = base_lines(row, commits)
         mapped = None
-        if base.returncode == 0:
-            matcher = difflib.SequenceMatcher(None, base.stdout.splitlines(), lines, autojunk=False)
+        if base is not None:
+            matcher = difflib.SequenceMatcher(None, base, lines, autojunk=False)
             for tag, low, high, new_low, _ in matcher.get_opcodes():
                 if tag == "equal" and low <= index < high:
                     mapped = new_low + index - low + 1
@@ -350,8 +364,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--units", nargs="+", required=True)
-    follow_parser = commands.add_parser("follow")
-    follow_parser.add_argument("--base", required=True, help="revision the table was right for")
+    commands.add_parser("follow")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--ids", nargs="*")
