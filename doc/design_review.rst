@@ -5,8 +5,7 @@ The plan was reviewed twice before the RTL was written, by reviewers who had
 only the requirements and the plan. Each finding is a concrete failing case.
 The table gives the fix and the test or run that covers it. Tests are the
 top-level tests of ``dv/tests/tests.toml`` unless another target is named.
-Where a part is not built yet, the rule is in the specification and the row
-says so.
+Every part of the plan is now built, and each row names what covers it.
 
 First review
 ------------
@@ -36,9 +35,13 @@ First review
        halves of a word could take different table banks.
      - high
      - A block is one output word, and every switch happens at a block start.
-       The MLSE part of the fix is in the specification and not built yet.
-     - ``reconfig``, ``reconfig_seed2``, ``play_clean_nrz``; the FFE and slicer
-       checkers assert that swaps happen only at block starts
+       The detector takes the bank once per block start, and both words of an
+       NRZ block use it.
+     - ``reconfig``, ``reconfig_seed2``, ``play_clean_nrz``, ``mlse_commit``,
+       ``mlse_nrz``, ``mlse_table``; the FFE and slicer checkers assert that
+       swaps happen only at block starts, and the detector checker and the
+       ``mlse_banks`` proof (``make formal``) that both words of a block use
+       one bank
    * - DR-3
      - After ``rst_n`` the cross-word histories held stale data, so a valid
        output could carry X or the first MLSE block could never launch.
@@ -46,14 +49,15 @@ First review
      - Every history that reaches across words is cleared by ``rst_n``, and
        the model starts from the same zeros.
      - ``reset_datapath``, ``reset_both``, ``reset_both_random_init``,
-       ``smoke_random_init``
+       ``smoke_random_init``, ``mlse_reset``, ``mlse_reset_both``
    * - DR-4
      - A gap in ``adc_valid`` paired decisions with the wrong regressor word
        when stores were delay lines matched in cycles.
      - high
      - The regressor store is a FIFO indexed by word, and every update delay
        is stated as a rule that the model reproduces from time stamps.
-     - random valid gaps in every top-level test; the adaptation checker's
+     - random valid gaps in every top-level test, ``mlse_gaps`` (gaps of up
+       to 30 cycles, so decisions wait for the next word); the adaptation checker's
        FIFO order assertions
    * - DR-5
      - At a differential delay of one symbol and a split of 0.5 the eye is
@@ -76,9 +80,10 @@ First review
      - An MLSE stage with its branch metric and radix-4 compare took 2 to
        3 ns against 1.88 ns.
      - high
-     - Branch metrics a stage ahead, narrow path metrics and an all-pairs
-       compare. Not built yet.
-     - not built yet
+     - Branch metrics two cycles ahead, 12-bit path metrics with top-bit
+       normalization and an all-pairs compare with one comparator per pair.
+     - ``make synth-mlse-p100`` and ``make synth-mlse-p8`` meet 1882 ps;
+       ``mlse_accept`` measures 103 cycles of latency
    * - DR-8
      - At P = 8 and 31 taps the FFE, tme_adapt and tme_mlse each exceed
        40,000 cells, so no single layout could pass.
@@ -96,8 +101,9 @@ First review
      - The MLSE skew buffer and survivor storage are about 110 kbit of flops
        that the plan did not count.
      - low
-     - Stated in the storage plan. Not built yet.
-     - not built yet
+     - Stated in the storage plan. The detector also keeps about 50 kbit of
+       branch-metric pipeline at P = 100 that the plan did not count.
+     - ``make synth-mlse-p100`` register count in the README
 
 Second review
 -------------
@@ -116,11 +122,10 @@ Second review
        unity tap are right, so a checker seeded from decided bits never locks
        within 2^18 symbols and training never starts.
      - high
-     - Before lock, adaptation is held and a small table of starting taps,
-       levels and thresholds is stepped through. The rule is in the
-       specification. The hold is built, the start-point search is not.
-     - still open: ``converge_d1_train`` fails, the checker never locks, and
-       it is listed as a known issue
+     - Before lock, adaptation is held and a table of start points (FFE taps
+       around the cursor and the DFE tap) is stepped through, see R3-1.
+     - ``search_*`` tests; the checker now locks, but ``converge_d1_train``
+       still ends 6.74 dB above the Wiener MMSE and stays a known issue
    * - R2-2
      - Holding ``T[0][0]`` and ``T[3][3]`` fixes only the sum of the two
        response terms, so joint adaptation drifts toward a 1+D target that
@@ -136,8 +141,9 @@ Second review
        publish, so the commit cannot land on its flagged block.
      - medium
      - Three banks, and a publish takes a bank only while another stays free.
-       The rule is in the specification. The MLSE build is not built yet.
-     - not built yet
+     - ``mlse_commit`` (reloads and modulation changes under traffic with
+       publishes in flight), the ``mlse_banks`` proof (``make formal``,
+       bounded at depth 15), and the detector checker's ownership assertions
    * - R2-4
      - At two samples per symbol an alignment of ``NTAPS-1-c`` symbols changed
        the total delay with the cursor, and a shift after the FIR mixed two
