@@ -4,52 +4,57 @@ Thames-EDC is an adaptive receive equalizer for one 106 Gb/s PAM4 or NRZ
 intensity-modulated, direct-detection optical lane. Every cycle of its single
 531.25 MHz clock it takes one word of P symbols of ADC samples (P = 100 at
 53.125 GBd), equalizes it with a feed-forward equalizer adapted by the
-least-mean 2Nth-order family, decides the symbols with a one-tap speculative
-DFE resolved by a parallel prefix, sets its slicer thresholds from a
-histogram, and hands 2P Gray-demapped bits per block to the FEC. It is written
-in SystemVerilog for ASAP7.
+least-mean 2Nth-order family, decides the symbols with either a one-tap
+speculative DFE resolved by a parallel prefix (DFE build) or a four-state
+MLSE (MLSE build), sets its slicer thresholds from histograms, and hands 2P
+Gray-demapped bits per block to the FEC. It is written in SystemVerilog for
+ASAP7.
 
 ```
- adc_data ──► tme_ingress ──► tme_ffe ──► tme_dfe ──► tme_slicer ──► rx_bits
- adc_valid    DC, gain, LOS   FIR, align   prefix,     error, Gray,     rx_valid
-                 │   │        two banks    carry       NRZ pack, ATC,
-                 │   │                                 PRBS training
-                 │   │            ▲          ▲   ▲          │
-                 │   │            │ publishes with epochs    │ decisions, errors
-                 │   └──────────► tme_adapt ◄───────────────┘
-                 │  regressor     LMS, LMF, sign-sign, error-threshold,
-                 ▼  FIFO          DFE tap, levels, leakage, freeze
+ adc_data ──► tme_ingress ──► tme_ffe ──┬─► tme_dfe ──┐              ┌──► rx_bits
+ adc_valid    DC, gain, LOS   FIR, align │   prefix,   ├─► tme_slicer ─┤    rx_valid
+                │   │         two banks  │   carry     │   error, Gray,│
+                │   │                    └─► tme_mlse ─┘   ATC, PRBS   │
+                │   │             ▲          164 engines,  training    │ decisions,
+                │   │             │          three banks   ▲           │ errors
+                │   │             │ publishes with epochs  │ thresholds│
+                │   └──────────► tme_adapt ◄───────────────────────────┘
+                │  regressor     LMS, LMF, sign-sign, error-threshold,
+                ▼  FIFO          DFE tap, levels or MLSE table, start points
    los ◄────── tme_mon_csr
- APB4 ◄──────► shadow and active registers, commit, snapshot, irq
+ APB4 ◄──────► shadow and active registers, commit, snapshot, SNR,
+               counters, histogram readback, irq
 ```
 
-The DFE build and the MLSE build (`BUILD` = 1, a four-state Viterbi detector
-with an adaptive 16-entry table in place of the DFE) ship from one top module.
-The start-point search of PRBS training is specified in part and not built. The monitors
-(SNR, pseudo-error and bit counters, counter loads, histogram readback
-registers) are built, and the slicer side of the histogram readback is tied
-to zero until threshold control drives it.
+The two builds share every unit but the decision unit. The DFE build lists
+its files in `rtl/tme_edc_dfe.f` and the MLSE build in `rtl/tme_edc_mlse.f`,
+and the top parameter `BUILD` selects the decision unit.
 
 ## Features
 
 - Parameters P (8 to 128, even), NTAPS (5 to 31), ADC_W (6 to 8), COEF_W
-  (8 to 12), SPS (1 or 2) and MAX_POS (1 to 8). The product build is P = 100,
-  31 taps, 8-bit samples, 12-bit coefficients, one sample per symbol.
+  (8 to 12), SPS (1 or 2) and MAX_POS (1 to 8), and in the MLSE build the
+  block, acquisition and traceback lengths. The product build is P = 100,
+  31 taps, 8-bit samples, 12-bit coefficients, one sample per symbol, and
+  MLSE blocks of 50 symbols with 16 of acquisition and 16 of traceback.
 - Ingress DC removal by a tracking loop on the word sum, digital gain with
   saturation, and loss of signal with hysteresis that freezes adaptation.
 - Parallel FIR with overlap across several words, one multiply stage,
   pipelined adder trees, a programmable main cursor at a constant decision
   delay, and two coefficient banks swapped at block starts.
-- One-tap PAM4 and NRZ DFE unrolled four ways, with 4-to-4 decision maps
-  composed by a Sklansky prefix and a single carry register.
+- DFE build: one-tap PAM4 and NRZ DFE unrolled four ways, with 4-to-4
+  decision maps composed by a Sklansky prefix and a single carry register.
+- MLSE build: a four-state Viterbi against an adaptive 16-entry table, every
+  word cut into MLSE blocks that launch when their whole window has arrived,
+  a systolic array of one add-compare-select engine per stage (164 at
+  P = 100), branch metrics two cycles ahead, 12-bit path metrics with top-bit
+  normalization, register exchange, reordering into symbol order, and three
+  table banks that are never rewritten while a block in flight holds them.
 - Adaptation at 1 to 8 programmable positions per word with LMS, LMF
   (saturated cube), sign-sign or error-threshold LMS, steps of 2^-4 to 2^-20,
-  leakage, freeze, saturating accumulators, and adaptation of the DFE tap and
-  the inner levels.
-- MLSE build: the 16-entry table adapts from the error of each branch pair,
-  with the swing `T[0][3] - T[0][0]` held as gain reference, and is
-  published once per word to the detector's table banks. The regressor FIFO
-  is indexed by word, so it follows the detector's variable decision latency.
+  leakage, freeze and saturating accumulators. It also adapts the DFE tap and
+  the inner levels, or the MLSE table with the current-symbol swing held as
+  the gain reference.
 - PRBS training with a programmable polynomial of degree up to 31: a
   self-synchronizing checker seeds a free-running generator that produces a
   word of reference bits per cycle through jump matrices, relocks after too
@@ -57,20 +62,23 @@ to zero until threshold control drives it.
   decision-directed adaptation after a programmed number of words or on
   command.
 - A start-point search before the first lock: while adaptation is held, the
-  FFE taps around the cursor and the DFE tap step through a table of up to
-  eight points, each held for a programmed number of words, and training
-  starts from the point whose decisions locked. The reset table is derived
+  five FFE taps around the cursor and the DFE tap step through a table of up
+  to eight points, each held for a programmed number of words, and training
+  starts from the point whose decisions locked. The reset table is generated
   from the channel model by `dv/scripts/tme_start_points.py`.
-- Automatic threshold control from 64-bin histograms of every symbol, windows
-  of 2^12 to 2^20 symbols, a pipelined valley search with smoothing and a step
-  limit.
-- APB4 registers with shadow copies committed at block starts under epoch
-  tags, snapshot readback of all adaptive state, interrupts, and two
-  independent resets.
+- Threshold control by error-count search, after the lead paper's automatic
+  threshold control: two arrays of 64 bins per threshold, for symbols
+  labelled above and below it, windows of 2^12 to 2^20 symbols, a pipelined
+  minimum search and a step limit. Labels come from the locked PRBS generator
+  or the MLSE decisions, and without a label each level's spread is mirrored
+  about its measured mean.
 - Monitors: error-variance SNR over 1 to 2^16 words in steps of 2^-8 dB (log2
   by leading-one detection and a 32-entry table), pseudo-errors within a
   programmed margin of the thresholds, saturating 32-bit counters that the
   host can clear or load, and histogram readback with a hold request.
+- APB4 registers with shadow copies committed at block starts under epoch
+  tags, snapshot readback of all adaptive state, interrupts, and two
+  independent resets.
 
 The ports, registers, arithmetic and every update delay are specified in
 `doc/interface.rst`. The register header for software is
@@ -79,18 +87,25 @@ and the verification notes are `doc/verification.rst`.
 
 ## Running
 
-`make ci` is the test command. It runs `lint` (Verilator `-Wall` and slang on
-three configurations of each build), `test` (the C model self-test, two unit
-testbenches and the top-level suite of `dv/tests/tests.toml` against the
-bit-exact model), `elab` (no latch, loop, undriven or multiply driven net)
-`mutants` (the deliberate test bugs of `dv/mutants.tsv`) and `formal` (the
-proofs listed in `doc/verification.rst`). Other targets:
+`make ci` is the test command, and `.ci/run` calls it. It runs, for both
+builds:
+
+| stage | what it runs |
+|---|---|
+| `lint` | the formatter check of every RTL file, then Verilator `-Wall` and slang on three configurations of each build |
+| `test` | the C model self-test, the unit testbenches and the top-level suite of `dv/tests/tests.toml` against the bit-exact model |
+| `elab` | the chip rules on six configurations: no latch, loop, undriven or multiply driven net |
+| `mutants` | the deliberate test bugs of `dv/mutants.tsv` |
+| `formal` | the DFE prefix against a serial DFE, and the MLSE table banks, word order and timing |
+| `coverage` | line, branch and cover-point coverage of the tests marked for it |
+
+Other targets:
 
 | target | what it runs |
 |---|---|
-| `make test ONLY="smoke reconfig"` | chosen top-level tests |
+| `make test ONLY="smoke mlse_accept"` | chosen top-level tests |
 | `make test-long` | the 2^18-symbol convergence runs |
-| `make test-verilator` | four tests built with Verilator |
+| `make test-verilator` | the tests marked for Verilator |
 | `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`) |
 
 The commands of the simulator, synthesis, the router and the equivalence
@@ -101,76 +116,72 @@ each runs.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, ADC to bits, PAM4, P = 100 | at most 32 cycles | 20 cycles | `make test` (`smoke`) |
+| latency, ADC to bits, PAM4, P = 100, DFE build | at most 32 cycles | 20 cycles | `make test` (`smoke`) |
+| latency, ADC to bits, PAM4, P = 100, MLSE build | at most 110 cycles | 103 cycles | `make test` (`mlse_accept`) |
 | symbols per word with adaptation on | 100 | 100, no stall | `make test` |
-| decisions and coefficients against the model | all match | all match in every passing test | `make test` |
+| decisions and coefficients against the model | all match | all match in every passing test, both builds | `make test` |
+| MLSE decisions agreeing with the untruncated Viterbi | at least 99.99% | 131,300 of 131,300 (100%) | `make test` (`mlse_accept`) |
+| MLSE blocks equal to the untruncated Viterbi where survivors merge | all | 2,594 checked, none differ | `make test` (`mlse_accept`) |
 | MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, DGD 0 | within 1 dB | 0.28 dB below | `make test-long` (`converge_d0`) |
 | same, DGD 0.5 symbol | within 1 dB | 0.19 dB below | `make test-long` (`converge_d05`) |
-| same, DGD 0.75 symbol, training from the start-point search | within 1 dB | 0.06 dB above, locked on table entry 2 | `make test-long` (`converge_d075_train`) |
-| same, DGD 1 symbol | within 1 dB | 7.9 dB above decision-directed; with training and the start-point search 6.74 dB above, and 7.35 dB on a second record, locked on entry 5 (known issues) | `make test-long` (`converge_d1`, `converge_d1_train`, `converge_d1_train_b`) |
-| thresholds against the ideal error-count search after 8 windows | within 2 bins | t_0 4 bins, t_1 1, t_2 2 (known issue) | `make test` (`atc_asym`) |
-| synthesis, P = 100, 31 taps | 1882 ps | met, 5 ps to spare by the layout estimate, 1,185,979 cells | `make synth` |
-| synthesis, P = 8, 31 taps | 1882 ps | met, 14 ps to spare by the layout estimate, 287,472 cells | `make synth` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 33 ps to spare by the layout estimate, 657,752 cells | `make synth-mlse-p8` |
+| same, DGD 0.75 symbol, training with the start-point search | within 1 dB | 0.06 dB above, locked at point 2 | `make test-long` (`converge_d075_train`) |
+| same, DGD 1 symbol | within 1 dB | 6.74 dB above with training (7.35 dB on a second record), 7.9 dB above decision-directed (known issues) | `make test-long` (`converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
+| thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
+| same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
+| synthesis, DFE build, P = 100, 31 taps | 1882 ps | SYNTH_DFE_P100 | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps | 1882 ps | SYNTH_DFE_P8 | `make synth-p8` |
+| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 34 ps to spare by the layout estimate, 2,201,562 cells | `make synth-mlse-p100` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | SYNTH_MLSE_P8 | `make synth-mlse-p8` |
+| RTL lines and branches covered | 90% | COVERAGE_FIGURES | `make coverage` |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. Measured below the Wiener figure means the adapted inner levels
 and DFE tap do better than the fixed nominal levels the Wiener path assumes.
+The threshold acceptance uses bins of 4 y units and a step limit of 8.
 
-Cells per unit at P = 8 and P = 100 (`make synth`, units kept as modules):
+Cells per unit (`make synth`, units kept as modules):
 
-| unit | P = 8 | P = 100 |
-|---|---|---|
-| tme_ingress | 3,177 | 29,220 |
-| tme_ffe | 65,921 | 750,045 |
-| tme_dfe | 8,084 | 52,607 |
-| tme_slicer | 76,725 | 211,696 |
-| tme_adapt | 125,170 | 133,958 |
-| tme_mon_csr | 8,391 | 8,450 |
-
-The MLSE build at P = 8, with MLSE_BLOCK, MLSE_ACQ and MLSE_TB of 4, 16 and
-16, has the cells per unit below (`make synth-mlse-p8`). The MLSE build at
-P = 100 (`make synth-mlse-p100`) has not been synthesized yet.
-
-| unit | P = 8 |
-|---|---|
-| tme_ingress | 3,198 |
-| tme_ffe | 65,883 |
-| tme_mlse | 277,636 |
-| tme_slicer | 142,767 |
-| tme_adapt | 146,202 |
-| tme_mon_csr | 22,031 |
+| unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
+|---|---|---|---|---|
+CELL_TABLE
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
-At P = 8 the FFE, slicer and adaptation each exceed 40,000 cells, so a layout
-would have to take them one by one or at reduced sizes; no layout was run.
+At P = 8 the FFE, slicer, adaptation and MLSE detector each exceed 40,000
+cells, so a layout would have to take them one by one or at reduced sizes; no
+layout was run.
 
 ## Known issues
 
-- `converge_d1`: at a differential delay of one symbol, half of the
-  decisions from a unity tap are wrong, so decision-directed adaptation does
-  not converge.
 - `converge_d1_train` and `converge_d1_train_b`: the start-point search
-  locks the checker on entry 5 of the reset table, but the MSE ends 6.74 dB
+  locks the checker at point 5 of the reset table, but the MSE ends 6.74 dB
   and 7.35 dB above the Wiener MMSE. The Wiener figure assumes ideal DFE
-  feedback, while the measured slicer input carries the decided previous
-  symbol. On a 2^16-symbol record of the same case, the least-squares 31-tap
-  FFE and DFE tap make 18% symbol errors with decided feedback, and their MSE
-  is 4.2 dB above the ideal-feedback figure (`dv/scripts/tme_start_points.py
-  --feedback-check 1`, not a make target), so the 1 dB limit looks out of
-  reach for a one-tap DFE on this record.
-- `atc_asym`: with strongly asymmetric noise the valley of the smoothed
-  histogram sits nearer the level midpoint than the minimum-error threshold,
-  so t_0 ends 4 bins from the ideal against a limit of 2.
-- The histogram readback reads zero and never shows the bins as held, because the slicer side of its interface is tied
-  off in `rtl/tme_edc.sv`.
-- Not run: layout (`make pnr`), equivalence of a netlist to the RTL, a
-  netlist simulation, and line and branch coverage.
+  feedback, while the slicer input carries the decided previous symbol. On a
+  record of the same case the least-squares 31-tap FFE and DFE tap make 18%
+  symbol errors with decided feedback, and their MSE is 4.2 dB above the
+  ideal-feedback figure (`dv/scripts/tme_start_points.py --feedback-check 1`,
+  not a make target), so the 1 dB limit looks out of reach for a one-tap DFE
+  on this record.
+- `converge_d1`: decision-directed adaptation from a unity tap, without
+  training, does not converge at a differential delay of one symbol.
+- `atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c` and `atc_asym_short`:
+  without a label, the mirrored estimate ends 3 to 6 bins from the ideal
+  threshold. An inner level's far side is seen only out to the next
+  threshold, so its mirrored tail is cut short. Labelled windows meet the
+  limit.
+- A flat labelled histogram moves a threshold to the middle of its allowed
+  range, because ties go to the middle of the tied edges. Only an empty
+  window keeps the thresholds.
+- COVERAGE_ISSUES
+- Not run: layout (`make pnr`), equivalence of a netlist to the RTL, and a
+  netlist simulation.
 - The DFE proof takes each word's settings from the unit's own selection and
   cuts the tap-times-level products, so those are covered by simulation only.
-- The MLSE detector proof is bounded (depth 15 at P = 8), and its Viterbi
-  arithmetic is replaced by stand-ins, so the arithmetic and longer runs are
-  covered by simulation only.
+- The MLSE proof is bounded at depth 15 at P = 8 with one traceback word, and
+  its Viterbi arithmetic is replaced by stand-ins, so the arithmetic, longer
+  runs and two traceback words are covered by simulation only.
+- In the MLSE build the trained error is taken against the table diagonal of
+  the reference symbol, `T[r][r] - x_k`, because the slicer receives only the
+  diagonal with each word.
 - The 21-bit histogram counters cannot saturate within the longest window, so
   their saturation logic is never exercised.
 - Two deliberate test bugs are waived with their reasons in `dv/mutants.tsv`.
