@@ -128,10 +128,10 @@ each runs.
 | same, DGD 1 symbol | within 1 dB | 6.74 dB above with training (7.35 dB on a second record), 7.9 dB above decision-directed (known issues) | `make test-long` (`converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
 | thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
-| synthesis, DFE build, P = 100, 31 taps | 1882 ps | SYNTH_DFE_P100 | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps | 1882 ps | SYNTH_DFE_P8 | `make synth-p8` |
+| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 33 ps to spare by the layout estimate, 1,398,961 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 80 ps to spare by the layout estimate, 370,025 cells | `make synth-p8` |
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 34 ps to spare by the layout estimate, 2,201,562 cells | `make synth-mlse-p100` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | SYNTH_MLSE_P8 | `make synth-mlse-p8` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 50 ps to spare by the layout estimate, 658,627 cells | `make synth-mlse-p8` |
 | RTL lines and branches covered | 90% | COVERAGE_FIGURES | `make coverage` |
 
 The MSE is measured against the transmitted symbols over the last quarter of
@@ -143,7 +143,14 @@ Cells per unit (`make synth`, units kept as modules):
 
 | unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
 |---|---|---|---|---|
-CELL_TABLE
+| tme_ingress | 3,161 | 30,274 | 3,137 | 27,916 |
+| tme_ffe | 66,253 | 750,348 | 65,827 | 755,660 |
+| tme_dfe | 8,100 | 52,472 | | |
+| tme_mlse | | | 277,627 | 839,001 |
+| tme_slicer | 145,038 | 385,786 | 142,971 | 389,291 |
+| tme_adapt | 127,536 | 137,560 | 146,917 | 145,133 |
+| tme_mon_csr | 19,909 | 42,409 | 22,106 | 44,467 |
+| registers | 62,210 | 178,656 | 103,239 | 339,965 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
 At P = 8 the FFE, slicer, adaptation and MLSE detector each exceed 40,000
