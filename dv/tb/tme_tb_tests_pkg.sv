@@ -1215,10 +1215,12 @@ package tme_tb_tests_pkg;
       int unsigned rdata;
       bit err;
       int win = 12;
+      int span;  // words in a window
       use_source("pam4");
       // The MLSE build takes a commit only after the last flag's publish, so
       // there a longer window lets a commit follow a close closely.
       void'($value$plusargs("atc_win=%d", win));
+      span = ((1 << win) + prm.p - 1) / prm.p;
       env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
       env.write_ok(REG_ATC, atc_value(win, 2, 1, 8));
       env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW | IRQ_COMMIT);
@@ -1242,7 +1244,10 @@ package tme_tb_tests_pkg;
             // The model decides a close when the word reaches the slicer, so the
             // distance is taken from the latest close before the commit, read
             // once that word has passed the slicer.
-            env.cycles(rng.range(0, 80));
+            // A commit restarts the window, so where a window spans more words than
+            // the usual wait the commit is drawn around the window's end instead.
+            if (span > 120) env.cycles(rng.range(span - 60, span + 40));
+            else env.cycles(rng.range(0, 80));
             env.atc_times(closed, taken, open);
             env.bus.transfer(1'b1, REG_COMMIT, bits, 'hF, rdata, err, 0);
             env.wait_not_pending();
