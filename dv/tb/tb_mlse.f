@@ -5,6 +5,7 @@ dv/checkers/tme_ffe_checker.sv
 dv/checkers/tme_mlse_checker.sv
 dv/checkers/tme_mlse_lane_checker.sv
 dv/checkers/tme_mon_csr_checker.sv
+dv/checkers/tme_mlse_cover.sv
 dv/tb/tme_tb_if.sv
 dv/tb/tme_tb_regs_pkg.sv
 dv/tb/tme_tb_pkg.sv
