@@ -89,7 +89,7 @@ COVERAGE_UNIT = $(VERILATOR) $(subst -j 4,-j 2,$(subst --top-module tb_tme_edc,-
 
 coverage-units:
 	$(call COVERAGE_UNIT,tb_tme_mlse,-f dv/tb/tb_tme_mlse.f)
-	$(call COVERAGE_UNIT,tb_tme_mon_snr,rtl/tme_pkg.sv rtl/tme_mon_snr.sv dv/tb/tb_tme_mon_snr.sv \
+	$(call COVERAGE_UNIT,tb_tme_mon_snr,rtl/tme_pkg.sv rtl/tme_slicer_sum_tree.sv rtl/tme_mon_snr.sv dv/tb/tb_tme_mon_snr.sv \
 	  dv/checkers/tme_edc_cover.sv)
 	$(call COVERAGE_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv)
 	$(call COVERAGE_UNIT,tb_tme_slicer_search,rtl/tme_pkg.sv rtl/tme_slicer_search.sv \
