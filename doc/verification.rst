@@ -330,19 +330,15 @@ the unit testbenches, and merges the data files of all runs. The report
 of branches, on a cover point that was never hit, on a failed run and on an
 exclusion that no longer matches a coverage point.
 
-- The top-level tests run in one DFE configuration, P = 16 with 15 taps and
-  the product's other parameters. They are the ``ci`` tests at that size and
-  the ``cov_*`` copies of the other ``ci`` tests, which belong to the
-  ``coverage`` suite only, so ``make test`` does not run them. Four copies
-  fail at P = 16 and are known issues (their entries give the reasons), and
-  the flat-histogram test has no copy because its pattern needs P >= 64.
+- The top-level tests run in one DFE configuration and one MLSE configuration,
+  both at P = 16 with 15 taps (the MLSE one with a block of 8, an acquisition
+  of 16 and a traceback of 20). They are the ``ci`` tests at those sizes and
+  the ``cov_*`` copies of other tests, which belong to the ``coverage`` suite
+  only, so ``make test`` does not run them. The flat-histogram test has no
+  copy because its pattern needs P >= 64.
 - ``tb_tme_mlse``, ``tb_tme_mon_snr``, ``tb_tme_dfe_prefix`` and
-  ``tb_tme_slicer_search`` run with coverage as well. The MLSE detector is
-  measured in its own testbench only, because the top-level testbench does
-  not build the MLSE configuration yet. Code that only the MLSE build
-  elaborates in the other units (the table adaptation, the MLSE commit
-  flight) has no coverage points, and neither have generate branches of
-  parameters other than those built.
+  ``tb_tme_slicer_search`` run with coverage as well. Generate branches of
+  parameters other than those built have no coverage points.
 - Lines and branches that cannot be reached are listed in
   ``dv/coverage_exclusions.tsv``, one line each with its reason. An exclusion
   takes every point on its line.
