@@ -346,15 +346,27 @@ exclusion that no longer matches a coverage point.
   only condition compares a loop index with a constant argument. Instrumented,
   it unrolls into one C++ function that was still compiling after ten minutes.
 
-On this branch ``make coverage`` reached 97.5% of lines (2232 of 2290) and
-95.9% of branches (1215 of 1267), with 52 excluded lines, and 24 of the 26
-cover points. ``c_atc_search_dropped`` and ``c_counter_saturation`` were never
-hit, so the stage fails. No test at P = 16 drops a threshold-control search
-(``atc_commit`` in the ``ci`` suite requires one at P = 100, where its
-windows are short enough to close between commits, but that size is not built
-here), and no test saturates a counter. The stage took 416 s and 455 s in
-two runs, with two builds in parallel. The missed points are written to
+The last completed run of ``make coverage`` took 536 s and failed. It was made
+before the MLSE configuration, the counter and commit copies and the sum tree of
+the SNR unit testbench were added, so it built the DFE configuration only and
+``tb_tme_mon_snr`` did not compile. It reached 97.4% of lines (2252 of 2311)
+and 95.7% of branches (1946 of 2034), with 52 excluded lines, and 23 of the 26
+cover points. ``c_atc_search_dropped``, ``c_counter_saturation`` and
+``c_snr_window`` were never hit. The missed points are written to
 ``build/coverage/missed.txt``.
+
+Two copies are known issues at P = 16 (their entries give the reasons):
+
+- ``cov_atc_hist_dd`` does not see ``HIST_CTRL.HELD`` within its wait.
+- ``cov_full_scale`` fails ``accumulator_no_wrap_high`` of the adaptation
+  checker in the Verilator build only. We read this as a sampling artefact and
+  not a wrap, because ``accumulator_step`` checks the same accumulator against
+  the clamped sum registered at the same edge and holds in every failing cycle.
+  The artefact was not isolated by a further run.
+
+The MLSE tests of the stage (``mlse_matrix_p16_t15``, ``cov_mlse_commit`` and
+``cov_mlse_gaps``), ``cov_monitor_counters`` and the lengthened
+``cov_atc_commit`` have not yet completed a coverage run.
 
 The cover points are concurrent ``cover property`` statements in bound
 checkers (``dv/checkers/tme_edc_cover.sv`` and
