@@ -67,6 +67,22 @@ def read_cover_points(path):
     return points
 
 
+# Cover points that no test reaches yet, each with its reason. They stay in the
+# report and in the known issues of the README, and do not fail the stage.
+def read_known_misses(path):
+    known = {}
+    if not path.exists():
+        return known
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != 2 or not fields[1].strip():
+            sys.exit(f"{path}:{number}: expected a cover point and a reason separated by a tab")
+        known[fields[0]] = fields[1]
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("info", type=Path)
@@ -74,6 +90,8 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", type=Path, help="write every missed line and branch here")
     parser.add_argument("--data", type=Path, help="merged coverage data with the cover points")
+    parser.add_argument("--known-misses", type=Path,
+                        default=ROOT / "dv" / "coverage_known_misses.tsv")
     args = parser.parse_args()
 
     if not args.info.exists():
@@ -144,8 +162,19 @@ def main():
             if count == 0:
                 never.append(name)
         print(f"coverage: cover points {len(points) - len(never)}/{len(points)} hit")
+        known = read_known_misses(args.known_misses)
         for name in never:
-            print(f"coverage: cover point {name} never hit")
+            if name in known:
+                print(f"coverage: cover point {name} never hit, a known issue: {known[name]}")
+            else:
+                print(f"coverage: cover point {name} never hit")
+        for name in sorted(set(known) - set(never)):
+            print(f"coverage: cover point {name} is listed as a known miss but was hit")
+        unknown = [name for name in never if name not in known]
+        unlisted = [name for name in known if name not in points]
+        for name in unlisted:
+            print(f"coverage: known miss {name} names no cover point")
+        never = unknown + unlisted
 
     if stale or never or totals[1] == 0 or totals[3] == 0:
         return 1
