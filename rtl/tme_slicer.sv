@@ -206,6 +206,12 @@ module tme_slicer #(
   assign train_restart = restart && cfg.active.train_restart;
   assign decided_bits  = pam4 ? gray_bits : {{P{1'b0}}, nrz_bits};
 
+  // The search status reaches the interface through training, its only driver there.
+  logic [2:0] search_point;
+  logic [2:0] search_last;
+  logic [7:0] search_tried;
+  logic       search_word;
+
   tme_slicer_train #(
       .P(P)
   ) u_train (
@@ -231,6 +237,10 @@ module tme_slicer #(
       .count_value       (mon.count_value),
       .locked_after      (locked_after),
       .reference_valid   (reference_valid),
+      .search_point      (search_point),
+      .search_last       (search_last),
+      .search_tried      (search_tried),
+      .search_word       (search_word),
       .train             (train)
   );
 
@@ -260,10 +270,10 @@ module tme_slicer #(
       .search_en         (search_en),
       .load              (load),
       .load_point        (load_point),
-      .status_point      (train.search_point),
-      .status_last       (train.search_last),
-      .status_tried      (train.search_tried),
-      .status_search_word(train.search_word)
+      .status_point      (search_point),
+      .status_last       (search_last),
+      .status_tried      (search_tried),
+      .status_search_word(search_word)
   );
 
   // A trained word is judged against the reference symbols, and a held word is frozen.

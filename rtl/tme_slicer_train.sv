@@ -24,6 +24,10 @@ module tme_slicer_train #(
     input logic [31:0] count_value,
     output logic locked_after,  // after the latest word before this cycle
     output logic reference_valid,  // word uses the reference
+    input logic [2:0] search_point,  // start-point search status, passed to the interface
+    input logic [2:0] search_last,
+    input logic [7:0] search_tried,
+    input logic search_word,
     tme_train_if.source train
 );
 
@@ -453,5 +457,9 @@ module tme_slicer_train #(
   assign train.loss_event = loss;
   assign train.prbs_errors = prbs_errors_q;
   assign train.prbs_bits = prbs_bits_q;
+  assign train.search_point = search_point;
+  assign train.search_last = search_last;
+  assign train.search_tried = search_tried;
+  assign train.search_word = search_word;
 
 endmodule
