@@ -346,27 +346,23 @@ exclusion that no longer matches a coverage point.
   only condition compares a loop index with a constant argument. Instrumented,
   it unrolls into one C++ function that was still compiling after ten minutes.
 
-The last completed run of ``make coverage`` took 536 s and failed. It was made
-before the MLSE configuration, the counter and commit copies and the sum tree of
-the SNR unit testbench were added, so it built the DFE configuration only and
-``tb_tme_mon_snr`` did not compile. It reached 97.4% of lines (2252 of 2311)
-and 95.7% of branches (1946 of 2034), with 52 excluded lines, and 23 of the 26
-cover points. ``c_atc_search_dropped``, ``c_counter_saturation`` and
-``c_snr_window`` were never hit. The missed points are written to
+The last run of ``make coverage`` took 32 minutes on a shared machine, most
+of it the C++ compilation of the MLSE configuration. It reached 98.4% of lines
+(2331 of 2368) and 97.6% of branches (2654 of 2718), with 52 excluded lines,
+and hit all 26 cover points. The missed points are written to
 ``build/coverage/missed.txt``.
 
-Two copies are known issues at P = 16 (their entries give the reasons):
+Three copies are known issues at P = 16 (their entries give the reasons):
 
+- ``cov_monitor_counters`` reads ``PE_ERRORS`` 13 pseudo-errors above the
+  model by cycle 1306, in the simulator and in Verilator. The routine matches
+  at P = 100 and P = 8, and the cause is not yet found.
 - ``cov_atc_hist_dd`` does not see ``HIST_CTRL.HELD`` within its wait.
 - ``cov_full_scale`` fails ``accumulator_no_wrap_high`` of the adaptation
   checker in the Verilator build only. We read this as a sampling artefact and
   not a wrap, because ``accumulator_step`` checks the same accumulator against
   the clamped sum registered at the same edge and holds in every failing cycle.
   The artefact was not isolated by a further run.
-
-The MLSE tests of the stage (``mlse_matrix_p16_t15``, ``cov_mlse_commit`` and
-``cov_mlse_gaps``), ``cov_monitor_counters`` and the lengthened
-``cov_atc_commit`` have not yet completed a coverage run.
 
 The cover points are concurrent ``cover property`` statements in bound
 checkers (``dv/checkers/tme_edc_cover.sv`` and

@@ -97,7 +97,7 @@ builds:
 | `elab` | the chip rules on six configurations: no latch, loop, undriven or multiply driven net |
 | `mutants` | the deliberate test bugs of `dv/mutants.tsv` |
 | `formal` | the DFE prefix against a serial DFE, and the MLSE table banks, word order and timing |
-| `coverage` | line, branch and cover-point coverage of the tests marked for it |
+| `coverage` | line, branch and cover-point coverage of the tests marked for it, in Verilator |
 
 Other targets:
 
@@ -132,7 +132,7 @@ each runs.
 | synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 80 ps to spare by the layout estimate, 370,025 cells | `make synth-p8` |
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 34 ps to spare by the layout estimate, 2,201,562 cells | `make synth-mlse-p100` |
 | synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 50 ps to spare by the layout estimate, 658,627 cells | `make synth-mlse-p8` |
-| RTL lines and branches covered | 90% | COVERAGE_FIGURES | `make coverage` |
+| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.4%, branches 97.6%, 26 of 26 cover points hit | `make coverage` |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. Measured below the Wiener figure means the adapted inner levels
@@ -178,7 +178,16 @@ layout was run.
 - A flat labelled histogram moves a threshold to the middle of its allowed
   range, because ties go to the middle of the tied edges. Only an empty
   window keeps the thresholds.
-- COVERAGE_ISSUES
+- `cov_monitor_counters`: at P = 16 the design's `PE_ERRORS` reads 13
+  pseudo-errors above the model by cycle 1306. The same routine matches at
+  P = 100 and P = 8. The cause is not yet found, so either the pseudo-error
+  count or its model has a fault at this size.
+- `cov_atc_hist_dd`: at P = 16 `HIST_CTRL.HELD` is not seen within the
+  test's wait.
+- `cov_full_scale`: at P = 16 the adaptation checker's no-wrap assertion
+  fails in the Verilator build only, while the checker's step assertion on
+  the same accumulator holds, so we read it as a sampling difference of the
+  two simulators. It was not isolated.
 - Not run: layout (`make pnr`), equivalence of a netlist to the RTL, and a
   netlist simulation.
 - The DFE proof takes each word's settings from the unit's own selection and
