@@ -851,7 +851,7 @@ package tme_tb_tests_pkg;
             read_thresholds(thr);
             thr_history.push_back(thr);
             if (hist_reads()) begin
-              hist_check(limit);
+              hist_check(win);
               last_cycle = sb.cycle;
             end
             for (int i = 0; i < 3; i++) begin
@@ -879,6 +879,7 @@ package tme_tb_tests_pkg;
       end
       $display("%s: %0d windows, moves t_0 %0d t_1 %0d t_2 %0d, %0d beyond ATC.STEP", name,
                thr_history.size(), moved[0], moved[1], moved[2], wide);
+      hold_report(win);
     endtask
 
     function void print_distances(int bin, int ideal[3]);
@@ -899,19 +900,57 @@ package tme_tb_tests_pkg;
       return value != 0;
     endfunction
 
+    // HOLD REQUEST
+    // A HOLD write that completes in cycle t_w must show HELD to every read of
+    // HIST_CTRL whose first access cycle is t_w + N + 24 or later, where N is
+    // the words of a window of 2**win symbols. The bound takes N for a window
+    // open at the request even when none is, so it is the bound of the worst
+    // case for the test's P and window length.
+    int hold_requests;
+    longint hold_cycles_min = -1;
+    longint hold_cycles_max = -1;
+
+    function longint hold_bound(int win);
+      return ((longint'(1) << win) + prm.p - 1) / prm.p + 24;
+    endfunction
+
+    task request_hold(int win, output bit held);
+      int unsigned data;
+      longint request;
+      longint access;
+      longint bound;
+      env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
+      request = sb.cycle - 1;
+      bound = hold_bound(win);
+      held = 1'b0;
+      forever begin
+        env.read(REG_HIST_CTRL, data);
+        access = sb.cycle - 2;
+        if ((data & HIST_CTRL_HELD) != 0) break;
+        if (access - request >= bound) begin
+          sb.fail($sformatf("HIST_CTRL.HELD clear %0d cycles after the hold request of cycle %0d, bound %0d",
+                            access - request, request, bound));
+          return;
+        end
+      end
+      held = 1'b1;
+      hold_requests++;
+      if (hold_cycles_min < 0 || access - request < hold_cycles_min) hold_cycles_min = access - request;
+      if (access - request > hold_cycles_max) hold_cycles_max = access - request;
+    endtask
+
+    function void hold_report(int win);
+      if (hold_requests == 0) return;
+      $display("%s: HELD seen %0d to %0d cycles after %0d hold requests, bound %0d", name, hold_cycles_min,
+               hold_cycles_max, hold_requests, hold_bound(win));
+    endfunction
+
     // Holds the bins after the open window, reads the status, the thresholds
     // and levels of the last close and a draw of bins, and releases the hold.
-    task hist_check(longint limit, int bin_reads = 24);
+    task hist_check(int win, int bin_reads = 24);
       int unsigned data;
-      longint start = sb.cycle;
-      env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
-      do begin
-        env.read(REG_HIST_CTRL, data);
-        if (sb.cycle - start > limit) begin
-          sb.fail($sformatf("HIST_CTRL.HELD not set in %0d cycles", limit));
-          break;
-        end
-      end while ((data & HIST_CTRL_HELD) == 0);
+      bit held;
+      request_hold(win, held);
       for (int i = 384; i < 392; i++) env.read(REG_HIST + 4 * i, data);
       env.read(REG_HIST + 4 * 384, data);
       if ((data & 1) == 0) sb.fail($sformatf("histogram status 0x%08h does not show held", data));
@@ -921,17 +960,10 @@ package tme_tb_tests_pkg;
     endtask
 
     // Every word of the histogram, read while held.
-    task hist_dump(longint limit);
+    task hist_dump(int win);
       int unsigned data;
-      longint start = sb.cycle;
-      env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
-      do begin
-        env.read(REG_HIST_CTRL, data);
-        if (sb.cycle - start > limit) begin
-          sb.fail($sformatf("HIST_CTRL.HELD not set in %0d cycles", limit));
-          break;
-        end
-      end while ((data & HIST_CTRL_HELD) == 0);
+      bit held;
+      request_hold(win, held);
       for (int i = 0; i < 512; i++) env.read(REG_HIST + 4 * i, data);
       env.write_ok(REG_HIST_CTRL, 0);
     endtask
@@ -1181,7 +1213,10 @@ package tme_tb_tests_pkg;
             sb.fail("the window did not change kind at the loss and at the relock");
           end
           if (dd == 0 && switches != switches_before) sb.fail("a window changed kind with ATC.LABEL_ONLY set");
-          if (hist_reads()) hist_dump(20000);
+          if (hist_reads()) begin
+            hist_dump(12);
+            hold_report(12);
+          end
           wait_words(sb.words + 300);
           read_thresholds(thr);
         end
@@ -3023,16 +3058,8 @@ package tme_tb_tests_pkg;
         begin
           while (!traffic_done && holds < 2) begin
             env.cycles(rng.range(50, 600));
-            env.write_ok(REG_HIST_CTRL, HIST_CTRL_HOLD);
-            held = 1'b0;
-            for (int i = 0; i < 400 && !held; i++) begin
-              env.read(REG_HIST_CTRL, data);
-              held = (data & HIST_CTRL_HELD) != 0;
-            end
-            if (!held) begin
-              sb.fail("HELD did not rise within 400 reads of HOLD");
-              break;
-            end
+            request_hold(12, held);
+            if (!held) break;
             env.read(REG_STATUS, data);
             if ((data & STATUS_HIST_HELD) == 0) sb.fail("STATUS.HIST_HELD clear while HIST_CTRL.HELD is set");
             read_histogram(first);
@@ -3060,6 +3087,7 @@ package tme_tb_tests_pkg;
       join
       env.drain();
       checkpoint(values);
+      hold_report(12);
       if (holds < 2) sb.fail($sformatf("only %0d holds were read out", holds));
     endtask
 
