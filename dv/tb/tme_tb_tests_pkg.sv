@@ -2845,10 +2845,19 @@ package tme_tb_tests_pkg;
     endtask
 
     // Counter words between two quiet points, against what the traffic added.
+    // In the MLSE build the last WL words before a pause wait for the traffic
+    // to resume, so both points leave the same number of words out.
     task quiet_read(int addr, output int unsigned value);
       env.words.paused = 1'b1;
       env.cycles(30);
+      slicer_catch_up();
       env.read(addr, value);
+    endtask
+
+    // Lets the words that the MLSE build still holds back at a commit pass, so
+    // the next quiet interval holds words of the new epoch only.
+    task pass_flagged_word();
+      if (prm.mlse) wait_words(sb.words + prm.mlse_wl + 1);
     endtask
 
     task monitor_counters();
@@ -2881,6 +2890,7 @@ package tme_tb_tests_pkg;
             env.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
             env.words.paused = 1'b0;
             commit_running();
+            pass_flagged_word();
             pam4 = 1'b0;
           end
           env.write_ok(REG_MODE, reset_field(REG_MODE));
@@ -2891,6 +2901,7 @@ package tme_tb_tests_pkg;
           else env.words.source.use_pattern("random");
           env.write_ok(REG_PE_MARGIN, 0);
           commit_running();
+          pass_flagged_word();
           quiet_read(REG_PE_ERRORS, count_before);
           env.words.paused = 1'b0;
           env.cycles(200);
@@ -2904,6 +2915,7 @@ package tme_tb_tests_pkg;
           env.write_ok(REG_IRQ_STATUS, IRQ_ALL_MONITORS);
           env.write_ok(REG_PE_ERRORS, 32'hFFFF_FFFF - prm.p - 3);
           env.cycles(40);
+          slicer_catch_up();
           env.read(REG_PE_ERRORS, data);
           if (data != 32'hFFFF_FFFF) sb.fail($sformatf("PE_ERRORS 0x%08h, expected it saturated", data));
           env.read(REG_STATUS, status);
