@@ -81,6 +81,7 @@ package tme_tb_tests_pkg;
         "search_regs": search_regs();
         "monitor_snr": monitor_snr();
         "monitor_counters": monitor_counters();
+        "monitor_counter_merge": monitor_counter_merge();
         "monitor_prbs_counters": monitor_prbs_counters();
         "monitor_hist_hold": monitor_hist_hold();
         "monitor_hist_atc": monitor_hist_atc();
@@ -2959,6 +2960,35 @@ package tme_tb_tests_pkg;
       env.drain();
       checkpoint(values);
       monitor_reads(8);
+    endtask
+
+    // Loads of the pseudo-error counters with byte 0 and other lanes kept,
+    // while every word adds to them. Each load is read back at once, so a kept
+    // lane merged from any cycle but the first access cycle shows in the read.
+    task monitor_counter_merge();
+      int unsigned data;
+      int unsigned values[$];
+      int half = 1 << (prm.y_w - 1);
+      int addr;
+      use_source("random");
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.write_ok(REG_PE_MARGIN, rng.range(half / 64 + 1, half / 16));
+          commit_running();
+          env.cycles(60);
+          for (int i = 0; i < 40; i++) begin
+            addr = rng.chance(60) ? REG_PE_ERRORS : REG_PE_BITS;
+            env.write(addr, rng.next(), 4'(2 * rng.range(1, 7)));
+            env.read(addr, data);
+            if (rng.chance(20)) env.write(REG_CTRL, CTRL_CNT_CLEAR);
+            env.cycles(rng.range(0, 20));
+          end
+          env.words.stop();
+        end
+      join
+      env.drain();
+      checkpoint(values);
     endtask
 
     // PRBS counters from a locked checker, near saturation. Training runs for
