@@ -124,17 +124,27 @@ Tests
      - eight windows of 2^16 symbols on three asymmetric records in labelled
        and in decision-directed mode against the exhaustive error-count
        search, the label source lost and regained in mid-window with and
-       without decision-directed windows, and the histogram readback
+       without decision-directed windows, and the histogram readback, where
+       every hold request must show ``HELD`` within the specified bound for
+       the test's P and window length
    * - monitors
      - ``monitor_snr``, ``monitor_snr_record``, ``monitor_counters``,
-       ``monitor_counters_p8``, ``monitor_prbs_counters``,
-       ``monitor_hist_hold``, ``monitor_hist_atc``
+       ``monitor_counters_p8``, ``monitor_counter_merge``,
+       ``monitor_prbs_counters``, ``monitor_hist_hold``, ``monitor_hist_atc``
      - SNR windows (ideal levels give 32767, zero levels -32768, and SNR_DB
        against 10 log10(S/E) from the design's own sums), windows during
        training against the reference symbols, pseudo-error and bit counts
-       between quiet points, loads near saturation, CNT_CLEAR, CNT_SAT and
-       interrupt bits 6 and 7, HOLD and HELD with threshold control off and
-       on, and two held readouts that must agree
+       between quiet points, loads near saturation, loads with partial
+       strobes read back at once, CNT_CLEAR, CNT_SAT and interrupt bits 6
+       and 7, HOLD and HELD with threshold control off and on, and two held
+       readouts that must agree
+   * - sizes
+     - ``monitor_counters_p16``, ``monitor_counters_p128``,
+       ``atc_hist_dd_p8``, ``atc_hist_dd_p16``, ``atc_hist_dd_p128``,
+       ``full_scale_p8``, ``full_scale_p16``, ``full_scale_p128`` and the
+       ``mlse_`` copies of the three routines at the same sizes
+     - the counter, histogram hold and full-scale routines at P = 8, 16 and
+       128 in both builds, with 5, 15 and 31 taps spread among them
    * - mixed reconfiguration
      - ``reconfig_mix``, ``reconfig_mix_pattern``, ``reconfig_mix_p16_sps2``,
        ``reconfig_mix_random_init``
