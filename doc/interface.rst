@@ -549,20 +549,39 @@ to 391 when it closes one. Indices 385 to 391 are zero until the first window
 closes after ``rst_n``. The bins and the flag of a threshold that is not active
 keep their values. ``rst_n`` clears every index.
 
-``hold`` is sampled in the cycle a word reaches the slicer (``t_n + 17``).
-While it is high no window opens, so a window that is already open goes on
-counting and closes as usual, and its search runs and publishes as usual. A
-flagged word while ``hold`` is high abandons the open window without opening
-another one, so the bins keep that window's partial counts. ``held`` is high
-in cycle c+1 exactly when, in cycle c, ``hold`` is high, no window is open, no
-search is in progress and no counted word reached the slicer in cycles c-2 to
-c. A window is open from the cycle after its opening word reaches the slicer
-to the cycle in which its closing word or a flagged word reaches it,
-inclusive. A search is in progress from the cycle after its closing word
-reaches the slicer (``t_j + 18``) to its publish cycle (``t_j + 40``), whether
-or not it is dropped. While ``held`` is high nothing but ``rst_n`` changes the
-bins, the flags, bit [1] of index 384 or indices 385 to 391. After
-``hold`` falls, the next eligible word opens a window.
+``hold`` is sampled in every cycle, and a word sees the value of the cycle in
+which it reaches the slicer (``t_n + 17``). While it is high no window opens.
+A window that is already open goes on counting as long as a word is counted
+into it in every cycle, and then closes as usual, and its search runs and
+publishes as usual. In the first cycle with ``hold`` high in which no word is
+counted into it, because no valid word reaches the slicer or the word is not
+eligible, is flagged or is of the other kind, the open window is abandoned
+without a search, and no other window opens. The bins, the flags and the level
+means then keep their values. We abandon the window rather than wait for it,
+because a window that receives no more words, for example a decision-directed
+window once the PRBS checker locks or any window while threshold control is
+frozen, would otherwise keep ``held`` low for as long as ``hold`` stays high.
+
+``held`` is high in cycle c+1 exactly when, in cycle c, ``hold`` is high, no
+window is open, no search is in progress and no counted word reached the
+slicer in cycles c-2 to c. A window is open from the cycle after its opening
+word reaches the slicer to the cycle in which its closing word or a flagged
+word reaches it, or in which it is abandoned, inclusive. A search is in
+progress from the cycle after its closing word reaches the slicer
+(``t_j + 18``) to its publish cycle (``t_j + 40``), whether or not it is
+dropped. While ``held`` is high nothing but ``rst_n`` changes the bins, the
+flags, bit [1] of index 384 or indices 385 to 391. After ``hold`` falls, the
+next eligible word opens a window.
+
+Let ``t_h`` be the last cycle in which ``hold`` or ``rst_n`` was low. Let
+``N = ceil(2**ATC.WIN / P)`` be the number of words in a window, with the
+``ATC.WIN`` of the window that is open in cycle ``t_h + 1``, and ``N = 1``
+when no window is open in that cycle. Then ``held`` is high in every cycle from ``t_h + N + 24`` on for
+as long as ``hold`` stays high. The bound holds with any traffic and any
+setting, including a request that meets a window close, whose search ends by
+``t_j + 40``, and a commit, whose flagged word abandons the open window. With
+no window open the bound is ``t_h + 25``. The largest bound is
+``t_h + 131096``, at P = 8 and ``ATC.WIN = 20``.
 
 Registers
 ^^^^^^^^^
@@ -894,12 +913,15 @@ Histogram readback. The 512 words from 0x800 to 0xFFC read the histogram of
 threshold control. Word index ``(paddr - 0x800) / 4`` is driven to the slicer
 in every cycle, and a read returns the slicer's value for the index as it
 stood in the cycle before the first access cycle. What each index holds is
-given under threshold control. ``HIST_CTRL.HOLD`` asks the histogram to hold
-its bins after the current window, from the cycle after the write completes,
-and clearing it releases them. ``HIST_CTRL.HELD`` and ``STATUS.HIST_HELD`` show
-that the bins are held, so a read sequence started after ``HELD`` is seen sees
-one window. Bins read while ``HELD`` is clear are live and can change between
-reads.
+given under threshold control. ``HIST_CTRL.HOLD`` drives ``hold``
+from the cycle after the write completes, and clearing it releases the bins.
+``HIST_CTRL.HELD`` and ``STATUS.HIST_HELD`` show ``held`` as it stands in the
+first access cycle of the read, so a read sequence started after ``HELD`` is
+seen sees one window, complete or abandoned. For a write of ``HOLD`` that
+completes in cycle ``t_w`` while ``HOLD`` is clear, ``t_h = t_w`` in the bound
+given under threshold control, so a read whose first access cycle is at or
+after ``t_w + N + 24`` shows ``HELD``. Bins read while ``HELD`` is clear are
+live and can change between reads.
 
 Snapshot. A ``SNAP`` write captures the coefficients, the tap, the levels and
 the thresholds in one cycle (see the register map), so the readback registers

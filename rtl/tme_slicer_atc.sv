@@ -102,11 +102,13 @@ module tme_slicer_atc #(
         remaining_q <= closing ? '0 : remaining - WINDOW_W'(P);
       end
 
+      // A readback hold abandons a window that misses a word, so that held
+      // cannot wait on a window that no longer receives words.
       if (closing) begin
         open_q <= 1'b0;
       end else if (opening) begin
         open_q <= 1'b1;
-      end else if (restart) begin
+      end else if (restart || (hist_hold && !joining)) begin
         open_q <= 1'b0;
       end
 

@@ -1577,6 +1577,10 @@ static void atc_slicer(long long c)
     }
     open_at_c = m.atc_open_before;
 
+    /* a hold abandons an open window in a cycle that counts no word into it */
+    if (hist_hold() && m.atc_open && m.atc_last_counted != c)
+        m.atc_open = 0;
+
     /* held in the next cycle */
     m.held_next = hist_hold() && !open_at_c && !(c >= m.atc_busy_from && c <= m.atc_busy_until) &&
         !(m.atc_last_counted != NONE && m.atc_last_counted >= c - 2);
