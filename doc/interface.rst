@@ -441,7 +441,8 @@ Then:
   open window's. The opening word clears the bins, the occupied flags and the
   symbol count before its own symbols enter.
 - Any other eligible word is counted into the open window when its kind
-  matches. Otherwise it is not counted and the window stays open.
+  matches. Otherwise it is not counted and the window stays open, unless the
+  readback ``hold`` is high (below).
 
 A window closes with the first counted word j that brings the number of
 counted symbols (P per word, the opening word included) to ``2**ATC.WIN`` or
