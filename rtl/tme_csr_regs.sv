@@ -772,9 +772,25 @@ module tme_csr_regs
     end
   end
 
+  // A counter can move between the first access cycle and completion, so its
+  // load merges the unwritten lanes from the value of the first access cycle.
+  logic [DATA_W-1:0] first_value_q;
+  logic [DATA_W-1:0] count_merged;
+
+  always_ff @(posedge clk) begin
+    first_value_q <= register_value;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < STRB_W; lane++) begin
+      count_merged[lane*BYTE_W+:BYTE_W] = write_strobe[lane] ? write_data[lane*BYTE_W+:BYTE_W]
+                                                              : first_value_q[lane*BYTE_W+:BYTE_W];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (write_accept) begin
-      count_value_q <= (address == CTRL_OFFSET) ? '0 : merged;
+      count_value_q <= (address == CTRL_OFFSET) ? '0 : count_merged;
     end
   end
 
