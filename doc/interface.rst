@@ -577,12 +577,12 @@ next eligible word opens a window.
 Let ``t_h`` be the last cycle in which ``hold`` or ``rst_n`` was low. Let
 ``N = ceil(2**ATC.WIN / P)`` be the number of words in a window, with the
 ``ATC.WIN`` of the window that is open in cycle ``t_h + 1``, and ``N = 1``
-when no window is open in that cycle. Then ``held`` is high in every cycle from ``t_h + N + 24`` on for
-as long as ``hold`` stays high. The bound holds with any traffic and any
-setting, including a request that meets a window close, whose search ends by
-``t_j + 40``, and a commit, whose flagged word abandons the open window. With
-no window open the bound is ``t_h + 25``. The largest bound is
-``t_h + 131096``, at P = 8 and ``ATC.WIN = 20``.
+when no window is open in that cycle. Then ``held`` is high in every cycle
+from ``t_h + N + 24`` on for as long as ``hold`` stays high. The bound holds
+with any traffic and any setting, including a request that meets a window
+close, whose search ends by ``t_j + 40``, and a commit, whose flagged word
+abandons the open window. With no window open the bound is ``t_h + 25``. The
+largest bound is ``t_h + 131096``, at P = 8 and ``ATC.WIN = 20``.
 
 Registers
 ^^^^^^^^^
