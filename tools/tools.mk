@@ -46,3 +46,27 @@ SYNTH_UNIT = gatesyn --top $(1) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_L
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc $(5) --same-polarity \
   $(foreach unit,$(6),--keep $(unit)) \
   --stat $(4)/cells.txt -o $(4)/$(1).v $(3) -f $(2) > $(4)/synth.log 2>&1
+
+# NETLIST SIMULATION
+# The kit's cell models run without their specify blocks. Every register starts
+# unknown: no random or zero start is asked for.
+ASAP7_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v)) $(ASAP7_CELL_DIR)/empty.v
+NETLIST_SIM_THREADS ?= 2
+SIM_THREADS = --threads $(NETLIST_SIM_THREADS)
+# $(1) NAME=VALUE pairs: parameters of the top, or macros that give the netlist shell its configuration
+SIM_PARAMS = $(foreach p,$(1),-G$(p))
+NETLIST_DEFINES = $(foreach p,$(1),-D TME_NETLIST_$(p))
+# $(1) top, $(2) sources and options
+RTL_SIM = poppy sim $(SIM_THREADS) --top $(1) --seed 1 $(2)
+NETLIST_SIM = poppy sim -nospecify $(SIM_THREADS) --top $(1) --seed 1 $(ASAP7_CELL_MODELS) $(2)
+# Compile and elaborate only. The run is stopped at time 1, and the status
+# file then ends with "timeout" and the time; a refused source leaves "refused".
+# $(1) top, $(2) sources and options, $(3) status file
+NETLIST_COMPILE = poppy sim -nospecify $(SIM_THREADS) --top $(1) --seed 1 -timeout 1 \
+  --status $(3) --status-ended $(ASAP7_CELL_MODELS) $(2); grep -qx 'timeout [0-9]*' $(3)
+# Top-level test template for dv/scripts/run_tests.py on a netlist: $(1) netlist sources and options
+NETLIST_TEST_SIM = poppy sim -nospecify $(SIM_THREADS) --top {top} --seed {seed} -f {filelist} \
+  {sources} $(ASAP7_CELL_MODELS) $(1) {params} {plusargs} {extra}
+# The summary line of a synthesis log: $(1) output folder
+SYNTH_SUMMARY = grep -h "^Note: \[FLOW-040\]" $(1)/synth.log | sed 's/^Note: \[FLOW-040\] //; s/, by an estimate.*//'
