@@ -162,3 +162,5 @@ synth-mlse-unit:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+-include dv/netlist.mk

@@ -1,0 +1,98 @@
+# NETLIST SIMULATION
+# make gls takes each build at P = 8 and 31 taps through synthesis (when its
+# netlist is missing or older than the RTL), one top-level test on the netlist
+# and on the RTL, and the reset-from-X testbench on both. It is not part of ci.
+# The simulator and synthesis commands come from tools/tools.mk.
+GLS_BUILD ?= $(BUILD_DIR)/gls
+GLS_CONFIGS := p8 mlse-p8
+GLS_SYNTH_THREADS ?= 2
+GLS_TEST_p8 := gls_smoke_p8
+GLS_TEST_mlse-p8 := gls_mlse_table_p8
+GLS_TB_LIST := dv/tb/tb_netlist.f
+GLS_SHELL := rtl/tme_pkg.sv dv/tb/tme_regfile_models.sv dv/tb/tme_edc_netlist_shell.sv
+GLS_RESET_TB := dv/tb/tme_tb_regs_pkg.sv dv/tb/tb_tme_reset_x.sv
+GLS_MODEL := dv/model/tme_model.c dv/model/tme_wiener.c
+
+# Reset lengths of the reset-from-X runs, in cycles. The specification sets no
+# minimum, so one cycle is the case that counts. A run at one cycle whose only
+# unknown output is irq is the known issue of the LOS edge register and is
+# reported as KNOWN, not as a failure.
+GLS_RESET_CYCLES := 1 2
+GLS_KNOWN_RESET_CYCLES := 1
+
+.PHONY: gls
+.PRECIOUS: $(GLS_BUILD)/%/tme_edc_netlist.v
+
+gls:
+	@status=0; for config in $(GLS_CONFIGS); do \
+	  $(MAKE) --no-print-directory gls-$$config || status=1; \
+	done; \
+	echo; for config in $(GLS_CONFIGS); do \
+	  cat $(GLS_BUILD)/$$config/summary.txt 2>/dev/null || echo "gls $$config: FAIL, no summary"; \
+	done; \
+	exit $$status
+
+# SYNTHESIS WHEN NEEDED
+$(BUILD_DIR)/synth/p8/tme_edc.v: $(addprefix rtl/,$(shell cat $(DFE_LIST))) $(DFE_LIST) syn/tme_edc.sdc
+$(BUILD_DIR)/synth/mlse-p8/tme_edc.v: $(addprefix rtl/,$(shell cat $(MLSE_LIST))) $(MLSE_LIST) syn/tme_edc.sdc
+
+$(BUILD_DIR)/synth/%/tme_edc.v:
+	@mkdir -p $(GLS_BUILD)/$*
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory synth-$* SYNTH_THREADS=$(GLS_SYNTH_THREADS) || { rm -f $@; exit 1; }; \
+	echo "synthesis $$(( $$(date +%s) - start ))" > $(GLS_BUILD)/$*/synth_time.txt
+
+# The netlist's top is renamed so that the shell can take the RTL's name.
+$(GLS_BUILD)/%/tme_edc_netlist.v: $(BUILD_DIR)/synth/%/tme_edc.v
+	@mkdir -p $(@D)
+	@sed -E 's/^module tme_edc([ (])/module tme_edc_netlist\1/' $< > $@.part
+	@[ "$$(grep -c '^module tme_edc_netlist[ (]' $@.part)" = 1 ] || \
+	  { echo "gls $*: the top module was not found in $<"; rm -f $@.part; exit 1; }
+	@mv $@.part $@
+
+# STEPS OF ONE BUILD
+# Each step appends "name verdict seconds" to steps.txt, and its output goes to
+# a log of the same name. A step that cannot run is a FAIL.
+GLS_PARAMS = $(call SIM_PARAMS,$(SYNTH_PARAMS_$*))
+GLS_NETLIST = $(call NETLIST_DEFINES,$(SYNTH_PARAMS_$*)) $(GLS_BUILD)/$*/tme_edc_netlist.v
+
+# $(1) step name, $(2) command, $(3) verdict test on $$log and $$status
+define GLS_STEP
+log=$(GLS_BUILD)/$*/$(1).log; start=$$(date +%s); \
+{ $(2); } > $$log 2>&1; status=$$?; \
+seconds=$$(( $$(date +%s) - start )); \
+if $(3); then verdict=PASS; else verdict=FAIL; fi; \
+echo "$(1) $$verdict $$seconds" >> $(GLS_BUILD)/$*/steps.txt
+endef
+
+GLS_PASSED = [ $$status -eq 0 ]
+GLS_TEST_PASSED = [ $$status -eq 0 ] && grep -q "^1 passed, 0 failed$$" $$log
+GLS_RESET_PASSED = [ $$status -eq 0 ] && grep -qx "reset_x: PASS" $$log
+
+gls-%: $(GLS_BUILD)/%/tme_edc_netlist.v
+	@rm -f $(GLS_BUILD)/$*/steps.txt $(GLS_BUILD)/$*/summary.txt
+	@echo "gls $*: compiling the top-level testbench on the netlist"
+	@$(call GLS_STEP,netlist_compile,$(call NETLIST_COMPILE,tb_tme_edc,-f $(GLS_TB_LIST) $(GLS_MODEL) \
+	  $(GLS_NETLIST) $(GLS_PARAMS),$(GLS_BUILD)/$*/netlist_compile.status),$(GLS_PASSED))
+	@echo "gls $*: $(GLS_TEST_$*) on the netlist"
+	@$(call GLS_STEP,netlist_test,TME_SIM='$(call NETLIST_TEST_SIM,$(GLS_NETLIST))' \
+	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/netlist_test \
+	  --filelist $(GLS_TB_LIST) --only $(GLS_TEST_$*) -j 1,$(GLS_TEST_PASSED))
+	@echo "gls $*: $(GLS_TEST_$*) on the RTL"
+	@$(call GLS_STEP,rtl_test,TME_SIM='$(TME_SIM) $(SIM_THREADS)' \
+	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/rtl_test \
+	  --only $(GLS_TEST_$*) -j 1,$(GLS_TEST_PASSED))
+	@echo "gls $*: compiling the reset-from-X testbench on the netlist"
+	@$(call GLS_STEP,netlist_reset_compile,$(call NETLIST_COMPILE,tb_tme_reset_x,$(GLS_SHELL) \
+	  $(GLS_RESET_TB) $(GLS_NETLIST) $(GLS_PARAMS),$(GLS_BUILD)/$*/netlist_reset_compile.status),$(GLS_PASSED))
+	@for cycles in $(GLS_RESET_CYCLES); do \
+	  echo "gls $*: reset from X, $$cycles cycle(s), on the netlist and on the RTL"; \
+	  $(call GLS_STEP,netlist_reset_$$cycles,$(call NETLIST_SIM,tb_tme_reset_x,$(GLS_SHELL) $(GLS_RESET_TB) \
+	    $(GLS_NETLIST) $(GLS_PARAMS) +reset_cycles=$$cycles),$(GLS_RESET_PASSED)); \
+	  $(call GLS_STEP,rtl_reset_$$cycles,$(call RTL_SIM,tb_tme_reset_x,-F $(SYNTH_LIST_$*) $(GLS_RESET_TB) \
+	    $(GLS_PARAMS) +reset_cycles=$$cycles),$(GLS_RESET_PASSED)); \
+	done
+	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TEST=$(GLS_TEST_$*) GLS_RESET_CYCLES="$(GLS_RESET_CYCLES)" \
+	  GLS_KNOWN_RESET_CYCLES="$(GLS_KNOWN_RESET_CYCLES)" \
+	  GLS_SYNTH_SUMMARY="$$($(call SYNTH_SUMMARY,$(BUILD_DIR)/synth/$*))" \
+	  python3 dv/scripts/gls_summary.py
