@@ -16,6 +16,15 @@ module tb_tme_reset_x #(
   localparam int NS = P * SPS;
   localparam int MAX_REPORTS = 20;
   localparam int ACCESS_LIMIT = 20;
+  localparam int OUTPUTS = 6;
+  localparam string OUTPUT_NAMES[OUTPUTS] = '{
+      "rx_valid",
+      "pready",
+      "pslverr",
+      "los",
+      "irq",
+      "rx_bits"
+  };
 
   // CLOCK
   logic clk = 1'b0;
@@ -112,31 +121,21 @@ module tb_tme_reset_x #(
   // Outputs are sampled in the middle of each cycle, from the first cycle
   // after the first release on, through the later resets too.
   longint cycle = 0;
-  bit     checking = 1'b0;
-  bit     release_cycle = 1'b0;  // set for the first cycle after a reset ends
+  bit checking = 1'b0;
+  bit release_cycle = 1'b0;  // set for the first cycle after a reset ends
   longint checked_cycles = 0;
-  int     releases_checked = 0;
-  int     unknown_cycles = 0;
-  int     unknown_by_output                                                   [6] = '{default: 0};
-  int     other_errors = 0;
-  int     reports = 0;
+  int releases_checked = 0;
+  int unknown_cycles = 0;
+  int unknown_by_output[OUTPUTS] = '{default: 0};
+  int other_errors = 0;
+  int reports = 0;
   longint blocks = 0;
   longint blocks_since_rst = 0;
-  int     refused = 0;
-  int     completed = 0;
-  string  start_unknown = "";
+  int refused = 0;
+  int completed = 0;
+  string start_unknown = "";
 
   always @(posedge clk) cycle++;
-
-  localparam int OUTPUTS = 6;
-  localparam string OUTPUT_NAMES[OUTPUTS] = '{
-      "rx_valid",
-      "pready",
-      "pslverr",
-      "los",
-      "irq",
-      "rx_bits"
-  };
 
   function automatic string unknown_outputs(bit count);
     string names = "";
