@@ -408,3 +408,92 @@ checkers (``dv/checkers/tme_edc_cover.sv`` and
    * - ``c_output_waits_for_gap``
      - a word is still in the reorder FIFO when input resumes after a gap
        longer than the read delay
+
+Netlist simulation
+------------------
+
+``make gls`` runs the synthesized netlist of each build at P = 8 with 31 taps
+(the ``p8`` and ``mlse-p8`` configurations of ``make synth``) in the simulator
+against the model. It is not part of ``make ci``. A build is synthesized again
+when its netlist is missing or older than its RTL, file list or constraints.
+The cells are the kit's RVT cell models without their timing, and every
+register starts unknown.
+
+- The top of the netlist is renamed ``tme_edc_netlist`` in the build folder,
+  and ``dv/tb/tme_edc_netlist_shell.sv`` takes the name ``tme_edc`` with the
+  RTL's parameters, so the testbench is unchanged. The shell stops the run
+  when the testbench asks for another configuration than the one synthesized,
+  which make passes in as ``TME_NETLIST_*`` macros.
+- ``dv/tb/tme_regfile_models.sv`` models the 1R1W register-file macros that
+  the RAM wrapper instantiates under ``TME_USE_MACROS``, written from their
+  Liberty pin lists. At P = 8 only the MLSE build has macros (two
+  ``fakeregfile_64x64`` in the detector's word FIFO). A read is registered and
+  returns the word held before a write at the same edge, as the wrapper's
+  behavioural array does, and an unknown enable or address gives unknown data.
+  Each macro prints its writes, its reads and the reads of an address written
+  in the same cycle, which were zero in both runs.
+- ``dv/tb/tb_netlist.f`` keeps the port checker ``tme_edc_checker`` and the
+  scoreboard, which compares every ``rx_bits`` block and its cycle, ``los``,
+  ``irq`` and every APB response with the model. It leaves out the checkers
+  that bind into the units (ingress, FFE, DFE, MLSE, slicer, adaptation,
+  monitors) and the cover modules, because their signals do not exist in the
+  netlist. Their assertions hold in the RTL runs only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - test
+     - record and words
+     - what it runs
+   * - DFE
+     - ``gls_smoke_p8`` (``smoke``)
+     - ``short_pam4``, 400
+     - traffic with valid gaps, adaptation from the reset settings, register
+       reads under traffic, latency
+   * - MLSE
+     - ``gls_mlse_table_p8`` (``mlse_table``)
+     - ``cd_mlse_pam4``, 1000
+     - a ``STEP`` write and a commit, table adaptation that must move between
+       snapshots, snapshot readback, the untruncated Viterbi comparison
+
+Both tests run on the RTL as well in the same target, with the usual file
+lists. Two deliberate test bugs, applied to copies of the DFE netlist and not
+kept, made ``gls_smoke_p8`` fail: the inverter that drives ``rx_bits[3]``
+turned into a buffer (first difference at word 0), and one AND gate of the FFE
+turned into an OR gate (bit 13 of word 283).
+
+Synthesis turns some registers into constants (665 bits in the DFE build and
+191 in the MLSE build), among them registers that no reset sets, which it takes
+to power up at that constant. A netlist can therefore look better from X than
+the RTL, and the reset-from-X testbench also runs on the RTL for that reason.
+
+Reset from X
+~~~~~~~~~~~~
+
+``dv/tb/tb_tme_reset_x.sv`` drives every input to a known value from time
+zero and holds ``rst_n`` and ``presetn`` low together. It then runs random
+PAM4 words in nine cycles of ten with register accesses (reads, an
+``IRQ_ENABLE`` write of all ones, and an unaligned read that is refused),
+applies ``rst_n`` alone, ``presetn`` alone and both again under traffic, and
+starts an access in the first cycle after each reset ends. In the middle of
+every cycle from the first release on it reports an unknown ``rx_valid``,
+``pready``, ``pslverr``, ``los`` or ``irq``, and unknown ``rx_bits`` while
+``rx_valid`` is high. It also fails when no output was unknown before the
+first edge (the run did not start from X), when no block came out after a
+datapath reset, and when no transfer completed or none was refused.
+
+The specification sets no minimum length for either reset, so ``make gls``
+runs the testbench with both resets held one cycle and two cycles, on each
+netlist and on the RTL, all in four states with no random or zero start.
+
+- With two cycles every output is known in every checked cycle, on both
+  netlists and on the RTL.
+- With one cycle ``irq`` is unknown from the ``IRQ_ENABLE`` write on, in both
+  builds and alike on the netlists and the RTL. The interrupt block's copy of
+  ``los`` is not reset, and after a single reset edge it still holds its
+  power-up value when ``presetn`` rises, so ``IRQ_STATUS`` bit 2 (los cleared)
+  takes that value. In silicon this can leave a spurious "los cleared"
+  interrupt pending after a one-cycle power-up reset. ``make gls`` reports
+  this run as KNOWN when ``irq`` is the only unknown output and the other
+  checks pass, and as a failure otherwise.
