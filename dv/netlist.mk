@@ -1,13 +1,13 @@
 # NETLIST SIMULATION
 # make gls takes each build at P = 8 and 31 taps through synthesis (when its
-# netlist is missing or older than the RTL), one top-level test on the netlist
+# netlist is missing or older than the RTL), two top-level tests on the netlist
 # and on the RTL, and the reset-from-X testbench on both. It is not part of ci.
 # The simulator and synthesis commands come from tools/tools.mk.
 GLS_BUILD ?= $(BUILD_DIR)/gls
 GLS_CONFIGS := p8 mlse-p8
 GLS_SYNTH_THREADS ?= 2
-GLS_TEST_p8 := gls_smoke_p8
-GLS_TEST_mlse-p8 := gls_mlse_table_p8
+GLS_TESTS_p8 := gls_smoke_p8 gls_reconfig_p8
+GLS_TESTS_mlse-p8 := gls_mlse_table_p8 gls_mlse_reconfig_p8
 GLS_TB_LIST := dv/tb/tb_netlist.f
 GLS_SHELL := rtl/tme_pkg.sv dv/tb/tme_regfile_models.sv dv/tb/tme_edc_netlist_shell.sv
 GLS_RESET_TB := dv/tb/tme_tb_regs_pkg.sv dv/tb/tb_tme_reset_x.sv
@@ -25,6 +25,7 @@ GLS_KNOWN_RESET_CYCLES := 1
 
 gls:
 	@status=0; for config in $(GLS_CONFIGS); do \
+	  rm -f $(GLS_BUILD)/$$config/summary.txt; \
 	  $(MAKE) --no-print-directory gls-$$config || status=1; \
 	done; \
 	echo; for config in $(GLS_CONFIGS); do \
@@ -66,7 +67,7 @@ echo "$(1) $$verdict $$seconds" >> $(GLS_BUILD)/$*/steps.txt
 endef
 
 GLS_PASSED = [ $$status -eq 0 ]
-GLS_TEST_PASSED = [ $$status -eq 0 ] && grep -q "^1 passed, 0 failed$$" $$log
+GLS_TEST_PASSED = [ $$status -eq 0 ] && grep -q "^$(words $(GLS_TESTS_$*)) passed, 0 failed$$" $$log
 GLS_RESET_PASSED = [ $$status -eq 0 ] && grep -qx "reset_x: PASS" $$log
 
 gls-%: $(GLS_BUILD)/%/tme_edc_netlist.v
@@ -74,14 +75,14 @@ gls-%: $(GLS_BUILD)/%/tme_edc_netlist.v
 	@echo "gls $*: compiling the top-level testbench on the netlist"
 	@$(call GLS_STEP,netlist_compile,$(call NETLIST_COMPILE,tb_tme_edc,-f $(GLS_TB_LIST) $(GLS_MODEL) \
 	  $(GLS_NETLIST) $(GLS_PARAMS),$(GLS_BUILD)/$*/netlist_compile.status),$(GLS_PASSED))
-	@echo "gls $*: $(GLS_TEST_$*) on the netlist"
+	@echo "gls $*: $(GLS_TESTS_$*) on the netlist"
 	@$(call GLS_STEP,netlist_test,TME_SIM='$(call NETLIST_TEST_SIM,$(GLS_NETLIST))' \
 	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/netlist_test \
-	  --filelist $(GLS_TB_LIST) --only $(GLS_TEST_$*) -j 1,$(GLS_TEST_PASSED))
-	@echo "gls $*: $(GLS_TEST_$*) on the RTL"
+	  --filelist $(GLS_TB_LIST) $(addprefix --only ,$(GLS_TESTS_$*)) -j 1,$(GLS_TEST_PASSED))
+	@echo "gls $*: $(GLS_TESTS_$*) on the RTL"
 	@$(call GLS_STEP,rtl_test,TME_SIM='$(TME_SIM) $(SIM_THREADS)' \
 	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/rtl_test \
-	  --only $(GLS_TEST_$*) -j 1,$(GLS_TEST_PASSED))
+	  $(addprefix --only ,$(GLS_TESTS_$*)) -j 1,$(GLS_TEST_PASSED))
 	@echo "gls $*: compiling the reset-from-X testbench on the netlist"
 	@$(call GLS_STEP,netlist_reset_compile,$(call NETLIST_COMPILE,tb_tme_reset_x,$(GLS_SHELL) \
 	  $(GLS_RESET_TB) $(GLS_NETLIST) $(GLS_PARAMS),$(GLS_BUILD)/$*/netlist_reset_compile.status),$(GLS_PASSED))
@@ -92,7 +93,7 @@ gls-%: $(GLS_BUILD)/%/tme_edc_netlist.v
 	  $(call GLS_STEP,rtl_reset_$$cycles,$(call RTL_SIM,tb_tme_reset_x,-F $(SYNTH_LIST_$*) $(GLS_RESET_TB) \
 	    $(GLS_PARAMS) +reset_cycles=$$cycles),$(GLS_RESET_PASSED)); \
 	done
-	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TEST=$(GLS_TEST_$*) GLS_RESET_CYCLES="$(GLS_RESET_CYCLES)" \
+	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TESTS="$(GLS_TESTS_$*)" GLS_RESET_CYCLES="$(GLS_RESET_CYCLES)" \
 	  GLS_KNOWN_RESET_CYCLES="$(GLS_KNOWN_RESET_CYCLES)" \
 	  GLS_SYNTH_SUMMARY="$$($(call SYNTH_SUMMARY,$(BUILD_DIR)/synth/$*))" \
 	  python3 dv/scripts/gls_summary.py

@@ -6,7 +6,7 @@ from pathlib import Path
 
 UNKNOWN_COUNTS = re.compile(r"^reset_x: unknown cycles by output:((?: \w+ \d+)+)$")
 OTHER_ERRORS = re.compile(r" (\d+) other errors$")
-RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN|FIXED)\s+\S+\s+[\d.]+ s(.*)$")
+RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN|FIXED)\s+(\S+)\s+([\d.]+) s(.*)$")
 
 
 def read_steps(build):
@@ -51,18 +51,21 @@ def known_reset_failure(lines):
     return None
 
 
-def test_note(lines):
+# One "name verdict seconds" entry per test line of the runner, with a failure's reason.
+def test_notes(lines, tests):
+    notes = {}
     for line in lines:
         match = RESULT_LINE.match(line.strip())
-        if match:
-            return match.group(2).strip()
-    return "no result line"
+        if match and match.group(2) in tests:
+            verdict, name, seconds, reason = match.groups()
+            notes[name] = f"{name} {verdict} {float(seconds):.0f} s {reason.strip()}".rstrip()
+    return "; ".join(notes.get(name, f"{name} no result") for name in tests)
 
 
 def main():
     build = Path(os.environ["GLS_BUILD"])
     config = os.environ["GLS_CONFIG"]
-    test = os.environ["GLS_TEST"]
+    tests = os.environ["GLS_TESTS"].split()
     cycles_list = os.environ["GLS_RESET_CYCLES"].split()
     known_cycles = os.environ.get("GLS_KNOWN_RESET_CYCLES", "").split()
     synth_summary = os.environ.get("GLS_SYNTH_SUMMARY", "").strip()
@@ -95,12 +98,13 @@ def main():
         return seconds
 
     compile_seconds = step("netlist compile", "netlist_compile", "testbench, model and netlist")
-    test_seconds = step("netlist test", "netlist_test",
-                        f"{test}, {test_note(log_lines(build, 'netlist_test'))}".rstrip(", "))
+    test_seconds = step("netlist tests", "netlist_test",
+                        test_notes(log_lines(build, "netlist_test"), tests))
     if compile_seconds is not None and test_seconds is not None:
-        rows.append(("netlist simulation", "", f"{max(test_seconds - compile_seconds, 0)} s",
-                     "test time less compile time"))
-    step("RTL test", "rtl_test", f"{test}, {test_note(log_lines(build, 'rtl_test'))}".rstrip(", "))
+        simulation = max(test_seconds - len(tests) * compile_seconds, 0)
+        rows.append(("netlist simulation", "", f"{simulation} s",
+                     "test time less one compile per test"))
+    step("RTL tests", "rtl_test", test_notes(log_lines(build, "rtl_test"), tests))
     step("netlist reset compile", "netlist_reset_compile")
 
     for cycles in cycles_list:
