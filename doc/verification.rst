@@ -451,17 +451,65 @@ register starts unknown.
      - ``short_pam4``, 400
      - traffic with valid gaps, adaptation from the reset settings, register
        reads under traffic, latency
+   * - DFE
+     - ``gls_reconfig_p8`` (``reconfig``)
+     - ``short_pam4``, 1500
+     - random settings and commits under traffic, a second commit while a
+       flag is in flight, snapshot readback
    * - MLSE
      - ``gls_mlse_table_p8`` (``mlse_table``)
      - ``cd_mlse_pam4``, 1000
      - a ``STEP`` write and a commit, table adaptation that must move between
        snapshots, snapshot readback, the untruncated Viterbi comparison
+   * - MLSE
+     - ``gls_mlse_reconfig_p8`` (``reconfig``)
+     - ``cd_mlse_pam4``, 2000
+     - random settings and commits under traffic, as in the DFE build, with
+       the untruncated Viterbi comparison
 
-Both tests run on the RTL as well in the same target, with the usual file
+Every test also runs on the RTL in the same target, with the usual file
 lists. Two deliberate test bugs, applied to copies of the DFE netlist and not
 kept, made ``gls_smoke_p8`` fail: the inverter that drives ``rx_bits[3]``
 turned into a buffer (first difference at word 0), and one AND gate of the FFE
 turned into an OR gate (bit 13 of word 283).
+
+The figures below were measured by ``make gls`` on a shared machine with
+eight cores and a load average of 45 to 60, using two cores. Synthesis times
+are from a run that resynthesized both builds, the rest from the next run.
+Compile is a run of the same testbench stopped at time 1, and simulation is
+the test time less one compile per test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - DFE (``p8``)
+     - MLSE (``mlse-p8``)
+   * - synthesis, two threads
+     - 144 s, 370,025 cells
+     - 310 s, 658,627 cells
+   * - compile of the netlist testbench
+     - 6 s
+     - 7 s
+   * - netlist tests, in all
+     - 40 s, both pass
+     - 62 s, both pass
+   * - netlist simulation
+     - 28 s
+     - 48 s
+   * - the same tests on the RTL
+     - 13 s, both pass
+     - 29 s, both pass
+   * - reset from X on the netlist, one and two cycles
+     - 11 s KNOWN, 8 s pass
+     - 33 s KNOWN, 28 s pass
+   * - reset from X on the RTL, one and two cycles
+     - 2 s KNOWN, 1 s pass
+     - 7 s KNOWN, 6 s pass
+
+No output word, ``los``, ``irq`` or APB response of a netlist differed from
+the model in these runs, so they show no mismatch between the netlists and
+the RTL at P = 8.
 
 Synthesis turns some registers into constants (665 bits in the DFE build and
 191 in the MLSE build), among them registers that no reset sets, which it takes
