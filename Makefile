@@ -6,6 +6,7 @@ MLSE_LIST := rtl/tme_edc_mlse.f
 
 include tools/tools.mk
 -include dv/tests.mk
+-include dv/netlist.mk
 
 # Configurations checked by lint and elab: product, smallest layout, T/2 and narrow widths
 LINT_CONFIGS := \
@@ -162,5 +163,3 @@ synth-mlse-unit:
 
 clean:
 	rm -rf $(BUILD_DIR)
-
--include dv/netlist.mk
