@@ -100,7 +100,7 @@ def main():
     compile_seconds = step("netlist compile", "netlist_compile", "testbench, model and netlist")
     test_seconds = step("netlist tests", "netlist_test",
                         test_notes(log_lines(build, "netlist_test"), tests))
-    if compile_seconds is not None and test_seconds is not None:
+    if all(steps.get(name, ("FAIL", 0))[0] == "PASS" for name in ("netlist_compile", "netlist_test")):
         simulation = max(test_seconds - len(tests) * compile_seconds, 0)
         rows.append(("netlist simulation", "", f"{simulation} s",
                      "test time less one compile per test"))
@@ -134,7 +134,7 @@ def main():
             rows.append((label, verdict, f"{seconds} s", note))
 
     verdict = "FAIL" if failed else "PASS"
-    rows.append(("result", verdict, "", f"{failed} failed, {known} known issues"))
+    rows.append(("result", verdict, "", f"{failed} failed, {known} known issue(s)"))
     text = "\n".join(f"gls {config}: {label:34} {state:6} {seconds:>7}  {note}".rstrip()
                      for label, state, seconds, note in rows)
     (build / "summary.txt").write_text(text + "\n")
