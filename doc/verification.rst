@@ -431,7 +431,8 @@ register starts unknown.
   returns the word held before a write at the same edge, as the wrapper's
   behavioural array does, and an unknown enable or address gives unknown data.
   Each macro prints its writes, its reads and the reads of an address written
-  in the same cycle, which were zero in both runs.
+  in the same cycle. There were no such reads in any netlist run of the MLSE
+  build.
 - ``dv/tb/tb_netlist.f`` keeps the port checker ``tme_edc_checker`` and the
   scoreboard, which compares every ``rx_bits`` block and its cycle, ``los``,
   ``irq`` and every APB response with the model. It leaves out the checkers
