@@ -544,9 +544,10 @@ netlist and on the RTL, all in four states with no random or zero start.
   power-up value when ``presetn`` rises, so ``IRQ_STATUS`` bit 2 (los cleared)
   takes that value. In silicon this can leave a spurious "los cleared"
   interrupt pending after a one-cycle power-up reset. A copy of the top-level
-  testbench with one-edge start-up resets, run once from a random two-state
-  start of the RTL (``smoke`` at P = 8, seed 4), read ``IRQ_STATUS`` as
-  0x00000004 where the model expects zero. The copy was not kept, because its
+  testbench with one-edge start-up resets, run from random two-state starts
+  of the RTL (``smoke`` at P = 8, seeds 1 to 4), read ``IRQ_STATUS`` as
+  0x00000004 where the model expects zero on seed 4, and as zero on the
+  others. The copy was not kept, because its
   scoreboard starts sampling after such a short reset and so checks no block. ``make gls`` reports
   this run as KNOWN when ``irq`` is the only unknown output and the other
   checks pass, and as a failure otherwise.
