@@ -20,6 +20,9 @@ int tme_model_irq(long long cycle);
 void tme_model_stats(long long from_symbol, double *mse, long long *symbol_errors,
                      long long *count);
 double tme_model_wiener(double *coef, double *tap);
+/* Bit error ratio of the Wiener equalizer with ideal feedback, -1 when nothing was
+   accumulated. thresholds[3] in y units. */
+double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_errors, long long *bits);
 void tme_model_ideal_thresholds(long long from_symbol, int *thresholds);
 void tme_model_atc_times(long long *closed, long long *taken, int *open);
 void tme_model_state(int *coef, int *tap, int *levels, int *thresholds);

@@ -387,6 +387,39 @@ static void test_lms_against_wiener(void)
     check(mse < mmse * 1.2589, "lms: mse within 1 dB of the Wiener MMSE");
 }
 
+/* Levels in white noise without ISI: the Wiener equalizer is a scaled unity tap, so its
+   PAM4 bit error ratio is 3/4 Q(d / sigma) for a half spacing d. */
+static void test_wiener_ber(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    double coef[NTAPS], tap, thresholds[3];
+    long long bit_errors, bits;
+    const double sigma = 12.8;
+    const int words = 3000;
+    const int skip = 64;
+    double expected = 0.75 * 0.5 * erfc(32.0 / sigma / sqrt(2.0));
+    double ber;
+
+    start();
+    for (int n = 0; n < words; n++) {
+        for (int k = 0; k < P; k++) {
+            symbols[k] = (int)(next_random() & 3u);
+            samples[k] = (int)lround(code_level[symbols[k]] + sigma * gaussian());
+        }
+        send_word(samples, symbols);
+    }
+    idle(30);
+
+    (void)tme_model_wiener(coef, &tap);
+    ber = tme_model_wiener_ber(skip, thresholds, &bit_errors, &bits);
+    printf("wiener ber: %lld of %lld bits (%.3e, expected %.3e), thresholds %.1f %.1f %.1f\n", bit_errors, bits,
+           ber, expected, thresholds[0], thresholds[1], thresholds[2]);
+    check(bits == 2LL * ((long long)words * P - skip - (NTAPS - 1)), "wiener ber: two bits per counted symbol");
+    check(fabs(ber / expected - 1.0) < 0.15, "wiener ber: within 15 percent of 3/4 Q(d / sigma)");
+    check(fabs(thresholds[0] + 256.0) < 24.0 && fabs(thresholds[1]) < 24.0 && fabs(thresholds[2] - 256.0) < 24.0,
+          "wiener ber: thresholds near the midpoints of the levels");
+}
+
 static void test_registers(void)
 {
     uint32_t value = 0;
@@ -1147,6 +1180,7 @@ int main(void)
     test_zero_input();
     test_full_scale();
     test_lms_against_wiener();
+    test_wiener_ber();
     test_registers();
     test_ideal_thresholds();
     test_training_registers();

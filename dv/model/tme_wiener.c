@@ -145,29 +145,26 @@ static void solve(int size, double matrix[MAX_TAPS + 1][MAX_TAPS + 1], const dou
     }
 }
 
-double tme_model_wiener(double *coef, double *tap)
+/* Normal equations of the taps around the cursor and the ideal-feedback tap. theta[NACT]
+   multiplies the level of the previous transmitted symbol. Returns 0 when nothing was
+   accumulated. */
+static int wiener_solve(double *theta, int *index, int *nact, int *level, double *mmse)
 {
-    int nact, cursor, level[4];
+    int cursor;
     int w = wn.window;
-    int size;
-    int index[MAX_TAPS];
     double matrix[MAX_TAPS + 1][MAX_TAPS + 1];
-    double rhs[MAX_TAPS + 1], theta[MAX_TAPS + 1];
-    double target_power = 0.0, feedback_target = 0.0, feedback_power = 0.0, mmse;
+    double rhs[MAX_TAPS + 1];
+    double target_power = 0.0, feedback_target = 0.0, feedback_power = 0.0;
     double n;
 
-    tme_model_wiener_config(&nact, &cursor, level);
+    tme_model_wiener_config(nact, &cursor, level);
     accumulate();
-    for (int j = 0; j < wn.ntaps; j++)
-        coef[j] = 0.0;
-    *tap = 0.0;
     if (wn.used < 1.0)
-        return 0.0;
+        return 0;
     n = wn.used;
-    size = nact + 1;
 
     /* tap j multiplies u(SPS*q + cursor - j) */
-    for (int j = 0; j < nact; j++)
+    for (int j = 0; j < *nact; j++)
         index[j] = cursor - j + (wn.ntaps - 1);
 
     for (int i = 0; i < 4; i++) {
@@ -176,32 +173,161 @@ double tme_model_wiener(double *coef, double *tap)
         for (int k = 0; k < 4; k++)
             feedback_target += (double)level[i] * level[k] * moment(w + i, w + 4 + k);
     }
-    for (int j = 0; j < nact; j++) {
+    for (int j = 0; j < *nact; j++) {
         double feedback = 0.0, target = 0.0;
-        for (int k = 0; k < nact; k++)
+        for (int k = 0; k < *nact; k++)
             matrix[j][k] = moment(index[j], index[k]) / n;
         for (int i = 0; i < 4; i++) {
             feedback += level[i] * moment(index[j], w + i);
             target += level[i] * moment(index[j], w + 4 + i);
         }
-        matrix[j][nact] = feedback / n;
-        matrix[nact][j] = feedback / n;
+        matrix[j][*nact] = feedback / n;
+        matrix[*nact][j] = feedback / n;
         rhs[j] = target / n;
     }
-    matrix[nact][nact] = feedback_power / n;
-    rhs[nact] = feedback_target / n;
+    matrix[*nact][*nact] = feedback_power / n;
+    rhs[*nact] = feedback_target / n;
 
-    solve(size, matrix, rhs, theta);
+    solve(*nact + 1, matrix, rhs, theta);
 
-    mmse = target_power / n;
-    for (int i = 0; i < size; i++)
-        mmse -= theta[i] * rhs[i];
-    if (mmse < 0.0)
-        mmse = 0.0;
+    *mmse = target_power / n;
+    for (int i = 0; i <= *nact; i++)
+        *mmse -= theta[i] * rhs[i];
+    if (*mmse < 0.0)
+        *mmse = 0.0;
+    return 1;
+}
+
+double tme_model_wiener(double *coef, double *tap)
+{
+    int nact, level[4];
+    int index[MAX_TAPS];
+    double theta[MAX_TAPS + 1];
+    double mmse;
+
+    for (int j = 0; j < wn.ntaps; j++)
+        coef[j] = 0.0;
+    *tap = 0.0;
+    if (!wiener_solve(theta, index, &nact, level, &mmse))
+        return 0.0;
 
     /* y = 4 * sum(c * u) in y units and x = y - b * L(previous) */
     for (int j = 0; j < nact; j++)
         coef[j] = theta[j] / 4.0 * (double)(1 << (wn.coef_w - 2));
     *tap = -theta[nact] * (double)(1 << BF);
     return mmse;
+}
+
+/* BIT ERROR RATIO */
+struct labelled {
+    double value;
+    int upper;
+};
+
+static int by_value(const void *a, const void *b)
+{
+    double x = ((const struct labelled *)a)->value, y = ((const struct labelled *)b)->value;
+    return (x > y) - (x < y);
+}
+
+/* Threshold between levels lower and lower + 1 with the fewest errors among the symbols
+   sent at those two levels. Ties take the middle of the first run of best edges. */
+static double best_threshold(const double *z, const int8_t *sent, long long count, int lower)
+{
+    struct labelled *pair = malloc(sizeof *pair * (size_t)(count ? count : 1));
+    long long n = 0, errors = 0, best = -1, first = -1, last = -1;
+    int running = 0;
+    double threshold;
+
+    if (!pair)
+        abort();
+    for (long long k = 0; k < count; k++) {
+        if (sent[k] == lower || sent[k] == lower + 1) {
+            pair[n].value = z[k];
+            pair[n].upper = sent[k] == lower + 1;
+            errors += !pair[n].upper;
+            n++;
+        }
+    }
+    if (n < 2) {
+        free(pair);
+        return 0.0;
+    }
+    qsort(pair, (size_t)n, sizeof *pair, by_value);
+
+    /* edge g lies between values g-1 and g, and everything from g up is decided upper */
+    for (long long g = 1; g < n; g++) {
+        errors += pair[g - 1].upper ? 1 : -1;
+        if (pair[g - 1].value == pair[g].value)
+            continue;
+        if (best < 0 || errors < best) {
+            best = errors;
+            first = last = g;
+            running = 1;
+        } else if (errors == best && running) {
+            last = g;
+        } else if (errors != best) {
+            running = 0;
+        }
+    }
+    if (best < 0)
+        threshold = pair[0].value;
+    else
+        threshold = 0.25 * (pair[first - 1].value + pair[first].value + pair[last - 1].value + pair[last].value);
+    free(pair);
+    return threshold;
+}
+
+/* PAM4 bit error ratio of the Wiener equalizer with the transmitted previous symbol fed
+   back, sliced at the thresholds of fewest errors and Gray demapped, over the transmitted
+   symbols from skip on. */
+double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_errors, long long *bits)
+{
+    static const int gray[4] = {0, 1, 3, 2};
+    int nact, level[4];
+    int index[MAX_TAPS];
+    double theta[MAX_TAPS + 1];
+    double mmse;
+    double *z;
+    int8_t *sent;
+    long long count = 0;
+
+    *bit_errors = 0;
+    *bits = 0;
+    for (int i = 0; i < 3; i++)
+        thresholds[i] = 0.0;
+    if (!wiener_solve(theta, index, &nact, level, &mmse))
+        return -1.0;
+
+    z = malloc(sizeof *z * (size_t)(wn.next + 1));
+    sent = malloc((size_t)(wn.next + 1));
+    if (!z || !sent)
+        abort();
+    for (long long q = skip < 1 ? 1 : skip; q < wn.next; q++) {
+        int now = wn.symbols[q], before = wn.symbols[q - 1];
+        double value;
+        if (now < 0 || before < 0)
+            continue;
+        value = theta[nact] * level[before];
+        for (int j = 0; j < nact; j++) {
+            long long sample = (long long)wn.sps * q + index[j] - (wn.ntaps - 1);
+            if (sample >= 0)
+                value += theta[j] * wn.samples[sample];
+        }
+        z[count] = value;
+        sent[count] = (int8_t)now;
+        count++;
+    }
+
+    for (int i = 0; i < 3; i++)
+        thresholds[i] = best_threshold(z, sent, count, i);
+    for (long long k = 0; k < count; k++) {
+        int decision = (z[k] >= thresholds[0]) + (z[k] >= thresholds[1]) + (z[k] >= thresholds[2]);
+        int wrong = gray[decision] ^ gray[sent[k]];
+        *bit_errors += (wrong & 1) + (wrong >> 1);
+    }
+    *bits = 2 * count;
+    free(z);
+    free(sent);
+    return count ? (double)*bit_errors / (double)*bits : -1.0;
 }
