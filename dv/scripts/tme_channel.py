@@ -1,14 +1,19 @@
 #!/usr/bin/env python3
 import argparse
+import ctypes
 import math
+import subprocess
 import sys
+import tempfile
 import time
 import tomllib
 from pathlib import Path
 
 import numpy as np
 
-CASES_FILE = Path(__file__).resolve().parents[1] / "tests" / "cases" / "records.toml"
+ROOT = Path(__file__).resolve().parents[2]
+CASES_FILE = ROOT / "dv" / "tests" / "cases" / "records.toml"
+MODEL_SOURCES = [ROOT / "dv" / "model" / "tme_model.c", ROOT / "dv" / "model" / "tme_wiener.c"]
 
 GRAY = np.array([0, 1, 3, 2])      # bit pair b1 b0 -> symbol index
 OSNR_REFERENCE_HZ = 12.5e9
@@ -17,13 +22,25 @@ CENTRE_SEARCH_SYMBOLS = 8
 
 REQUIRED_KEYS = {
     "pam4", "symbols", "seed", "prbs_taps", "prbs_state", "baud_gbd", "oversample",
-    "extinction_db", "tx_bw", "wavelength_nm", "gamma", "dgd_symbols", "osnr_db",
+    "extinction_db", "tx_bw", "wavelength_nm", "gamma", "dgd_symbols",
     "obpf_bw", "obpf_order", "thermal_rel", "afe_filter", "afe_order", "afe_bw",
     "afe_offset", "phase_offset", "sps", "adc_w", "outer_fraction", "peak_fraction", "clip_gain",
     "clip_offset",
 }
 DISPERSION_KEYS = {"cd_ps_nm", "beta2l_ps2"}
+NOISE_KEYS = {"osnr_db", "target_ber"}
 OPTIONAL_KEYS = {"description"}
+
+# OPERATING POINT
+# The Wiener receiver of the product build (31 taps, reset cursor) over the whole record.
+WIENER_P = 100
+WIENER_NTAPS = 31
+WIENER_COEF_W = 12
+WIENER_MAX_POS = 8
+START_UP_SYMBOLS = 1 << 13
+OSNR_LOW_DB = 16.0
+OSNR_HIGH_DB = 46.0
+OSNR_STEP_DB = 0.05
 
 
 # PARAMETERS
@@ -39,11 +56,15 @@ def load_cases(path):
 def check_params(name, params):
     keys = set(params)
     missing = REQUIRED_KEYS - keys
-    unknown = keys - REQUIRED_KEYS - DISPERSION_KEYS - OPTIONAL_KEYS
+    unknown = keys - REQUIRED_KEYS - DISPERSION_KEYS - NOISE_KEYS - OPTIONAL_KEYS
     if missing or unknown:
         raise ValueError(f"case {name}: missing {sorted(missing)}, unknown {sorted(unknown)}")
     if len(keys & DISPERSION_KEYS) != 1:
         raise ValueError(f"case {name}: give exactly one of cd_ps_nm and beta2l_ps2")
+    if len(keys & NOISE_KEYS) != 1:
+        raise ValueError(f"case {name}: give exactly one of osnr_db and target_ber")
+    if "target_ber" in keys and not (params["pam4"] and 0 < params["target_ber"] < 0.5):
+        raise ValueError(f"case {name}: target_ber needs a PAM4 case and a ratio below 0.5")
     if params["sps"] not in (1, 2):
         raise ValueError(f"case {name}: sps must be 1 or 2")
     if not 6 <= params["adc_w"] <= 8:
@@ -316,6 +337,130 @@ def make_record(params, symbols_count=None, adc_w=None, sps=None):
     return params, symbols, codes, derived
 
 
+# OPERATING POINT
+
+class WienerReceiver:
+    """The C model at its reset settings, fed a record word by word, so that its Wiener path
+    sees the same ingress output as in a test."""
+
+    def __init__(self, folder):
+        library = Path(folder) / "tme_model.so"
+        command = ["cc", "-O2", "-std=c11", "-shared", "-fPIC", *map(str, MODEL_SOURCES), "-lm",
+                   "-o", str(library)]
+        result = subprocess.run(command, capture_output=True, text=True)
+        if result.returncode != 0:
+            raise RuntimeError(f"model library not built: {result.stderr.strip()[-300:]}")
+        lib = ctypes.CDLL(str(library))
+        int_array = np.ctypeslib.ndpointer(np.int32, flags="C_CONTIGUOUS")
+        lib.tme_model_init.argtypes = [ctypes.c_int] * 6
+        lib.tme_model_cycle.argtypes = [ctypes.c_longlong, ctypes.c_int, ctypes.c_int]
+        lib.tme_model_word.argtypes = [ctypes.c_longlong, int_array, int_array]
+        lib.tme_model_pop_block.argtypes = [ctypes.POINTER(ctypes.c_longlong), ctypes.POINTER(ctypes.c_uint)]
+        lib.tme_model_pop_block.restype = ctypes.c_int
+        lib.tme_model_wiener.argtypes = [ctypes.POINTER(ctypes.c_double), ctypes.POINTER(ctypes.c_double)]
+        lib.tme_model_wiener.restype = ctypes.c_double
+        lib.tme_model_wiener_ber.argtypes = [ctypes.c_longlong, ctypes.POINTER(ctypes.c_double),
+                                             ctypes.POINTER(ctypes.c_longlong), ctypes.POINTER(ctypes.c_longlong)]
+        lib.tme_model_wiener_ber.restype = ctypes.c_double
+        self.lib = lib
+
+    def measure(self, symbols, codes, adc_w):
+        """Wiener MMSE and bit error ratio over whole words of the record, wrapping at its end
+        as the testbench does."""
+        lib = self.lib
+        sps = len(codes)
+        words = -(-len(symbols) // WIENER_P)
+        wrap = np.arange(words * WIENER_P) % len(symbols)
+        samples = np.zeros((words, 256), dtype=np.int32)
+        for phase, column in enumerate(codes):
+            samples[:, phase:WIENER_P * sps:sps] = column[wrap].reshape(words, WIENER_P)
+        sent = np.full((words, 128), -1, dtype=np.int32)
+        sent[:, :WIENER_P] = symbols[wrap].reshape(words, WIENER_P)
+
+        lib.tme_model_init(WIENER_P, WIENER_NTAPS, adc_w, WIENER_COEF_W, sps, WIENER_MAX_POS)
+        cycle = 0
+        block_cycle = ctypes.c_longlong()
+        bits = (ctypes.c_uint * 8)()
+        for _ in range(4):
+            lib.tme_model_cycle(cycle, 0, 0)
+            cycle += 1
+        for _ in range(2):
+            lib.tme_model_cycle(cycle, 1, 1)
+            cycle += 1
+        for word in range(words):
+            lib.tme_model_cycle(cycle, 1, 1)
+            while lib.tme_model_pop_block(ctypes.byref(block_cycle), bits):
+                pass
+            lib.tme_model_word(cycle, np.ascontiguousarray(samples[word]), np.ascontiguousarray(sent[word]))
+            cycle += 1
+
+        coef = (ctypes.c_double * WIENER_NTAPS)()
+        tap = ctypes.c_double()
+        mmse = lib.tme_model_wiener(coef, ctypes.byref(tap))
+        thresholds = (ctypes.c_double * 3)()
+        errors = ctypes.c_longlong()
+        counted = ctypes.c_longlong()
+        ber = lib.tme_model_wiener_ber(START_UP_SYMBOLS, thresholds, ctypes.byref(errors), ctypes.byref(counted))
+        return {"mmse": mmse, "ber": ber, "bit_errors": errors.value, "bits": counted.value,
+                "thresholds": [round(value, 2) for value in thresholds]}
+
+
+def choose_osnr(params, receiver, symbols_count=None, adc_w=None, sps=None, log=None):
+    """Lowest OSNR on a fixed grid at which the Wiener BER does not exceed the target, found by
+    bisection on the case's own seed. The noise of one seed is only rescaled from one OSNR to
+    the next, so the BER falls with the OSNR up to the count's own steps."""
+    target = params["target_ber"]
+    base = {key: value for key, value in params.items() if key != "target_ber"}
+    steps = round((OSNR_HIGH_DB - OSNR_LOW_DB) / OSNR_STEP_DB)
+    measured = {}
+    best = None
+
+    def evaluate(index):
+        nonlocal best
+        if index not in measured:
+            osnr = round(OSNR_LOW_DB + index * OSNR_STEP_DB, 2)
+            made = make_record(dict(base, osnr_db=osnr), symbols_count, adc_w, sps)
+            result = receiver.measure(made[1], made[2], made[0]["adc_w"])
+            measured[index] = result
+            if log:
+                log(f"  osnr {osnr:.2f} dB: Wiener BER {result['ber']:.3e} "
+                    f"({result['bit_errors']} of {result['bits']} bits), MMSE {result['mmse']:.1f}")
+            if result["ber"] <= target and (best is None or index < best[0]):
+                best = (index, made, result)
+        return measured[index]["ber"]
+
+    low, high = 0, steps
+    if evaluate(low) <= target or evaluate(high) > target:
+        raise RuntimeError(f"Wiener BER {target:g} is not crossed between {OSNR_LOW_DB} and {OSNR_HIGH_DB} dB")
+    while high - low > 1:
+        middle = (low + high) // 2
+        if evaluate(middle) > target:
+            low = middle
+        else:
+            high = middle
+    index, made, result = best
+    if index != high:
+        raise RuntimeError("OSNR search lost its best point")
+    record_params, symbols, codes, derived = made
+    derived.update({
+        "target_ber": target,
+        "osnr_search_db": [OSNR_LOW_DB, OSNR_HIGH_DB, OSNR_STEP_DB],
+        "wiener_ber": result["ber"],
+        "wiener_bit_errors": result["bit_errors"],
+        "wiener_bits": result["bits"],
+        "wiener_thresholds": result["thresholds"],
+        "wiener_mmse": round(result["mmse"], 3),
+    })
+    return record_params, symbols, codes, derived
+
+
+def make_case(params, symbols_count=None, adc_w=None, sps=None, log=None):
+    if "target_ber" not in params:
+        return make_record(params, symbols_count, adc_w, sps)
+    with tempfile.TemporaryDirectory() as folder:
+        return choose_osnr(params, WienerReceiver(folder), symbols_count, adc_w, sps, log)
+
+
 def format_value(value):
     if isinstance(value, bool):
         return str(int(value))
@@ -535,7 +680,7 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     for name in names:
         start = time.perf_counter()
-        params, symbols, codes, derived = make_record(cases[name], args.symbols, args.adc_w, args.sps)
+        params, symbols, codes, derived = make_case(cases[name], args.symbols, args.adc_w, args.sps, log=print)
         path = args.out / f"{name}.rec"
         write_record(path, name, params, symbols, codes, derived)
         print(f"{path}  {params['symbols']} symbols  {time.perf_counter() - start:.2f} s")
