@@ -3,6 +3,9 @@ package tme_tb_tests_pkg;
   import tme_tb_regs_pkg::*;
   import tme_tb_pkg::*;
 
+  import "DPI-C" function real tme_model_wiener_ber(input longint skip, output real thresholds[3],
+                                                    output longint bit_errors, output longint bits);
+
   class tme_tests;
     tme_env env;
     tme_tb_params prm;
@@ -275,6 +278,8 @@ package tme_tb_tests_pkg;
       real coef[31];
       real tap;
       real gap_db;
+      int operating_point = 0;
+      void'($value$plusargs("operating_point=%d", operating_point));
       use_source("pam4");
       total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
       total = total_words * prm.p;
@@ -290,6 +295,7 @@ package tme_tb_tests_pkg;
       model_mse(total * 3 / 4, mse_last, count);
       mmse = env.wiener(coef, tap);
       print_decisions();
+      wiener_ber_check(operating_point != 0);
       if (count <= 0 || mmse <= 0.0 || mse_last <= 0.0) begin
         sb.fail($sformatf("model gave no MSE (count %0d, MSE %g, MMSE %g)", count, mse_last, mmse));
         return;
@@ -2053,9 +2059,12 @@ package tme_tb_tests_pkg;
       int step_ffe = 10;
       int step_tap = 10;
       int step_lvl = 10;
+      int operating_point = 0;
       int unsigned status;
       longint lock_symbol = -1;
+      longint symbol_errors;
       void'($value$plusargs("train_words=%d", train_words));
+      void'($value$plusargs("operating_point=%d", operating_point));
       void'($value$plusargs("search=%d", search));
       void'($value$plusargs("relock_win=%d", relock_win));
       void'($value$plusargs("relock_limit=%d", relock_limit));
@@ -2088,20 +2097,42 @@ package tme_tb_tests_pkg;
       train_report();
       search_report(status);
       $display("%s: first lock seen by symbol %0d of %0d", name, lock_symbol, total);
-      model_mse(total * 3 / 4, mse_last, count);
+      env.model_stats(total * 3 / 4, mse_last, symbol_errors, count);
       mmse = env.wiener(coef, tap);
       print_decisions();
+      wiener_ber_check(operating_point != 0);
       if (count <= 0 || mmse <= 0.0 || mse_last <= 0.0) begin
         sb.fail($sformatf("model gave no MSE (count %0d, MSE %g, MMSE %g)", count, mse_last, mmse));
         return;
       end
       gap_db = 10.0 * $log10(mse_last / mmse);
-      $display("%s: %0s at start point %0d, MSE last quarter %g over %0d symbols, Wiener MMSE %g, gap %.2f dB (limit 1 dB)",
+      $display("%s: %0s at start point %0d, MSE last quarter %g over %0d symbols, Wiener MMSE %g, %.2f dB %0s (limit 1 dB above)",
                name, (train_locks > 0) ? "locked" : "never locked", (status >> 4) & 7, mse_last, count, mmse,
-               gap_db);
+               (gap_db < 0.0) ? -gap_db : gap_db, (gap_db < 0.0) ? "below" : "above");
+      $display("%s: symbol error ratio last quarter %.3e (%0d of %0d)", name, real'(symbol_errors) / count,
+               symbol_errors, count);
       if (train_locks == 0) sb.fail("the PRBS checker never locked");
       if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
     endtask
+
+    // Bit error ratio of the Wiener equalizer with ideal feedback over the record just run,
+    // counted as the record generator counts it when it chooses the OSNR. At an operating
+    // point it must lie in [1e-4, 5e-4].
+    task wiener_ber_check(bit operating_point);
+      longint start_up = 1 << 13;  // symbols, as START_UP_SYMBOLS of tme_channel.py
+      real thresholds[3];
+      longint bit_errors;
+      longint bits;
+      real ber;
+      ber = tme_model_wiener_ber(start_up, thresholds, bit_errors, bits);
+      $display("%s: Wiener BER %.3e (%0d of %0d bits from symbol %0d), thresholds %.1f %.1f %.1f", name, ber,
+               bit_errors, bits, start_up, thresholds[0], thresholds[1], thresholds[2]);
+      if (!operating_point) return;
+      if (bits <= 0) sb.fail("the Wiener path counted no bits");
+      else if (ber < 1.0e-4 || ber > 5.0e-4)
+        sb.fail($sformatf("Wiener BER %.3e lies outside the operating-point window 1e-4 to 5e-4", ber));
+    endtask
+
     // START-POINT SEARCH
     // The scoreboard checks every SEARCH_STATUS read against the model. The
     // tests below add checks on the fields of the design's own reads.
