@@ -70,9 +70,13 @@ Tests
      - every block, latency, decisions against the transmitted symbols
    * - adaptation
      - ``alg_lms``, ``alg_lmf``, ``alg_sign_sign``, ``alg_error_threshold``,
-       ``step_change``, ``converge_d0``, ``converge_d05``, ``converge_d1``
-     - MSE falls toward the Wiener MMSE for every algorithm, and the
-       convergence acceptance on the PMD records (long suite)
+       ``step_change``, ``converge_d0``, ``converge_d05``, ``converge_d1``,
+       ``converge_op_d0``, ``converge_op_d05``, ``converge_op_d075``,
+       ``converge_op_d1``, ``converge_op_d1_b``, ``converge_op_d1_fast``,
+       ``converge_op_d1_b_fast``
+     - MSE falls toward the Wiener MMSE for every algorithm, the convergence
+       acceptance on the operating-point records, and the 34 dB stress
+       records (long suite)
    * - reconfiguration
      - ``reconfig``, ``reconfig_seed2``, ``commit_cases``, ``matrix_*``
      - commits changing modulation, algorithm, step, tap count and cursor at
@@ -162,6 +166,87 @@ differently, a block that mixed two sets would also differ in its bits.
 Every test runs with random valid gaps. The parameter matrix covers P = 8, 16,
 100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,
 COEF_W 8 and 10, and MAX_POS 1 and 3.
+
+Convergence records
+-------------------
+
+The convergence acceptance starts from the reset state (a unity centre tap)
+and plays 2^18 symbols of an ASE-loaded PAM4 record with first-order PMD at a
+split of 0.5. The MSE over the last quarter, taken by the model against the
+transmitted symbols, must come within 1 dB of the Wiener MMSE at the same taps
+and delay. The Wiener figure (``tme_wiener.c``) is that of the 31-tap FFE with
+one DFE tap fed the transmitted previous symbol, solved over the whole run.
+
+A convergence record must show the link where it would run, so its OSNR is
+not fixed. Every acceptance record is made at the OSNR at which the Wiener
+receiver at the same taps and delay, with ideal feedback, has a bit error
+ratio of 2.4e-4 over the record, the threshold of the KP4 Reed-Solomon code.
+The ratio is counted as follows:
+
+- The Wiener equalizer is applied to the ingress output of the model at its
+  reset settings, with the transmitted previous symbol fed back, giving one
+  output per transmitted symbol.
+- Each output is sliced at three fixed thresholds. Threshold i is the one with
+  the fewest errors among the symbols sent at levels i and i+1, and ties take
+  the middle of the first run of best edges.
+- The decision is Gray demapped and compared bit by bit with the two
+  transmitted bits of its symbol.
+- The count covers whole words of 100 symbols, wrapping at the end of the
+  record as the testbench plays it (2622 words), and leaves out the first
+  8192 symbols. That start-up span covers the equalizer window, which reaches
+  back before the first sample, and two time constants of the DC loop at its
+  reset ``DC_SHIFT``.
+
+We slice at the thresholds of fewest errors rather than at the midpoints of
+the nominal levels for two reasons. The MMSE solution shrinks its output
+toward zero, and the signal-ASE beat noise grows with the level, so the
+midpoints sit off the crossings of the level densities. Threshold control
+moves the slicer thresholds of the block to the error-count minimum in the
+same way, so the midpoints would count errors that the receiver in service
+does not make. The thresholds are fitted to the symbols they count, which
+makes the count slightly optimistic at about 120 errors. The model self-test
+checks the count on levels in white noise against 3/4 Q(d/sigma).
+
+``tme_channel.py`` finds the OSNR for a case that gives ``target_ber`` in
+place of ``osnr_db``. It searches a grid of 0.05 dB from 16 to 46 dB by
+bisection on the case's own seed and keeps the lowest grid point at which the
+ratio does not exceed the target. The ASE of a seed is drawn once and only
+scaled with the OSNR, so the ratio falls with the OSNR apart from single
+counts. The ratio comes from the model itself, built as a shared library and
+fed the record word by word, so the search and the test count over the same
+samples. The chosen OSNR and the ratio are written into the record header
+(``osnr_db``, ``wiener_ber``). The rule is the same for every delay and
+never depends on the block's result.
+
+The operating-point cases start their PRBS from states of mixed weight. A
+start state of all ones, which the older cases use, comes back near bit 2^18
+of PRBS31 as long runs of zeros, and over 4096 symbols the symbol mean then
+strays by a third of a level spacing. The DC loop follows that stretch, and
+the Wiener figure, which has no DC term, takes the wander as error.
+
+The records are ``op_g05_d0``, ``op_g05_d05``, ``op_g05_d075``, ``op_g05_d1``
+and ``op_g05_d1_b`` (a second noise seed and PRBS state at one symbol). Their
+tests, ``converge_op_*``, bring the link up as a host would:
+
+- every register at its reset value except ``TRAIN`` (``TRAIN_EN`` set,
+  ``TRAIN_WORDS`` 1500), ``SEARCH.EN`` and the lock interrupts, with the
+  reset start-point table, then ``COMMIT.GO``;
+- the start-point search holds adaptation until a point locks the PRBS
+  checker, training adapts against the reference for 1500 words, and
+  adaptation is decision-directed after that.
+
+At one symbol of delay, ``converge_op_d1_fast`` and ``converge_op_d1_b_fast``
+repeat the bring-up with training for the reset ``TRAIN_WORDS`` (4096, longer
+than the run) and FFE and DFE tap steps of 2^-8.
+
+Each test prints the Wiener bit error ratio of the run it made and fails when
+it lies outside 1e-4 to 5e-4, so the record rule is checked on every run. It
+also prints the MSE against the Wiener MMSE (dB above or below) and the symbol
+error ratio over the last quarter.
+
+The records at 34 dB (``pmd_g05_d0`` to ``pmd_g05_d1_b``) are kept as stress
+cases. At one symbol of delay their link is far below its operating point, so
+decided feedback cannot follow the ideal-feedback Wiener figure there.
 
 MLSE build
 ----------
