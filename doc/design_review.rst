@@ -96,7 +96,8 @@ First review
        window was far longer than 2^12 symbols.
      - medium
      - Every symbol of every word enters the histogram.
-     - ``atc_flat``, ``atc_asym`` (``make test-long``)
+     - ``atc_flat``, ``atc_win12``, ``atc_win20`` (the shortest and longest
+       windows)
    * - DR-10
      - The MLSE skew buffer and survivor storage are about 110 kbit of flops
        that the plan did not count.
@@ -219,3 +220,19 @@ the changed plan against the requirements found the cases below.
        ``PSLVERR``. Each word carries the index of its point, and a lock loads
        the point of the word that locked.
      - ``search_short_hold``, ``search_regs``
+   * - R3-5
+     - The labelled error-count search in windows of 2^12 symbols misses the
+       two-bin limit in 8 to 13% of runs per threshold, because near the
+       optimum a window holds about half an error at ``t_0``. Labels also
+       vanished when training ended.
+     - high
+     - Threshold acceptance uses windows of at least 2^16 symbols with a step
+       limit of at least 2 bins, both stated with the result. Labels come
+       from the PRBS generator whenever it is locked, not only during
+       training. The decision-directed estimator is measured against the same
+       limit.
+     - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c`` (labelled, windows of
+       2^16); ``atc_asym_dd``, ``atc_asym_dd_b``, ``atc_asym_dd_c`` and
+       ``atc_asym_short`` are known issues; ``atc_label_switch`` and
+       ``atc_hist_label_switch`` switch between labelled and unlabelled
+       windows
