@@ -352,17 +352,20 @@ of it the C++ compilation of the MLSE configuration. It reached 98.4% of lines
 and hit all 26 cover points. The missed points are written to
 ``build/coverage/missed.txt``.
 
-Three copies are known issues at P = 16 (their entries give the reasons):
+Two copies are known issues at P = 16 (their entries give the reasons):
 
 - ``cov_monitor_counters`` reads ``PE_ERRORS`` 13 pseudo-errors above the
   model by cycle 1306, in the simulator and in Verilator. The routine matches
   at P = 100 and P = 8, and the cause is not yet found.
 - ``cov_atc_hist_dd`` does not see ``HIST_CTRL.HELD`` within its wait.
-- ``cov_full_scale`` fails ``accumulator_no_wrap_high`` of the adaptation
-  checker in the Verilator build only. We read this as a sampling artefact and
-  not a wrap, because ``accumulator_step`` checks the same accumulator against
-  the clamped sum registered at the same edge and holds in every failing cycle.
-  The artefact was not isolated by a further run.
+
+Verilator 5.052 keeps one sampled copy of a variable declared inside a
+generate loop for all iterations of the loop, both for ``$past`` and for the
+antecedent of ``|=>``. A checker that asserts per tap or per lane must
+therefore register such a variable with ``always_ff`` inside the loop and
+assert on the registered value, as the adaptation checker does with the
+expected accumulator and its two rail conditions. A module-level signal
+indexed by the loop variable is sampled correctly.
 
 The cover points are concurrent ``cover property`` statements in bound
 checkers (``dv/checkers/tme_edc_cover.sv`` and

@@ -111,12 +111,18 @@ module tme_adapt_checker #(
       end
     end
 
-    // Registered so that the check does not lean on $past of a combinational
-    // variable, which the two simulators sample differently.
+    // The expected value and the rail conditions are registered here instead of
+    // being read through $past or |=>. Verilator keeps one sampled copy of a
+    // variable declared in a generate loop for all its iterations, so every tap
+    // would read the sum of one tap.
     longint expected_q;
+    logic   above_q;
+    logic   below_q;
 
     always_ff @(posedge clk) begin
       expected_q <= expected;
+      above_q <= update && !masked && sum > ACC_MAX;
+      below_q <= update && !masked && sum < ACC_MIN;
     end
 
     accumulator_step :
@@ -124,12 +130,12 @@ module tme_adapt_checker #(
         longint'($signed(accumulator[j])) == expected_q);
 
     accumulator_no_wrap_high :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      update && !masked && sum > ACC_MAX |=> accumulator[j] == ACC_W'(ACC_MAX));
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && above_q |->
+        accumulator[j] == ACC_W'(ACC_MAX));
 
     accumulator_no_wrap_low :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      update && !masked && sum < ACC_MIN |=> accumulator[j] == ACC_W'(ACC_MIN));
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && below_q |->
+        accumulator[j] == ACC_W'(ACC_MIN));
 
     coefficient_is_accumulator :
     assert property (@(posedge clk) disable iff (!rst_n)
