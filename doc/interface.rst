@@ -726,11 +726,12 @@ Threshold control is frozen during the search and kept between the levels:
   it.
 
 The hold must cover the loop delay of a point, which is 25 words at one word
-per cycle, and the lock run, so ``HOLD`` must be at least
-``HOLD_MIN = 26 + ceil(LOCK_RUN / P)``. A write of ``SEARCH`` whose ``HOLD``
-is below ``HOLD_MIN`` of the shadow ``LOCK_RUN``, and a write of ``TRAIN``
-whose ``LOCK_RUN`` puts the shadow ``HOLD`` below ``HOLD_MIN``, are refused
-with ``PSLVERR``.
+per cycle, and the lock run, so ``HOLD`` must satisfy
+``(HOLD - 26) * P >= LOCK_RUN``. ``HOLD_MIN`` is the least such hold (27 for a
+``LOCK_RUN`` of 64 at P = 100, and 34 at P = 8). A write of ``SEARCH`` whose
+``HOLD`` is below ``HOLD_MIN`` of the shadow ``LOCK_RUN``, and a write of
+``TRAIN`` whose ``LOCK_RUN`` puts the shadow ``HOLD`` below ``HOLD_MIN``, are
+refused with ``PSLVERR``.
 
 ``SEARCH_STATUS`` shows the search after word m from cycle ``t_m + 19``:
 ``point(m)``, ``last``, ``tried``, whether m was a search word, and the lock

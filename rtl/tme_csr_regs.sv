@@ -157,17 +157,23 @@ module tme_csr_regs
   logic                              search_table_hit;
   logic          [              2:0] search_entry;
   logic          [              1:0] search_field;
-  logic          [SEARCH_HOLD_W-1:0] hold_min_shadow;
+  logic          [SEARCH_HOLD_W-1:0] new_hold;
 
-  function automatic logic [SEARCH_HOLD_W-1:0] hold_min(input logic [TRAIN_LOCK_RUN_W-1:0] run);
-    return SEARCH_HOLD_W'(SEARCH_HOLD_BASE + (int'(run) + P - 1) / P);
+  // A hold covers a lock run when (hold - SEARCH_HOLD_BASE) * P >= run, which is
+  // hold >= HOLD_MIN with the divide by P scaled out of the write path.
+  localparam int HOLD_PRODUCT_W = SEARCH_HOLD_W + $clog2(P + 1);
+
+  function automatic logic hold_covers(input logic [SEARCH_HOLD_W-1:0] hold,
+                                       input logic [TRAIN_LOCK_RUN_W-1:0] run);
+    return HOLD_PRODUCT_W'(hold) * HOLD_PRODUCT_W'(P)
+        >= HOLD_PRODUCT_W'(SEARCH_HOLD_BASE * P) + HOLD_PRODUCT_W'(run);
   endfunction
 
   assign search_table_hit = (address[WORD_LSB-1:0] == '0) && (address >= SEARCH_TABLE_BASE)
       && (address < SEARCH_TABLE_END) && (address[3:2] != 2'd3);
   assign search_entry = address[6:4];
   assign search_field = address[3:2];
-  assign hold_min_shadow = hold_min(shadow_q.lock_run);
+  assign new_hold = merged[SEARCH_HOLD_LSB+:SEARCH_HOLD_W];
 
   // MONITOR REGISTERS
   logic                hist_hit;
@@ -573,8 +579,8 @@ module tme_csr_regs
             && (int'(merged[ATC_STEP_LSB+:ATC_STEP_W]) >= ATC_STEP_MIN);
       end
       TRAIN_OFFSET: begin
-        legal = (int'(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]) >= LOCK_RUN_MIN)
-            && (shadow_q.search_hold >= hold_min(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]));
+        legal = (int'(merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]) >= LOCK_RUN_MIN) &&
+            hold_covers(shadow_q.search_hold, merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]);
       end
       SNR_CFG_OFFSET: legal = (int'(merged[SNR_WIN_LSB+:SNR_WIN_W]) <= SNR_WIN_MAX);
       PE_MARGIN_OFFSET: legal = (int'(merged[FIELD_LOW_LSB+:FIELD_W]) <= ETH_MAX);
@@ -583,7 +589,7 @@ module tme_csr_regs
       SEARCH_OFFSET: begin
         legal = (merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] != '0)
             && (int'(merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W]) <= tme_pkg::SEARCH_POINTS)
-            && (merged[SEARCH_HOLD_LSB+:SEARCH_HOLD_W] >= hold_min_shadow);
+            && hold_covers(new_hold, shadow_q.lock_run);
       end
       default: begin
         if (search_table_hit) begin
