@@ -141,6 +141,9 @@ package tme_tb_regs_pkg;
     return int'(enable) | (points << 8) | (hold << 16);
   endfunction
 
+  localparam int LOCK_RUN_MIN = 8;
+  localparam int LOCK_RUN_MAX = 255;
+
   function automatic int hold_min(int lock_run, int p);
     return 26 + (lock_run + p - 1) / p;
   endfunction

@@ -79,6 +79,7 @@ package tme_tb_tests_pkg;
         "search_reset_register": search_reset_register();
         "search_thresholds": search_thresholds();
         "search_regs": search_regs();
+        "search_hold_limit": search_hold_limit();
         "monitor_snr": monitor_snr();
         "monitor_counters": monitor_counters();
         "monitor_prbs_counters": monitor_prbs_counters();
@@ -2674,6 +2675,53 @@ package tme_tb_tests_pkg;
       env.register_reset(3);
       read_all_documented();
     endtask
+
+    // HOLD against LOCK_RUN at the edge of the refusal, for lock runs on and off
+    // a multiple of P and at the ends of the field. The minimum comes from the
+    // rule HOLD_MIN = 26 + ceil(LOCK_RUN / P).
+    task search_hold_limit();
+      int candidates[] = '{LOCK_RUN_MIN, prm.p - 1, prm.p, prm.p + 1, 2 * prm.p, 2 * prm.p + 1,
+                           LOCK_RUN_MAX - 1, LOCK_RUN_MAX};
+      int runs[$];
+      int unsigned data;
+      int minimum;
+      int longest;
+      foreach (candidates[i]) begin
+        if (candidates[i] >= LOCK_RUN_MIN && candidates[i] <= LOCK_RUN_MAX
+            && !(candidates[i] inside {runs})) begin
+          runs.push_back(candidates[i]);
+        end
+      end
+
+      foreach (runs[i]) begin
+        minimum = hold_min(runs[i], prm.p);
+        longest = LOCK_RUN_MIN;
+        for (int run = LOCK_RUN_MIN; run <= LOCK_RUN_MAX; run++) begin
+          if (hold_min(run, prm.p) <= minimum) longest = run;
+        end
+        $display("%s: LOCK_RUN %0d, HOLD_MIN %0d, longest LOCK_RUN under it %0d", name, runs[i], minimum,
+                 longest);
+
+        // hold one below and at the minimum
+        env.write_ok(REG_SEARCH, search_value(0, 1, 65535));
+        env.write_ok(REG_TRAIN, train_value(0, 1, runs[i], 100));
+        illegal(REG_SEARCH, search_value(1, 1, minimum - 1));
+        env.write_ok(REG_SEARCH, search_value(1, 1, minimum));
+        env.read(REG_SEARCH, data);
+        if (data != search_value(1, 1, minimum)) sb.fail($sformatf("SEARCH reads 0x%08h after HOLD %0d", data, minimum));
+
+        // lock run lowered and raised under that hold
+        env.write_ok(REG_TRAIN, train_value(0, 1, LOCK_RUN_MIN, 100));
+        env.write_ok(REG_TRAIN, train_value(0, 1, longest, 100));
+        if (longest < LOCK_RUN_MAX) illegal(REG_TRAIN, train_value(0, 1, longest + 1, 100));
+        env.read(REG_TRAIN, data);
+        if (data != train_value(0, 1, longest, 100)) sb.fail($sformatf("TRAIN reads 0x%08h after LOCK_RUN %0d", data, longest));
+      end
+      env.write_ok(REG_TRAIN, train_value(0, 1, 64, 4096));
+      env.write_ok(REG_SEARCH, search_value(0, 6, 64));
+      read_all_documented();
+    endtask
+
     // MONITORS
     // Every read below is also compared with the model by the scoreboard. The
     // checks written here come from the design's own reads.
