@@ -215,7 +215,7 @@ the changed plan against the requirements found the cases below.
        loaded. With a short hold the lock fires while the table is already
        several points further, and training starts from a closed eye.
      - medium
-     - ``HOLD`` below ``26 + ceil(LOCK_RUN / P)`` words is refused with
+     - A ``HOLD`` with ``(HOLD - 26) * P`` below ``LOCK_RUN`` is refused with
        ``PSLVERR``. Each word carries the index of its point, and a lock loads
        the point of the word that locked.
-     - ``search_short_hold``, ``search_regs``
+     - ``search_short_hold``, ``search_regs``, ``search_hold_limit``
