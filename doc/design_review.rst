@@ -216,10 +216,10 @@ the changed plan against the requirements found the cases below.
        loaded. With a short hold the lock fires while the table is already
        several points further, and training starts from a closed eye.
      - medium
-     - ``HOLD`` below ``26 + ceil(LOCK_RUN / P)`` words is refused with
+     - A ``HOLD`` with ``(HOLD - 26) * P`` below ``LOCK_RUN`` is refused with
        ``PSLVERR``. Each word carries the index of its point, and a lock loads
        the point of the word that locked.
-     - ``search_short_hold``, ``search_regs``
+     - ``search_short_hold``, ``search_regs``, ``search_hold_limit``
    * - R3-5
      - The labelled error-count search in windows of 2^12 symbols misses the
        two-bin limit in 8 to 13% of runs per threshold, because near the

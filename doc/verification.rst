@@ -113,13 +113,16 @@ Tests
      - ``search_last_point``, ``search_none``, ``search_short_hold``,
        ``search_relock``, ``search_commit``, ``search_reset_datapath``,
        ``search_reset_register``, ``search_thresholds``, ``search_regs``,
-       ``converge_d1_train``, ``converge_d1_train_b``, ``converge_d075_train``
+       ``search_hold_limit``, ``converge_d1_train``, ``converge_d1_train_b``,
+       ``converge_d075_train``
      - a lock at the last point only, no lock at all with the search wrapping
        and adaptation held, the shortest hold where the lock run ends after
        the next load, relock from the last locked point, commits and each
        reset in mid-search with an access in the first cycle after it,
-       thresholds between their levels, and convergence from the reset table
-       at 0.75 and one symbol (long suite)
+       thresholds between their levels, ``HOLD`` refused one below
+       ``HOLD_MIN`` and accepted at it and ``LOCK_RUN`` refused one above what
+       the hold allows (P = 100, 16 and 8), and convergence from the reset
+       table at 0.75 and one symbol (long suite)
    * - threshold acceptance and labels
      - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
        ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
@@ -447,12 +450,13 @@ of it the C++ compilation of the MLSE configuration. It reached 98.4% of lines
 and hit all 26 cover points. The missed points are written to
 ``build/coverage/missed.txt``.
 
-One copy at P = 16 is a known issue. ``cov_full_scale`` fails
-``accumulator_no_wrap_high`` of the adaptation checker in the Verilator build
-only. We read this as a sampling artefact and not a wrap, because
-``accumulator_step`` checks the same accumulator against the clamped sum
-registered at the same edge and holds in every failing cycle. The artefact was
-not isolated by a further run.
+Verilator 5.052 keeps one sampled copy of a variable declared inside a
+generate loop for all iterations of the loop, both for ``$past`` and for the
+antecedent of ``|=>``. A checker that asserts per tap or per lane must
+therefore register such a variable with ``always_ff`` inside the loop and
+assert on the registered value, as the adaptation checker does with the
+expected accumulator and its two rail conditions. A module-level signal
+indexed by the loop variable is sampled correctly.
 
 The cover points are concurrent ``cover property`` statements in bound
 checkers (``dv/checkers/tme_edc_cover.sv`` and
