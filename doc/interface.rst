@@ -1453,6 +1453,32 @@ A commit that reloads the levels (``COMMIT.RELOAD_LVL`` or a modulation
 change) loads the accumulators from ``TABLE_INIT``, and so does ``rst_n``
 with the reset values of ``TABLE_INIT``.
 
+Bring-up
+~~~~~~~~
+
+The FFE and the table adapt together, and either of them can take the channel
+memory. Every gradient position updates the whole FFE but only one of the
+sixteen table entries, so from a table without intersymbol interference the
+FFE removes the post-cursor long before the table can take it. The detector is
+then left with a memoryless table behind a linear equalizer, whose noise
+enhancement costs more than the trellis gains. We therefore start the table as
+a partial response, and the FFE converges toward it:
+
+- The reset value of ``TABLE_INIT`` is ``T[i][j] = L_j + (L_i >>> 2)``, a
+  post-cursor of one quarter of each level, with the gain reference
+  ``T[0][3] - T[0][0]`` equal to ``LEVEL_3 - LEVEL_0``.
+- After ``rst_n`` and ``presetn`` the host writes ``MODE`` (modulation, LMS,
+  ``ADAPT_FFE`` and ``ADAPT_LVL`` set) and keeps the reset steps. A link with a
+  known post-cursor can write its own partial response to ``TABLE_INIT``,
+  keeping the gain reference.
+- The host commits with ``RELOAD_FFE`` and ``RELOAD_LVL`` before the first
+  word, so the FFE starts from ``COEF_INIT`` (the unity centre tap) and the
+  table from ``TABLE_INIT``. Adaptation is decision-directed from the first
+  word.
+
+The DFE build is brought up by the same sequence with the same post-cursor in
+``TAP_INIT`` (128). The two builds are compared after this sequence.
+
 Table banks
 ~~~~~~~~~~~
 
@@ -1509,8 +1535,9 @@ Registers of the MLSE build
    * - 0x500 + 4*(4i + j)
      - ``TABLE_INIT_ij`` S
      - RW
-     - signed ``Y_W`` bits sign-extended. Reset ``LEVEL_j`` reset value (no
-       intersymbol interference). Unmapped in the DFE build
+     - signed ``Y_W`` bits sign-extended. Reset ``L_j + (L_i >>> 2)`` with
+       ``L`` the ``LEVEL`` reset values, a post-cursor of one quarter (see
+       bring-up). Unmapped in the DFE build
    * - 0x580 + 4*(4i + j)
      - ``TABLE_RB_ij``
      - RO
