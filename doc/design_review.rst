@@ -219,3 +219,54 @@ the changed plan against the requirements found the cases below.
        ``PSLVERR``. Each word carries the index of its point, and a lock loads
        the point of the word that locked.
      - ``search_short_hold``, ``search_regs``
+
+MLSE bring-up
+-------------
+
+The MLSE build lost to the DFE build on the dispersion-limited record that it
+exists for, and the table start changed. The rows give the failing case and
+the cases found in the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R4-1
+     - On ``cd_mlse_pam4`` from the reset settings the MLSE build made 5,152
+       decision errors against 3,401 for the DFE build, and 827 against 212
+       over the second half. The table started without intersymbol
+       interference, so the FFE removed the post-cursor long before the
+       table, each of whose entries sees one sixteenth of the gradient
+       positions, could take it. The detector was left behind a noisy linear
+       equalizer.
+     - high
+     - The reset value of ``TABLE_INIT`` is the partial response
+       ``L_j + (L_i >>> 2)``, and the specification gives the bring-up
+       sequence, with the same post-cursor in ``TAP_INIT`` for the DFE
+       build.
+     - ``mlse_vs_dfe`` against ``dfe_vs_mlse``, ``mlse_vs_dfe_strong``,
+       ``mlse_vs_dfe_nrz`` (see the README for the counts)
+   * - R4-2
+     - With the new reset table, a snapshot taken before the first publish
+       after ``rst_n`` read the ``LEVEL`` reset values in ``LEVEL01_RB`` and
+       ``LEVEL23_RB`` instead of the table diagonal. The two had been equal.
+     - medium
+     - In the MLSE build the level publish of adaptation resets to the
+       diagonal of the reset table.
+     - ``mlse_reset``, ``mlse_reset_both``, ``mlse_commit``
+   * - R4-3
+     - On a record without memory the quarter post-cursor is wrong at the
+       start. In ``mlse_train_restart`` it gave 93 decision errors over the
+       first 420 words, and one fell in a lock period that the test's
+       PRBS-counter cross-check does not count.
+     - low
+     - A link without memory is brought up from a table without a
+       post-cursor, as the specification allows. The training tests, whose
+       records have none, write it and load it with their first commit.
+     - ``mlse_train_lock``, ``mlse_train_dd_now``, ``mlse_train_restart``,
+       ``mlse_train_nrz``

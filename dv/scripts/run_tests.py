@@ -24,6 +24,7 @@ MODEL_INCLUDED = ("dv/model/tme_model_mlse.c", "dv/model/tme_model_mlse.h")  # c
 PARAM_ORDER = ("P", "NTAPS", "ADC_W", "COEF_W", "SPS", "MAX_POS", "BUILD", "MLSE_BLOCK", "MLSE_ACQ",
                "MLSE_TB")
 ERROR_LINE = re.compile(r"^(%?Error|ERROR|FATAL|%Fatal)", re.IGNORECASE)
+COUNT_LINE = re.compile(r"^\S+: (DFE|MLSE) build: (\d+) decision errors in symbols (\d+) to (\d+)")
 
 
 # TEST LIST
@@ -171,6 +172,50 @@ def run_one(test, build, command):
     return passed, reason, elapsed
 
 
+# COUNT COMPARISON
+# A test with fewer_errors_than passes only if its own run and its partner's
+# both passed, both printed their decision-error count over the same symbols,
+# and its count is the lower.
+def decision_count(build, name):
+    log = build / "logs" / f"{name}.log"
+    if not log.exists():
+        return None
+    found = [COUNT_LINE.match(line.strip()) for line in log.read_text().splitlines()]
+    found = [match for match in found if match]
+    if len(found) != 1:
+        return None
+    return int(found[0].group(2)), (int(found[0].group(3)), int(found[0].group(4)))
+
+
+def compare_counts(tests, build, results):
+    for test in tests:
+        partner = test.get("fewer_errors_than")
+        if not partner:
+            continue
+        ok, reason, elapsed = results[test["name"]]
+        if partner not in results:
+            results[test["name"]] = (False, f"partner {partner} did not run", elapsed)
+            continue
+        if not ok:
+            continue
+        if not results[partner][0]:
+            results[test["name"]] = (False, f"partner {partner} failed", elapsed)
+            continue
+        own, other = decision_count(build, test["name"]), decision_count(build, partner)
+        if own is None or other is None:
+            missing = test["name"] if own is None else partner
+            results[test["name"]] = (False, f"no decision-error count in the log of {missing}", elapsed)
+            continue
+        if own[1] != other[1]:
+            results[test["name"]] = (False, f"counted symbols {own[1]} differ from {partner}'s {other[1]}",
+                                     elapsed)
+            continue
+        verdict = f"{own[0]} decision errors against {other[0]} of {partner}"
+        print(f"{test['name']}: {verdict}")
+        if own[0] >= other[0]:
+            results[test["name"]] = (False, f"{verdict}, not fewer", elapsed)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Runs the top-level tests listed in tests.toml.")
     parser.add_argument("--suite", default="ci", help="ci, long or all")
@@ -192,7 +237,10 @@ def main():
         unknown = set(args.only) - {t["name"] for t in tests}
         if unknown:
             sys.exit(f"unknown test names: {', '.join(sorted(unknown))}")
-        tests = [t for t in tests if t["name"] in args.only]
+        # A compared test brings its partner along.
+        wanted = set(args.only)
+        wanted |= {t["fewer_errors_than"] for t in tests if t["name"] in wanted and "fewer_errors_than" in t}
+        tests = [t for t in tests if t["name"] in wanted]
     elif args.suite != "all":
         tests = [t for t in tests if t["suite"] == args.suite]
     if args.filter:
@@ -254,6 +302,8 @@ def main():
                 futures[pool.submit(run_one, test, build, commands[test["name"]])] = test
         for future in concurrent.futures.as_completed(futures):
             results[futures[future]["name"]] = future.result()
+
+    compare_counts(tests, build, results)
 
     # summary
     passed = failed = 0

@@ -359,6 +359,12 @@ package tme_tb_pkg;
     longint decided;
     longint decision_errors;
     longint error_symbols[$];
+    longint late_from = -1;  // first transmitted symbol of the late count, none if negative
+    longint late_to = -1;  // end of the late count, exclusive
+    longint late_decided;
+    longint late_errors;
+    int segment_symbols = 8192;
+    longint segment_errors[longint];  // errors by transmitted symbol / segment_symbols
     int block_bit_errors[$];  // Gray bit errors of each counted block since rst_n
     longint dut_blocks_since_reset;
 
@@ -582,8 +588,11 @@ package tme_tb_pkg;
         m = first_symbol + k - prm.dsym;
         if (m >= 0 && m < transmitted.size() && transmitted[m] >= 0) begin
           decided++;
+          if (late_from >= 0 && m >= late_from && m < late_to) late_decided++;
           if (decision != transmitted[m]) begin
             decision_errors++;
+            if (late_from >= 0 && m >= late_from && m < late_to) late_errors++;
+            segment_errors[m / segment_symbols]++;
             if (error_symbols.size() < 1000) error_symbols.push_back(m);
             wrong_bits += pam4 ? $countones(gray_bits(decision) ^ gray_bits(transmitted[m])) : 1;
           end

@@ -92,6 +92,7 @@ package tme_tb_tests_pkg;
         "mlse_play": mlse_play();
         "mlse_table": mlse_table();
         "mlse_commit": mlse_commit();
+        "mlse_vs_dfe": mlse_vs_dfe();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -1626,14 +1627,25 @@ package tme_tb_tests_pkg;
     bit train_locked;
     bit train_active;
 
+    // The training records have no channel memory, so the MLSE build starts
+    // them from a table without a post-cursor, which the first commit loads.
     task train_setup(bit pam4, int unsigned train, int unsigned relock = relock_value(16, 400),
                      int unsigned poly = PRBS31_POLY);
       env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, 1, 1, 1, 0));
+      if (prm.mlse) begin
+        for (int e = 0; e < 16; e++) begin
+          env.write_ok(REG_TABLE_INIT + 4 * e, 32'(env.words.source.level_code(e % 4) * 4) & 'hFFFF);
+        end
+      end
       env.write_ok(REG_TRAIN, train);
       env.write_ok(REG_RELOCK, relock);
       env.write_ok(REG_PRBS_POLY, poly);
       env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_LOCK_LOST);
     endtask
+
+    function int unsigned table_reload();
+      return prm.mlse ? COMMIT_RELOAD_LVL : 0;
+    endfunction
 
     function void train_update();
       longint errors;
@@ -1747,7 +1759,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, train_words));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
       fork
         play_words(words_or(640));
         begin
@@ -1790,7 +1802,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
       fork
         play_words(words_or(620));
         begin
@@ -1826,7 +1838,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 32, 0), relock_value(4, 50));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
       fork
         play_words(words_or(900));
         begin
@@ -1862,7 +1874,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
       fork
         play_words(words_or(1300));
         begin
@@ -1936,7 +1948,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
       fork
         play_words(words_or(1800));
         begin
@@ -3488,6 +3500,63 @@ package tme_tb_tests_pkg;
                name, reloads, modulation_changes, keeps);
       if (reloads == 0 || modulation_changes == 0) sb.fail("no reload or no modulation change was taken");
     endtask
+
+    // MLSE AGAINST DFE
+    // Either build on a record, brought up by the specified sequence, with its
+    // decision errors over the second half of the record printed for the
+    // comparison step. Both builds count the same transmitted symbols.
+    task mlse_vs_dfe();
+      longint count;
+      longint expected;
+      bit nrz;
+      int unsigned values[$];
+      nrz = $test$plusargs("nrz");
+      use_source(nrz ? "nrz" : "pam4");
+      if (record == "") $fatal(1, "%s needs a record", name);
+      count = record_words();
+      env.words.gap_percent = 0;
+      sb.count_errors = 1'b1;
+      sb.pam4 = !nrz;
+      sb.late_from = env.words.source.record_symbols / 2;
+      // An NRZ block of the DFE build needs two words, so the last word may not come out.
+      sb.late_to = (count - 1) * prm.p - prm.dsym;
+      if (sb.late_to > env.words.source.record_symbols) sb.late_to = env.words.source.record_symbols;
+      expected = sb.late_to - sb.late_from;
+
+      // The tap starts with the post-cursor that the MLSE table holds from reset.
+      env.write_ok(REG_MODE, mode_value(!nrz, ALG_LMS, 1, 1, 1, 0));
+      if (!prm.mlse) env.write_ok(REG_TAP_INIT, BRING_UP_TAP);
+      commit_with_traffic(COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL, count);
+      env.flush();
+      env.drain();
+
+      checkpoint(values);
+      if (prm.mlse) begin
+        string line = "";
+        for (int e = 0; e < 16; e++) line = {line, $sformatf(" %0d", int'(signed'(values[5 + prm.ntaps + e][15:0])))};
+        $display("%s: table%s", name, line);
+      end else begin
+        $display("%s: tap %0d", name, int'(signed'(values[0][15:0])));
+      end
+      print_decisions();
+      for (longint g = 0; g * sb.segment_symbols < sb.late_to; g++) begin
+        $display("%s: errors in symbols %0d to %0d: %0d", name, g * sb.segment_symbols,
+                 (g + 1) * sb.segment_symbols - 1, sb.segment_errors.exists(g) ? sb.segment_errors[g] : 0);
+      end
+      $display("%s: %s build: %0d decision errors in symbols %0d to %0d (%0d counted)", name,
+               prm.mlse ? "MLSE" : "DFE", sb.late_errors, sb.late_from, sb.late_to - 1, sb.late_decided);
+      if (sb.late_decided != expected) begin
+        sb.fail($sformatf("%0d symbols of the second half were counted, expected %0d", sb.late_decided, expected));
+      end
+      if (prm.mlse) begin
+        real rate;
+        rate = env.mlse_invariant(name);
+        if (rate < 99.99) begin
+          sb.fail($sformatf("%.4f%% of the MLSE decisions agree with the untruncated Viterbi, below 99.99%%", rate));
+        end
+      end
+    endtask
+
   endclass
 
 endpackage
