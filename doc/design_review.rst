@@ -270,3 +270,16 @@ the cases found in the change.
        records have none, write it and load it with their first commit.
      - ``mlse_train_lock``, ``mlse_train_dd_now``, ``mlse_train_restart``,
        ``mlse_train_nrz``
+   * - R4-4
+     - On ``cd_long_nrz`` (100 ps/nm, noiseless eye closed, outer levels at
+       ±43 LSB) the MLSE build makes 26,876 decision errors over the second
+       half against none for the DFE build. Its errors are high from the
+       first 8,192 symbols on, and the table settles on a fit to wrong
+       decisions (``T[0][3]`` at 41, ``T[3][3]`` at 90). The memoryless start
+       gave 14,970, and doubling the ingress gain in both builds gave 1,720
+       against none. Holding ``T[0][0]`` and ``T[3][3]`` instead of the swing
+       did not help (35,775).
+     - high
+     - None yet. The cause is not isolated, and the case is a listed known
+       issue.
+     - ``mlse_vs_dfe_nrz_long`` (known issue)

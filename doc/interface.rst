@@ -1469,8 +1469,12 @@ a partial response, and the FFE converges toward it:
   ``T[0][3] - T[0][0]`` equal to ``LEVEL_3 - LEVEL_0``.
 - After ``rst_n`` and ``presetn`` the host writes ``MODE`` (modulation, LMS,
   ``ADAPT_FFE`` and ``ADAPT_LVL`` set) and keeps the reset steps. A link with a
-  known post-cursor can write its own partial response to ``TABLE_INIT``,
-  keeping the gain reference.
+  known post-cursor can write its own partial response to ``TABLE_INIT``, and
+  a link without channel memory writes ``T[i][j] = L_j``.
+- The reset table diagonal is 5/4 of the levels, so the reset thresholds do
+  not sit midway between the slicer's level targets. A host that reads the
+  pseudo-error monitor writes thresholds scaled likewise (-320, 0 and 320 at
+  ``ADC_W`` = 8) or sets ``ATC_EN``.
 - The host commits with ``RELOAD_FFE`` and ``RELOAD_LVL`` before the first
   word, so the FFE starts from ``COEF_INIT`` (the unity centre tap) and the
   table from ``TABLE_INIT``. Adaptation is decision-directed from the first

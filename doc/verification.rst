@@ -208,20 +208,23 @@ condition left out, and a single difference fails it. A test ends with
        their waits moved to the slicer cycle ``s_n``. The training records
        have no channel memory, so these tests load a table without a
        post-cursor with their first commit
-   * - ``mlse_vs_dfe``, ``mlse_vs_dfe_strong``, ``mlse_vs_dfe_nrz``
+   * - ``mlse_vs_dfe``, ``mlse_vs_dfe_strong``, ``mlse_vs_dfe_nrz``,
+       ``mlse_vs_dfe_nrz_long``
      - the MLSE build against the DFE build on the same record after the
        specified bring-up, compared over the second half of the record (see
        below)
 
 The records ``cd_mlse_pam4`` and ``cd_mlse_nrz`` carry 60 ps/nm at 1550 nm,
-where the DFE build leaves symbol errors in PAM4 but not in NRZ, and
+where the DFE build leaves symbol errors in PAM4 but not in NRZ.
+``cd_long_nrz`` carries 100 ps/nm, where the noiseless NRZ eye is closed, and
 ``cd_strong_pam4`` carries 160 ps/nm.
 
 Each ``mlse_vs_dfe`` test has a partner, the same routine in the DFE build on
 the same record (``dfe_vs_mlse``, ``dfe_vs_mlse_strong``,
 ``dfe_vs_mlse_nrz``). Both runs bring the receiver up by the sequence of the
 specification, the DFE build with its tap started at the post-cursor that the
-MLSE table holds from reset, play the whole record without gaps, and print
+MLSE table holds from reset (``dfe_vs_mlse_nrz_long`` is the fourth partner),
+play the whole record without gaps, and print
 their decision errors against the transmitted symbols from the middle of the
 record to the last symbol that both builds decide. The entry's
 ``fewer_errors_than`` key makes the runner read both counts after the runs.
