@@ -1461,27 +1461,30 @@ memory. Every gradient position updates the whole FFE but only one of the
 sixteen table entries, so from a table without intersymbol interference the
 FFE removes the post-cursor long before the table can take it. The detector is
 then left with a memoryless table behind a linear equalizer, whose noise
-enhancement costs more than the trellis gains. We therefore start the table as
-a partial response, and the FFE converges toward it:
+enhancement costs more than the trellis gains. On a dispersion-limited link
+the host therefore starts the table as a partial response, and the FFE
+converges toward it:
 
-- The reset value of ``TABLE_INIT`` is ``T[i][j] = L_j + (L_i >>> 2)``, a
-  post-cursor of one quarter of each level, with the gain reference
-  ``T[0][3] - T[0][0]`` equal to ``LEVEL_3 - LEVEL_0``.
 - After ``rst_n`` and ``presetn`` the host writes ``MODE`` (modulation, LMS,
-  ``ADAPT_FFE`` and ``ADAPT_LVL`` set) and keeps the reset steps. A link with a
-  known post-cursor can write its own partial response to ``TABLE_INIT``, and
-  a link without channel memory writes ``T[i][j] = L_j``.
-- The reset table diagonal is 5/4 of the levels, so the reset thresholds do
-  not sit midway between the slicer's level targets. A host that reads the
-  pseudo-error monitor writes thresholds scaled likewise (-320, 0 and 320 at
-  ``ADC_W`` = 8) or sets ``ATC_EN``.
-- The host commits with ``RELOAD_FFE`` and ``RELOAD_LVL`` before the first
-  word, so the FFE starts from ``COEF_INIT`` (the unity centre tap) and the
-  table from ``TABLE_INIT``. Adaptation is decision-directed from the first
-  word.
+  ``ADAPT_FFE`` and ``ADAPT_LVL`` set) and keeps the reset steps.
+- It writes ``TABLE_INIT`` with ``T[i][j] = L_j + b*L_i``, where ``L`` are the
+  ``LEVEL`` values and ``b`` is the first post-cursor of the link relative to
+  the main cursor. Without an estimate it takes ``b = 1/4`` (``L_i >>> 2``),
+  which suits positive post-cursors near a quarter. A link with a negative or
+  a much larger post-cursor needs ``b`` from a channel estimate, because from
+  a start of the wrong sign adaptation settles on a wrong table.
+- It commits with ``RELOAD_FFE`` and ``RELOAD_LVL`` before the first word, so
+  the FFE starts from ``COEF_INIT`` (the unity centre tap) and the table from
+  ``TABLE_INIT``. Adaptation is decision-directed from the first word.
+- The slicer's level targets are then the diagonal ``(1 + b)*L_l``, and the
+  thresholds serve only the pseudo-error monitor. A host that reads that
+  monitor scales ``THR`` by ``1 + b`` or sets ``ATC_EN``.
 
-The DFE build is brought up by the same sequence with the same post-cursor in
-``TAP_INIT`` (128). The two builds are compared after this sequence.
+The reset value of ``TABLE_INIT`` has no post-cursor and suits links without
+channel memory, where a quarter start leaves decision errors that
+decision-directed adaptation does not remove. The DFE build is brought up by
+the same sequence with ``b`` in ``TAP_INIT`` (128 for one quarter), and the
+two builds are compared after it.
 
 Table banks
 ~~~~~~~~~~~
@@ -1539,9 +1542,8 @@ Registers of the MLSE build
    * - 0x500 + 4*(4i + j)
      - ``TABLE_INIT_ij`` S
      - RW
-     - signed ``Y_W`` bits sign-extended. Reset ``L_j + (L_i >>> 2)`` with
-       ``L`` the ``LEVEL`` reset values, a post-cursor of one quarter (see
-       bring-up). Unmapped in the DFE build
+     - signed ``Y_W`` bits sign-extended. Reset ``LEVEL_j`` reset value (no
+       intersymbol interference). Unmapped in the DFE build
    * - 0x580 + 4*(4i + j)
      - ``TABLE_RB_ij``
      - RO

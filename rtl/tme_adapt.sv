@@ -78,17 +78,6 @@ module tme_adapt #(
 
   localparam logic [ENTRIES-1:0][Y_W-1:0] RESET_TABLE = reset_table();
 
-  // The MLSE build publishes the table diagonal as its levels.
-  function automatic logic [3:0][Y_W-1:0] reset_level();
-    logic [3:0][Y_W-1:0] value;
-    for (int l = 0; l < 4; l++) begin
-      value[l] = MLSE ? RESET_TABLE[5*l] : DEFAULTS.level[l][Y_W-1:0];
-    end
-    return value;
-  endfunction
-
-  localparam logic [3:0][Y_W-1:0] RESET_LEVEL = reset_level();
-
   // SETTINGS PER STAGE
   typedef struct packed {
     logic [tme_pkg::FIELD_W-1:0] eth;
@@ -513,7 +502,12 @@ module tme_adapt #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       publish_epoch <= '0;
-      publish_level <= RESET_LEVEL;
+      publish_level <= {
+        DEFAULTS.level[3][Y_W-1:0],
+        DEFAULTS.level[2][Y_W-1:0],
+        DEFAULTS.level[1][Y_W-1:0],
+        DEFAULTS.level[0][Y_W-1:0]
+      };
     end else if (valid_q[25]) begin
       publish_epoch <= control_q[25].epoch;
       publish_level <= level_25;

@@ -211,10 +211,8 @@ package tme_pkg;
       end
       cfg.search_tap[q] = FIELD_W'(SEARCH_TAP[q]);
     end
-    // The table starts with a post-cursor of a quarter of each level, so that
-    // the channel memory stays in the table while the FFE converges.
     for (int entry = 0; entry < 16; entry++) begin
-      cfg.table_init[entry] = cfg.level[entry%4] + FIELD_W'($signed(cfg.level[entry/4]) >>> 2);
+      cfg.table_init[entry] = cfg.level[entry%4];
     end
     return cfg;
   endfunction

@@ -115,19 +115,15 @@ static uint32_t mlse_cfg_value(void)
     return (uint32_t)ml.block | ((uint32_t)ml.acq << 8) | ((uint32_t)ml.tb << 16);
 }
 
-/* The reset table is a partial response, L_j plus a quarter of L_i. */
 static void mlse_reset_registers(uint32_t *img)
 {
     const int level[4] = {-384, -128, 128, 384};
     if (!ml.enabled)
         return;
     for (int i = 0; i < 4; i++)
-        for (int j = 0; j < 4; j++) {
-            int current = level[j] * (1 << m.adc_w) / 256;
-            int previous = level[i] * (1 << m.adc_w) / 256;
+        for (int j = 0; j < 4; j++)
             img[(TABLE_INIT_ADDR + 4u * (4u * i + j)) / 4u] =
-                place_signed(current + (int)floor_shift(previous, 2), TABLE_FIELD_MASK, 0);
-        }
+                place_signed(level[j] * (1 << m.adc_w) / 256, TABLE_FIELD_MASK, 0);
 }
 
 static void mlse_decode(const uint32_t *img, struct config *cfg)

@@ -1054,8 +1054,7 @@ static void test_mlse_isi(void)
     start_mlse();
     check(read_reg(TME_EDC_BUILD_OFFSET, &value) == 0 && (value & TME_EDC_BUILD_MLSE_MASK), "mlse: BUILD shows the MLSE build");
     check(read_reg(0x0A0u, &value) == 0 && value == (MLSE_BLOCK | MLSE_ACQ << 8 | MLSE_TB << 16), "mlse: MLSE_CFG");
-    check(read_reg(TABLE_INIT(2, 1), &value) == 0 && value == (uint32_t)(-96 & 0xFFFF),
-          "mlse: TABLE_INIT reset is LEVEL_j plus a quarter of LEVEL_i");
+    check(read_reg(TABLE_INIT(2, 1), &value) == 0 && value == (uint32_t)(-128 & 0xFFFF), "mlse: TABLE_INIT reset is LEVEL_j");
     check(write_reg(TABLE_INIT(0, 0), 0x1000u, 0xF) == 1, "mlse: TABLE_INIT beyond Y_W refused");
     for (int i = 0; i < 4; i++)
         for (int j = 0; j < 4; j++)

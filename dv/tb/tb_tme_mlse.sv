@@ -333,7 +333,7 @@ module tb_tme_mlse;
       table_t result;
       int level[4];
       level = '{scaled(-384), scaled(-128), scaled(128), scaled(384)};
-      for (int e = 0; e < 16; e++) result[e] = level[e%4] + (level[e/4] >>> 2);
+      for (int e = 0; e < 16; e++) result[e] = level[e%4];
       return result;
     endfunction
 
