@@ -224,8 +224,11 @@ MLSE bring-up
 -------------
 
 The MLSE build lost to the DFE build on the dispersion-limited record that it
-exists for, and the table start changed. The rows give the failing case and
-the cases found in the change.
+exists for, and the specification gained a bring-up sequence. A reviewer with
+the requirements, the specification, the plan of the change and the channel
+records, but not the RTL, checked it with a floating-point model of the
+adaptation loop. The first row is the failing case, the R4 rows are the
+review's findings and the last row is a case found while testing.
 
 .. list-table::
    :header-rows: 1
@@ -236,7 +239,7 @@ the cases found in the change.
      - severity
      - fix
      - covered by
-   * - R4-1
+   * - B-1
      - On ``cd_mlse_pam4`` from the reset settings the MLSE build made 5,152
        decision errors against 3,401 for the DFE build, and 827 against 212
        over the second half. The table started without intersymbol
@@ -245,40 +248,78 @@ the cases found in the change.
        positions, could take it. The detector was left behind a noisy linear
        equalizer.
      - high
-     - The reset value of ``TABLE_INIT`` is the partial response
-       ``L_j + (L_i >>> 2)``, and the specification gives the bring-up
-       sequence, with the same post-cursor in ``TAP_INIT`` for the DFE
-       build.
-     - ``mlse_vs_dfe`` against ``dfe_vs_mlse``, ``mlse_vs_dfe_strong``,
-       ``mlse_vs_dfe_nrz`` (see the README for the counts)
-   * - R4-2
-     - With the new reset table, a snapshot taken before the first publish
-       after ``rst_n`` read the ``LEVEL`` reset values in ``LEVEL01_RB`` and
-       ``LEVEL23_RB`` instead of the table diagonal. The two had been equal.
+     - The bring-up of a dispersion-limited link starts the table as a
+       partial response, ``T[i][j] = L_j + b*L_i`` with ``b = 1/4`` without
+       an estimate, and the DFE build takes the same ``b`` in ``TAP_INIT``.
+     - ``mlse_vs_dfe`` against ``dfe_vs_mlse``
+   * - R4-1
+     - A quarter table at reset, as first planned, costs errors on links
+       without memory. The review's model gave 102 second-half errors on
+       ``short_pam4`` against 1 from the memoryless table, and more on
+       ``asym_pam4``.
      - medium
-     - In the MLSE build the level publish of adaptation resets to the
-       diagonal of the reset table.
-     - ``mlse_reset``, ``mlse_reset_both``, ``mlse_commit``
+     - The reset value of ``TABLE_INIT`` stays without a post-cursor, and the
+       partial response is a step of the bring-up for dispersion-limited
+       links. The training tests run from the reset table as before.
+     - the existing MLSE tests, unchanged, on ``clean_pam4``, ``clean_nrz``
+       and ``asym_pam4``
+   * - R4-2
+     - A post-cursor of the wrong sign or well above a quarter. In the
+       review's model a quarter start on a channel with ``h1 = -0.25`` gave
+       19,723 second-half errors, and one with ``h1 = 0.6`` gave 16,995.
+     - medium
+     - The specification says that the quarter start suits positive
+       post-cursors near a quarter and that other links need ``b`` from a
+       channel estimate.
+     - none; no record with a negative post-cursor was added
    * - R4-3
-     - On a record without memory the quarter post-cursor is wrong at the
-       start. In ``mlse_train_restart`` it gave 93 decision errors over the
-       first 420 words, and one fell in a lock period that the test's
-       PRBS-counter cross-check does not count.
-     - low
-     - A link without memory is brought up from a table without a
-       post-cursor, as the specification allows. The training tests, whose
-       records have none, write it and load it with their first commit.
-     - ``mlse_train_lock``, ``mlse_train_dd_now``, ``mlse_train_restart``,
-       ``mlse_train_nrz``
+     - A start-point load in the MLSE build sets FFE taps fitted to leave a
+       post-cursor for a DFE tap, while the table keeps its values. The
+       review's model gave 5.2% to 46.8% symbol errors at the loaded points.
+     - medium
+     - None yet. A load would also have to set the table to ``L_j + spb*L_i``.
+       Listed as a known issue.
+     - none
    * - R4-4
+     - ``mlse_vs_dfe_strong`` passed although neither build acquires (61% and
+       64% symbol errors), and ``mlse_vs_dfe_nrz`` cannot pass at 0 against 0.
+     - medium
+     - The comparison now also requires both runs to end below a symbol
+       error ratio of 1% over the counted symbols. Both tests are listed
+       known issues. No records at the link's operating point were made.
+     - ``mlse_vs_dfe_strong``, ``mlse_vs_dfe_nrz`` (known issues)
+   * - R4-5
+     - The plan's counts of the failing case cover different symbols in the
+       two builds (65,620 and 65,520).
+     - low
+     - Those were from a first version of the routine. Both builds now count
+       symbols 65,536 to 130,969 of the record, the routine fails when it
+       counted another number, and the runner fails when the ranges differ.
+     - ``mlse_vs_dfe*``
+   * - R4-6
+     - The architecture holds ``T[0][0]`` and ``T[3][3]``, while the
+       specification holds the swing ``T[0][3] - T[0][0]``.
+     - low
+     - The specification keeps the swing. Holding ``T[0][0]`` and
+       ``T[3][3]`` was tried and gave the same counts on ``cd_mlse_pam4``
+       and ``cd_strong_pam4`` and more errors on ``cd_long_nrz`` (35,775
+       against 26,876). The architecture text is outside this change.
+     - ``mlse_vs_dfe``, ``mlse_vs_dfe_strong``
+   * - R4-7
+     - With a partial-response table the slicer's level targets are
+       ``(1 + b)*L_l``, so the reset thresholds sit off the midpoints and the
+       pseudo-error monitor counts more.
+     - low
+     - The bring-up scales ``THR`` by ``1 + b`` or sets ``ATC_EN``.
+     - none
+   * - B-2
      - On ``cd_long_nrz`` (100 ps/nm, noiseless eye closed, outer levels at
        ±43 LSB) the MLSE build makes 26,876 decision errors over the second
        half against none for the DFE build. Its errors are high from the
        first 8,192 symbols on, and the table settles on a fit to wrong
-       decisions (``T[0][3]`` at 41, ``T[3][3]`` at 90). The memoryless start
-       gave 14,970, and doubling the ingress gain in both builds gave 1,720
-       against none. Holding ``T[0][0]`` and ``T[3][3]`` instead of the swing
-       did not help (35,775).
+       decisions (``T[0][3]`` at 41, ``T[3][3]`` at 90). A memoryless start
+       gave 14,970, a table held at the quarter start 39,943, and doubling the
+       ingress gain in both builds 1,720 against none.
      - high
      - None yet. The cause is not isolated, and the case is a listed known
        issue.

@@ -205,9 +205,7 @@ condition left out, and a single difference fails it. A test ends with
        and 64 and traceback lengths that give ``WL`` = 2 at P = 8 and 16
    * - ``mlse_train_*``, ``mlse_atc_*``
      - the training and threshold-control routines of the DFE build, with
-       their waits moved to the slicer cycle ``s_n``. The training records
-       have no channel memory, so these tests load a table without a
-       post-cursor with their first commit
+       their waits moved to the slicer cycle ``s_n``
    * - ``mlse_vs_dfe``, ``mlse_vs_dfe_strong``, ``mlse_vs_dfe_nrz``,
        ``mlse_vs_dfe_nrz_long``
      - the MLSE build against the DFE build on the same record after the
@@ -220,18 +218,18 @@ where the DFE build leaves symbol errors in PAM4 but not in NRZ.
 ``cd_strong_pam4`` carries 160 ps/nm.
 
 Each ``mlse_vs_dfe`` test has a partner, the same routine in the DFE build on
-the same record (``dfe_vs_mlse``, ``dfe_vs_mlse_strong``,
-``dfe_vs_mlse_nrz``). Both runs bring the receiver up by the sequence of the
-specification, the DFE build with its tap started at the post-cursor that the
-MLSE table holds from reset (``dfe_vs_mlse_nrz_long`` is the fourth partner),
-play the whole record without gaps, and print
-their decision errors against the transmitted symbols from the middle of the
-record to the last symbol that both builds decide. The entry's
+the same record (``dfe_vs_mlse``, ``dfe_vs_mlse_strong``, ``dfe_vs_mlse_nrz``
+and ``dfe_vs_mlse_nrz_long``). Both runs bring the receiver up by the
+sequence of the specification with a post-cursor of one quarter, in
+``TABLE_INIT`` or in ``TAP_INIT``, play the whole record without gaps, and
+print their decision errors against the transmitted symbols from the middle
+of the record to the last symbol that both builds decide. The entry's
 ``fewer_errors_than`` key makes the runner read both counts after the runs.
 It fails the MLSE test unless both runs passed, both printed a count over the
-same symbols and the MLSE count is the lower. Both runs are still compared
-with the model word by word, and the MLSE run checks its agreement with the
-untruncated Viterbi. The model self-test adds a known ISI channel with a matching
+same symbols, both counts are below 1% of the counted symbols (so that both
+builds have acquired) and the MLSE count is the lower. Both runs are still
+compared with the model word by word, and the MLSE run checks its agreement
+with the untruncated Viterbi. The model self-test adds a known ISI channel with a matching
 ``TABLE_INIT``, whose decisions must equal the transmitted symbols, and the
 commit rule of this build with idle input.
 

@@ -24,7 +24,9 @@ MODEL_INCLUDED = ("dv/model/tme_model_mlse.c", "dv/model/tme_model_mlse.h")  # c
 PARAM_ORDER = ("P", "NTAPS", "ADC_W", "COEF_W", "SPS", "MAX_POS", "BUILD", "MLSE_BLOCK", "MLSE_ACQ",
                "MLSE_TB")
 ERROR_LINE = re.compile(r"^(%?Error|ERROR|FATAL|%Fatal)", re.IGNORECASE)
-COUNT_LINE = re.compile(r"^\S+: (DFE|MLSE) build: (\d+) decision errors in symbols (\d+) to (\d+)")
+COUNT_LINE = re.compile(r"^\S+: (DFE|MLSE) build: (\d+) decision errors in symbols (\d+) to (\d+) "
+                        r"\((\d+) counted\)")
+ACQUIRED_RATIO = 0.01  # both builds of a comparison must end below this symbol error ratio
 
 
 # TEST LIST
@@ -175,7 +177,7 @@ def run_one(test, build, command):
 # COUNT COMPARISON
 # A test with fewer_errors_than passes only if its own run and its partner's
 # both passed, both printed their decision-error count over the same symbols,
-# and its count is the lower.
+# both ended below ACQUIRED_RATIO, and its count is the lower.
 def decision_count(build, name):
     log = build / "logs" / f"{name}.log"
     if not log.exists():
@@ -184,7 +186,8 @@ def decision_count(build, name):
     found = [match for match in found if match]
     if len(found) != 1:
         return None
-    return int(found[0].group(2)), (int(found[0].group(3)), int(found[0].group(4)))
+    match = found[0]
+    return int(match.group(2)), (int(match.group(3)), int(match.group(4))), int(match.group(5))
 
 
 def compare_counts(tests, build, results):
@@ -212,7 +215,12 @@ def compare_counts(tests, build, results):
             continue
         verdict = f"{own[0]} decision errors against {other[0]} of {partner}"
         print(f"{test['name']}: {verdict}")
-        if own[0] >= other[0]:
+        unacquired = [name for name, count in ((test["name"], own), (partner, other))
+                      if count[2] == 0 or count[0] > ACQUIRED_RATIO * count[2]]
+        if unacquired:
+            results[test["name"]] = (False, f"{verdict}, {' and '.join(unacquired)} above a symbol error "
+                                     f"ratio of {ACQUIRED_RATIO}", elapsed)
+        elif own[0] >= other[0]:
             results[test["name"]] = (False, f"{verdict}, not fewer", elapsed)
 
 

@@ -71,7 +71,7 @@ package tme_tb_regs_pkg;
   localparam int unsigned COMMIT_GO         = 32'h1;
   localparam int unsigned COMMIT_RELOAD_FFE = 32'h2;
   localparam int unsigned COMMIT_RELOAD_LVL = 32'h4;
-  localparam int unsigned BRING_UP_TAP = 32'd128;  // TAP_INIT of one quarter, 9 fraction bits
+  localparam int BRING_UP_POST = 64;  // post-cursor of the bring-up, 1/256 of the levels
 
   localparam int unsigned STATUS_PENDING    = 32'h01;
   localparam int unsigned STATUS_IN_FLIGHT  = 32'h02;

@@ -1627,25 +1627,14 @@ package tme_tb_tests_pkg;
     bit train_locked;
     bit train_active;
 
-    // The training records have no channel memory, so the MLSE build starts
-    // them from a table without a post-cursor, which the first commit loads.
     task train_setup(bit pam4, int unsigned train, int unsigned relock = relock_value(16, 400),
                      int unsigned poly = PRBS31_POLY);
       env.write_ok(REG_MODE, mode_value(pam4, ALG_LMS, 1, 1, 1, 0));
-      if (prm.mlse) begin
-        for (int e = 0; e < 16; e++) begin
-          env.write_ok(REG_TABLE_INIT + 4 * e, 32'(env.words.source.level_code(e % 4) * 4) & 'hFFFF);
-        end
-      end
       env.write_ok(REG_TRAIN, train);
       env.write_ok(REG_RELOCK, relock);
       env.write_ok(REG_PRBS_POLY, poly);
       env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_LOCK_LOST);
     endtask
-
-    function int unsigned table_reload();
-      return prm.mlse ? COMMIT_RELOAD_LVL : 0;
-    endfunction
 
     function void train_update();
       longint errors;
@@ -1759,7 +1748,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, train_words));
-      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
+      env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(words_or(640));
         begin
@@ -1802,7 +1791,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
+      env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(words_or(620));
         begin
@@ -1838,7 +1827,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 32, 0), relock_value(4, 50));
-      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
+      env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(words_or(900));
         begin
@@ -1874,7 +1863,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
+      env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(words_or(1300));
         begin
@@ -1948,7 +1937,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO | table_reload());
+      env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(words_or(1800));
         begin
@@ -3509,6 +3498,7 @@ package tme_tb_tests_pkg;
       longint count;
       longint expected;
       bit nrz;
+      int post = BRING_UP_POST;
       int unsigned values[$];
       nrz = $test$plusargs("nrz");
       use_source(nrz ? "nrz" : "pam4");
@@ -3523,9 +3513,20 @@ package tme_tb_tests_pkg;
       if (sb.late_to > env.words.source.record_symbols) sb.late_to = env.words.source.record_symbols;
       expected = sb.late_to - sb.late_from;
 
-      // The tap starts with the post-cursor that the MLSE table holds from reset.
+      // Both builds start with the same post-cursor, in 1/256 of the levels
+      void'($value$plusargs("post=%d", post));
       env.write_ok(REG_MODE, mode_value(!nrz, ALG_LMS, 1, 1, 1, 0));
-      if (!prm.mlse) env.write_ok(REG_TAP_INIT, BRING_UP_TAP);
+      if (prm.mlse) begin
+        for (int i = 0; i < 4; i++) begin
+          for (int j = 0; j < 4; j++) begin
+            int entry;
+            entry = 4 * env.words.source.level_code(j) + (post * 4 * env.words.source.level_code(i)) / 256;
+            env.write_ok(REG_TABLE_INIT + 4 * (4 * i + j), 32'(entry) & 'hFFFF);
+          end
+        end
+      end else begin
+        env.write_ok(REG_TAP_INIT, 32'(2 * post) & 'hFFFF);
+      end
       commit_with_traffic(COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL, count);
       env.flush();
       env.drain();
