@@ -318,8 +318,10 @@ review's findings and the last row is a case found while testing.
        half against none for the DFE build. Its errors are high from the
        first 8,192 symbols on, and the table settles on a fit to wrong
        decisions (``T[0][3]`` at 41, ``T[3][3]`` at 90). A memoryless start
-       gave 14,970, a table held at the quarter start 39,943, and doubling the
-       ingress gain in both builds 1,720 against none.
+       gave 14,970, starts of ``b`` = 0.39 and 0.55 gave 32,771 and 35,206, a
+       table held at the quarter start 39,943, and doubling the ingress gain
+       in both builds 1,720 against none. With none for the DFE build the
+       MLSE build can at best tie on this record.
      - high
      - None yet. The cause is not isolated, and the case is a listed known
        issue.
