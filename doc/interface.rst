@@ -1477,6 +1477,39 @@ A commit that reloads the levels (``COMMIT.RELOAD_LVL`` or a modulation
 change) loads the accumulators from ``TABLE_INIT``, and so does ``rst_n``
 with the reset values of ``TABLE_INIT``.
 
+Bring-up
+~~~~~~~~
+
+The FFE and the table adapt together, and either of them can take the channel
+memory. Every gradient position updates the whole FFE but only one of the
+sixteen table entries, so from a table without intersymbol interference the
+FFE removes the post-cursor long before the table can take it. The detector is
+then left with a memoryless table behind a linear equalizer, whose noise
+enhancement costs more than the trellis gains. On a dispersion-limited link
+the host therefore starts the table as a partial response, and the FFE
+converges toward it:
+
+- After ``rst_n`` and ``presetn`` the host writes ``MODE`` (modulation, LMS,
+  ``ADAPT_FFE`` and ``ADAPT_LVL`` set) and keeps the reset steps.
+- It writes ``TABLE_INIT`` with ``T[i][j] = L_j + b*L_i``, where ``L`` are the
+  ``LEVEL`` values and ``b`` is the first post-cursor of the link relative to
+  the main cursor. Without an estimate it takes ``b = 1/4`` (``L_i >>> 2``),
+  which suits positive post-cursors near a quarter. A link with a negative or
+  a much larger post-cursor needs ``b`` from a channel estimate, because from
+  a start of the wrong sign adaptation settles on a wrong table.
+- It commits with ``RELOAD_FFE`` and ``RELOAD_LVL`` before the first word, so
+  the FFE starts from ``COEF_INIT`` (the unity centre tap) and the table from
+  ``TABLE_INIT``. Adaptation is decision-directed from the first word.
+- The slicer's level targets are then the diagonal ``(1 + b)*L_l``, and the
+  thresholds serve only the pseudo-error monitor. A host that reads that
+  monitor scales ``THR`` by ``1 + b`` or sets ``ATC_EN``.
+
+The reset value of ``TABLE_INIT`` has no post-cursor and suits links without
+channel memory, where a quarter start leaves decision errors that
+decision-directed adaptation does not remove. The DFE build is brought up by
+the same sequence with ``b`` in ``TAP_INIT`` (128 for one quarter), and the
+two builds are compared after it.
+
 Table banks
 ~~~~~~~~~~~
 

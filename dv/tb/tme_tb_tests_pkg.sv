@@ -97,6 +97,7 @@ package tme_tb_tests_pkg;
         "mlse_play": mlse_play();
         "mlse_table": mlse_table();
         "mlse_commit": mlse_commit();
+        "mlse_vs_dfe": mlse_vs_dfe();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -3637,6 +3638,75 @@ package tme_tb_tests_pkg;
                name, reloads, modulation_changes, keeps);
       if (reloads == 0 || modulation_changes == 0) sb.fail("no reload or no modulation change was taken");
     endtask
+
+    // MLSE AGAINST DFE
+    // Either build on a record, brought up by the specified sequence, with its
+    // decision errors over the second half of the record printed for the
+    // comparison step. Both builds count the same transmitted symbols.
+    task mlse_vs_dfe();
+      longint count;
+      longint expected;
+      bit nrz;
+      int post = BRING_UP_POST;
+      int unsigned values[$];
+      nrz = $test$plusargs("nrz");
+      use_source(nrz ? "nrz" : "pam4");
+      if (record == "") $fatal(1, "%s needs a record", name);
+      count = record_words();
+      env.words.gap_percent = 0;
+      sb.count_errors = 1'b1;
+      sb.pam4 = !nrz;
+      sb.late_from = env.words.source.record_symbols / 2;
+      // An NRZ block of the DFE build needs two words, so the last word may not come out.
+      sb.late_to = (count - 1) * prm.p - prm.dsym;
+      if (sb.late_to > env.words.source.record_symbols) sb.late_to = env.words.source.record_symbols;
+      expected = sb.late_to - sb.late_from;
+
+      // Both builds start with the same post-cursor, in 1/256 of the levels
+      void'($value$plusargs("post=%d", post));
+      env.write_ok(REG_MODE, mode_value(!nrz, ALG_LMS, 1, 1, 1, 0));
+      if (prm.mlse) begin
+        for (int i = 0; i < 4; i++) begin
+          for (int j = 0; j < 4; j++) begin
+            int entry;
+            entry = 4 * env.words.source.level_code(j) + (post * 4 * env.words.source.level_code(i)) / 256;
+            env.write_ok(REG_TABLE_INIT + 4 * (4 * i + j), 32'(entry) & 'hFFFF);
+          end
+        end
+      end else begin
+        env.write_ok(REG_TAP_INIT, 32'(2 * post) & 'hFFFF);
+      end
+      commit_with_traffic(COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL, count);
+      env.flush();
+      env.drain();
+
+      checkpoint(values);
+      if (prm.mlse) begin
+        string line = "";
+        for (int e = 0; e < 16; e++) line = {line, $sformatf(" %0d", int'(signed'(values[5 + prm.ntaps + e][15:0])))};
+        $display("%s: table%s", name, line);
+      end else begin
+        $display("%s: tap %0d", name, int'(signed'(values[0][15:0])));
+      end
+      print_decisions();
+      for (longint g = 0; g * sb.segment_symbols < sb.late_to; g++) begin
+        $display("%s: errors in symbols %0d to %0d: %0d", name, g * sb.segment_symbols,
+                 (g + 1) * sb.segment_symbols - 1, sb.segment_errors.exists(g) ? sb.segment_errors[g] : 0);
+      end
+      $display("%s: %s build: %0d decision errors in symbols %0d to %0d (%0d counted)", name,
+               prm.mlse ? "MLSE" : "DFE", sb.late_errors, sb.late_from, sb.late_to - 1, sb.late_decided);
+      if (sb.late_decided != expected) begin
+        sb.fail($sformatf("%0d symbols of the second half were counted, expected %0d", sb.late_decided, expected));
+      end
+      if (prm.mlse) begin
+        real rate;
+        rate = env.mlse_invariant(name);
+        if (rate < 99.99) begin
+          sb.fail($sformatf("%.4f%% of the MLSE decisions agree with the untruncated Viterbi, below 99.99%%", rate));
+        end
+      end
+    endtask
+
   endclass
 
 endpackage
