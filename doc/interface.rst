@@ -974,7 +974,8 @@ Requests that meet:
 Resets
 ------
 
-Both resets are synchronous and active low.
+Both resets are synchronous and active low. One cycle is enough for either,
+and for both together from power-up.
 
 ``rst_n`` resets the datapath. While it is low, ``adc_valid`` is ignored,
 ``rx_valid`` is low and no publish is made. Pipeline valids, histories, the
@@ -1288,6 +1289,13 @@ of a threshold-control window, and the cycles given under monitors for an SNR
 window and a counter that saturates. A write of 1 clears a bit. A set and a clear in
 the same cycle leave the bit set. ``irq`` is the registered OR of the enabled
 bits, one cycle after them.
+
+A change of ``los`` is an event only when ``presetn`` is high both in the cycle
+of the change and in the cycle before. So the first cycle after ``presetn``
+ends sets neither bit 1 nor bit 2, even when both resets end together and
+``los`` falls there. We do not compare against a cycle with ``presetn`` low,
+because after a reset of a single cycle from power-up the ``los`` of that cycle
+is the power-up value.
 
 MLSE build
 ----------

@@ -23,24 +23,34 @@ module tme_csr_irq
 );
 
   logic             los_q;
+  logic             los_armed_q;  // presetn was high in the previous cycle
   logic [IRQ_W-1:0] events;
   logic [IRQ_W-1:0] status_q;
   logic [IRQ_W-1:0] enable_q;
   logic             irq_q;
 
   // LOS EDGES
-  // los_q only delays the los port and is deliberately not reset, so an edge
-  // caused by a datapath reset is still reported. Register reset masks the
-  // unknown value it holds at power-up.
+  // los_q is not reset, so that the edge a datapath reset causes is still
+  // reported. Its value from a cycle with presetn low can be the power-up one
+  // after a reset of a single cycle, so no edge is taken in the first cycle
+  // after presetn ends.
   always_ff @(posedge clk) begin
     los_q <= los;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      los_armed_q <= 1'b0;
+    end else begin
+      los_armed_q <= 1'b1;
+    end
   end
 
   always_comb begin
     events = '0;
     events[IRQ_COMMIT_BIT] = commit_taken;
-    events[IRQ_LOS_SET_BIT] = los & ~los_q;
-    events[IRQ_LOS_CLEAR_BIT] = ~los & los_q;
+    events[IRQ_LOS_SET_BIT] = los_armed_q & los & ~los_q;
+    events[IRQ_LOS_CLEAR_BIT] = los_armed_q & ~los & los_q;
     events[IRQ_WINDOW_BIT] = window_done;
     events[IRQ_LOCK_BIT] = lock_event;
     events[IRQ_LOCK_LOST_BIT] = loss_event;

@@ -362,6 +362,7 @@ static struct {
     int started;
     long long now;
     int rst_n, presetn;
+    int presetn_before;  /* presetn of the previous cycle */
 
     /* register side */
     struct visible cur;   /* during the current cycle */
@@ -1108,6 +1109,7 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     m.now = 0;
     m.rst_n = 0;
     m.presetn = 0;
+    m.presetn_before = 0;
     memset(&m.cur, 0, sizeof m.cur);
     register_reset();
     memset(m.block_log, 0, sizeof m.block_log);
@@ -1247,6 +1249,7 @@ static void begin_cycle(long long c, int rst_n, int presetn)
 {
     m.now = c;
     m.rst_n = rst_n;
+    m.presetn_before = m.presetn;
     m.presetn = presetn;
     m.cur.rst_low = !rst_n;
 
@@ -1271,7 +1274,8 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         struct los_change *change = vector_at(&m.los_queue, 0);
         if (change->cycle > c)
             break;
-        if (change->value != m.cur.los)
+        /* an edge counts only between two cycles with presetn high */
+        if (change->value != m.cur.los && m.presetn_before)
             m.events |= change->value ? TME_EDC_IRQ_LOS_SET_MASK : TME_EDC_IRQ_LOS_CLEAR_MASK;
         m.cur.los = change->value;
         vector_pop_front(&m.los_queue);
