@@ -377,6 +377,10 @@ package tme_tb_pkg;
     int watchdog_limit = 4000;
     int quiet_cycles;
 
+    // The cycle that ends at the second edge is cycle 0, as the checkers count.
+    // With this set the one that ends at the first edge is sampled too, as -1.
+    bit sample_first_edge;
+
     function new(virtual tme_adc_if adc, virtual tme_apb_if apb, tme_tb_params prm);
       this.adc = adc;
       this.apb = apb;
@@ -384,6 +388,12 @@ package tme_tb_pkg;
     endfunction
 
     task run();
+      if (sample_first_edge) begin
+        cycle = -1;
+        #3;
+        sample();
+        cycle++;
+      end
       forever begin
         @(negedge adc.clk);
         #3;
@@ -801,15 +811,32 @@ package tme_tb_pkg;
 
     // Both resets are asserted from time zero and released after their own
     // random lengths. Returns at the drive phase of a cycle with both high.
+    // +reset_cycles=N instead holds both low for exactly N edges from time
+    // zero, and the scoreboard then samples from the first edge on, so that
+    // the model sees every reset edge.
     task start();
       int rst_cycles;
       int presetn_cycles;
+      int both_cycles;
       tme_model_init(prm.p, prm.ntaps, prm.adc_w, prm.coef_w, prm.sps, prm.max_pos);
       if (prm.mlse) tme_model_mlse_init(prm.mlse_block, prm.mlse_acq, prm.mlse_tb);
       adc.rst_n = 1'b0;
       apb.presetn = 1'b0;
       words.put_idle();
       bus.put_idle();
+
+      if ($value$plusargs("reset_cycles=%d", both_cycles) && both_cycles > 0) begin
+        sb.sample_first_edge = 1'b1;
+        fork
+          sb.run();
+        join_none
+        $display("reset: rst_n and presetn low in cycles -1 to %0d", both_cycles - 2);
+        cycles(both_cycles);
+        adc.rst_n = 1'b1;
+        apb.presetn = 1'b1;
+        return;
+      end
+
       fork
         sb.run();
       join_none

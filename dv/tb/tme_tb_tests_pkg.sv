@@ -44,6 +44,7 @@ package tme_tb_tests_pkg;
         "reset_datapath": reset_datapath();
         "reset_register": reset_register();
         "reset_both": reset_both();
+        "irq_power_up": irq_power_up();
         "zero_input": zero_input();
         "full_scale": full_scale();
         "forced_error": forced_error();
@@ -610,6 +611,48 @@ package tme_tb_tests_pkg;
 
     task reset_both();
       reset_test(1'b1, 1'b1);
+    endtask
+
+    // Run with +reset_cycles=1, so that both resets end after one cycle from
+    // the power-up state. Every interrupt is enabled at once, and the scoreboard
+    // compares irq in every cycle and each IRQ_STATUS read with the model
+    // through a loss of signal and its recovery.
+    task irq_power_up();
+      int unsigned data;
+      int reset_cycles;
+      if (!$value$plusargs("reset_cycles=%d", reset_cycles) || reset_cycles != 1) begin
+        sb.fail("irq_power_up needs +reset_cycles=1");
+        return;
+      end
+      env.write_ok(REG_IRQ_ENABLE, IRQ_ALL_MONITORS);
+      env.read(REG_IRQ_STATUS, data);
+      if ((data & (IRQ_LOS_SET | IRQ_LOS_CLEAR)) != 0) begin
+        sb.fail($sformatf("IRQ_STATUS 0x%08h shows a los event after the reset", data));
+      end
+
+      env.words.source.use_pattern("pam4");
+      fork
+        play_words(200);
+        register_traffic();
+      join
+      if (sb.los_now) sb.fail("los is set on a clean PAM4 signal");
+
+      env.words.source.use_pattern("zero");
+      play_words(600);
+      if (!sb.los_now) sb.fail("los is not set after 600 all-zero words");
+      env.read(REG_IRQ_STATUS, data);
+      if ((data & IRQ_LOS_SET) == 0) sb.fail("IRQ_STATUS shows no los set event");
+      if ((data & IRQ_LOS_CLEAR) != 0) sb.fail("IRQ_STATUS shows a los cleared event before los fell");
+
+      env.words.source.use_pattern("pam4");
+      play_words(200);
+      if (sb.los_now) sb.fail("los is still set 200 words after the signal returned");
+      env.read(REG_IRQ_STATUS, data);
+      if ((data & IRQ_LOS_CLEAR) == 0) sb.fail("IRQ_STATUS shows no los cleared event");
+      env.write_ok(REG_IRQ_STATUS, IRQ_ALL_MONITORS);
+      env.read(REG_IRQ_STATUS, data);
+      env.drain();
+      $display("%s: los high for %0d cycles, %0d transfers", name, sb.los_high_cycles, sb.transfers);
     endtask
 
     // CORNER CASES
