@@ -83,6 +83,13 @@ Tests
        ``reset_both_random_init``, ``snap_reset``
      - each reset alone and both in mid-traffic, a word and an APB access in
        the first cycle after each, random start state
+   * - one-cycle reset from power-up
+     - ``irq_power_up``, ``irq_power_up_random_init``,
+       ``mlse_irq_power_up_p8``
+     - both resets low for a single edge from time zero, in four states and
+       from a random two-state start, then every interrupt enabled and
+       ``IRQ_STATUS`` and ``irq`` against the model through a loss of signal
+       and its recovery
    * - corner cases
      - ``zero_input``, ``full_scale``, ``forced_error``
      - LOS and freeze, saturation without X, the error burst after a forced
