@@ -1455,7 +1455,10 @@ symbol k, with the table of its output block, is::
 and the slicer's level targets are the table diagonal ``L_l = T[l][l]`` of the
 same table, so the error is ``e_k = sat_Y_W(T[d_(k-1)][d_k] - y_k)`` where
 nothing saturates. Threshold control labels every symbol with its MLSE
-decision, which does not depend on the thresholds.
+decision, which does not depend on the thresholds. It also bins each word with
+the diagonal of the word's own table, so the level centres of a window without
+labels (``ATC.NO_LABEL`` set), the allowed edges of its search and indices 388
+to 391 of the readback all use that diagonal.
 
 Table adaptation
 ~~~~~~~~~~~~~~~~

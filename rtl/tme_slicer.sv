@@ -419,14 +419,28 @@ module tme_slicer #(
   logic [EPOCH_W-1:0]          publish_epoch;
   logic                        labelled;
   logic [    2*P-1:0]          atc_label_symbols;
-  logic [        3:0][Y_W-1:0] reload_level;
+  logic [        3:0][Y_W-1:0] atc_level_current;
+  logic [        3:0][Y_W-1:0] atc_level_pending;
+  logic [        3:0][Y_W-1:0] atc_level_reload;
 
   for (genvar i = 0; i < 3; i++) begin : g_threshold
     assign reload_threshold[i] = cfg.active.thr[i][Y_W-1:0];
   end
 
-  for (genvar i = 0; i < 4; i++) begin : g_reload_level
-    assign reload_level[i] = cfg.active.level[i][Y_W-1:0];
+  // BINNED LEVELS
+  // The MLSE build bins every word against the table diagonal that came with
+  // it, so the flag and block-start choice inside threshold control has a
+  // single source there.
+  if (BUILD == BUILD_MLSE) begin : g_atc_word_level
+    assign atc_level_current = in.level;
+    assign atc_level_pending = in.level;
+    assign atc_level_reload  = in.level;
+  end else begin : g_atc_published_level
+    assign atc_level_current = level_q;
+    assign atc_level_pending = pending_level_q;
+    for (genvar i = 0; i < 4; i++) begin : g_reload_level
+      assign atc_level_reload[i] = cfg.active.level[i][Y_W-1:0];
+    end
   end
 
   assign labelled = !atc_no_label && (reference_valid || atc_label_valid);
@@ -451,9 +465,9 @@ module tme_slicer #(
       .label           (atc_label_symbols),
       .labelled        (labelled),
       .level           (level_target),
-      .level_current   (level_q),
-      .level_pending   (pending_level_q),
-      .level_reload    (reload_level),
+      .level_current   (atc_level_current),
+      .level_pending   (atc_level_pending),
+      .level_reload    (atc_level_reload),
       .level_swap      (bin_swap),
       .bin_reload      (bin_reload),
       .reload_pam4     (cfg.active.pam4),
