@@ -1070,14 +1070,25 @@ package tme_tb_tests_pkg;
     endtask
 
     // Bit-exact thresholds and decisions over +windows windows of 2^+win symbols.
+    // +label=0 sets ATC.NO_LABEL, so that the MLSE build bins mirrored spreads.
     task atc_track();
       int win = 12;
       int windows = 12;
+      int label = 1;
       int ideal[3];
+      longint closes;
+      longint labelled_closes;
+      longint switches;
+      longint counted;
+      int kind;
       void'($value$plusargs("win=%d", win));
       void'($value$plusargs("windows=%d", windows));
+      void'($value$plusargs("label=%d", label));
       use_source("pam4");
-      atc_windows(1'b1, 1'b1, win, 2, 1, 8, windows);
+      atc_windows(1'b1, 1'b1, win, 2, 1, 8, windows, 0, 0, 0, label != 0);
+      env.atc_stats(closes, labelled_closes, switches, counted, kind);
+      $display("%s: %0d windows closed in the model, %0d labelled", name, closes, labelled_closes);
+      if (label == 0 && labelled_closes != 0) sb.fail("a labelled window closed with ATC.NO_LABEL set");
       env.ideal_thresholds(0, ideal);
       print_distances(2, ideal);
     endtask
