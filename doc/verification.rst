@@ -149,9 +149,12 @@ Tests
      - ``monitor_counters_p16``, ``monitor_counters_p128``,
        ``atc_hist_dd_p8``, ``atc_hist_dd_p16``, ``atc_hist_dd_p128``,
        ``full_scale_p8``, ``full_scale_p16``, ``full_scale_p128`` and the
-       ``mlse_`` copies of the three routines at the same sizes
+       ``mlse_`` copies of the three routines at the same sizes,
+       ``mlse_atc_hist_dd_p8``, ``mlse_atc_hist_dd_p16``
      - the counter, histogram hold and full-scale routines at P = 8, 16 and
-       128 in both builds, with 5, 15 and 31 taps spread among them
+       128 in both builds, with 5, 15 and 31 taps spread among them, and the
+       MLSE histogram readback with ``ATC.NO_LABEL`` set, where the bins are
+       mirrored about each word's table diagonal
    * - mixed reconfiguration
      - ``reconfig_mix``, ``reconfig_mix_pattern``, ``reconfig_mix_p16_sps2``,
        ``reconfig_mix_random_init``
