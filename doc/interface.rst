@@ -975,7 +975,8 @@ Requests that meet:
 Resets
 ------
 
-Both resets are synchronous and active low.
+Both resets are synchronous and active low. One cycle is enough for either,
+and for both together from power-up.
 
 ``rst_n`` resets the datapath. While it is low, ``adc_valid`` is ignored,
 ``rx_valid`` is low and no publish is made. Pipeline valids, histories, the
@@ -1290,6 +1291,13 @@ window and a counter that saturates. A write of 1 clears a bit. A set and a clea
 the same cycle leave the bit set. ``irq`` is the registered OR of the enabled
 bits, one cycle after them.
 
+A change of ``los`` is an event only when ``presetn`` is high both in the cycle
+of the change and in the cycle before. So the first cycle after ``presetn``
+ends sets neither bit 1 nor bit 2, even when both resets end together and
+``los`` falls there. We do not compare against a cycle with ``presetn`` low,
+because after a reset of a single cycle from power-up the ``los`` of that cycle
+is the power-up value.
+
 MLSE build
 ----------
 
@@ -1448,7 +1456,10 @@ symbol k, with the table of its output block, is::
 and the slicer's level targets are the table diagonal ``L_l = T[l][l]`` of the
 same table, so the error is ``e_k = sat_Y_W(T[d_(k-1)][d_k] - y_k)`` where
 nothing saturates. Threshold control labels every symbol with its MLSE
-decision, which does not depend on the thresholds.
+decision, which does not depend on the thresholds. It also bins each word with
+the diagonal of the word's own table, so the level centres of a window without
+labels (``ATC.NO_LABEL`` set), the allowed edges of its search and indices 388
+to 391 of the readback all use that diagonal.
 
 Table adaptation
 ~~~~~~~~~~~~~~~~

@@ -87,6 +87,13 @@ Tests
        ``reset_both_random_init``, ``snap_reset``
      - each reset alone and both in mid-traffic, a word and an APB access in
        the first cycle after each, random start state
+   * - one-cycle reset from power-up
+     - ``irq_power_up``, ``irq_power_up_random_init``,
+       ``mlse_irq_power_up_p8``
+     - both resets low for a single edge from time zero, in four states and
+       from a random two-state start, then every interrupt enabled and
+       ``IRQ_STATUS`` and ``irq`` against the model through a loss of signal
+       and its recovery
    * - corner cases
      - ``zero_input``, ``full_scale``, ``forced_error``
      - LOS and freeze, saturation without X, the error burst after a forced
@@ -149,9 +156,12 @@ Tests
      - ``monitor_counters_p16``, ``monitor_counters_p128``,
        ``atc_hist_dd_p8``, ``atc_hist_dd_p16``, ``atc_hist_dd_p128``,
        ``full_scale_p8``, ``full_scale_p16``, ``full_scale_p128`` and the
-       ``mlse_`` copies of the three routines at the same sizes
+       ``mlse_`` copies of the three routines at the same sizes,
+       ``mlse_atc_hist_dd_p8``, ``mlse_atc_hist_dd_p16``
      - the counter, histogram hold and full-scale routines at P = 8, 16 and
-       128 in both builds, with 5, 15 and 31 taps spread among them
+       128 in both builds, with 5, 15 and 31 taps spread among them, and the
+       MLSE histogram readback with ``ATC.NO_LABEL`` set, where the bins are
+       mirrored about each word's table diagonal
    * - mixed reconfiguration
      - ``reconfig_mix``, ``reconfig_mix_pattern``, ``reconfig_mix_p16_sps2``,
        ``reconfig_mix_random_init``

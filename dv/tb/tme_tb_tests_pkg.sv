@@ -47,6 +47,7 @@ package tme_tb_tests_pkg;
         "reset_datapath": reset_datapath();
         "reset_register": reset_register();
         "reset_both": reset_both();
+        "irq_power_up": irq_power_up();
         "zero_input": zero_input();
         "full_scale": full_scale();
         "forced_error": forced_error();
@@ -620,6 +621,48 @@ package tme_tb_tests_pkg;
       reset_test(1'b1, 1'b1);
     endtask
 
+    // Run with +reset_cycles=1, so that both resets end after one cycle from
+    // the power-up state. Every interrupt is enabled at once, and the scoreboard
+    // compares irq in every cycle and each IRQ_STATUS read with the model
+    // through a loss of signal and its recovery.
+    task irq_power_up();
+      int unsigned data;
+      int reset_cycles;
+      if (!$value$plusargs("reset_cycles=%d", reset_cycles) || reset_cycles != 1) begin
+        sb.fail("irq_power_up needs +reset_cycles=1");
+        return;
+      end
+      env.write_ok(REG_IRQ_ENABLE, IRQ_ALL_MONITORS);
+      env.read(REG_IRQ_STATUS, data);
+      if ((data & (IRQ_LOS_SET | IRQ_LOS_CLEAR)) != 0) begin
+        sb.fail($sformatf("IRQ_STATUS 0x%08h shows a los event after the reset", data));
+      end
+
+      env.words.source.use_pattern("pam4");
+      fork
+        play_words(200);
+        register_traffic();
+      join
+      if (sb.los_now) sb.fail("los is set on a clean PAM4 signal");
+
+      env.words.source.use_pattern("zero");
+      play_words(600);
+      if (!sb.los_now) sb.fail("los is not set after 600 all-zero words");
+      env.read(REG_IRQ_STATUS, data);
+      if ((data & IRQ_LOS_SET) == 0) sb.fail("IRQ_STATUS shows no los set event");
+      if ((data & IRQ_LOS_CLEAR) != 0) sb.fail("IRQ_STATUS shows a los cleared event before los fell");
+
+      env.words.source.use_pattern("pam4");
+      play_words(200);
+      if (sb.los_now) sb.fail("los is still set 200 words after the signal returned");
+      env.read(REG_IRQ_STATUS, data);
+      if ((data & IRQ_LOS_CLEAR) == 0) sb.fail("IRQ_STATUS shows no los cleared event");
+      env.write_ok(REG_IRQ_STATUS, IRQ_ALL_MONITORS);
+      env.read(REG_IRQ_STATUS, data);
+      env.drain();
+      $display("%s: los high for %0d cycles, %0d transfers", name, sb.los_high_cycles, sb.transfers);
+    endtask
+
     // CORNER CASES
     task zero_input();
       int unsigned frozen_a[$];
@@ -1035,14 +1078,25 @@ package tme_tb_tests_pkg;
     endtask
 
     // Bit-exact thresholds and decisions over +windows windows of 2^+win symbols.
+    // +label=0 sets ATC.NO_LABEL, so that the MLSE build bins mirrored spreads.
     task atc_track();
       int win = 12;
       int windows = 12;
+      int label = 1;
       int ideal[3];
+      longint closes;
+      longint labelled_closes;
+      longint switches;
+      longint counted;
+      int kind;
       void'($value$plusargs("win=%d", win));
       void'($value$plusargs("windows=%d", windows));
+      void'($value$plusargs("label=%d", label));
       use_source("pam4");
-      atc_windows(1'b1, 1'b1, win, 2, 1, 8, windows);
+      atc_windows(1'b1, 1'b1, win, 2, 1, 8, windows, 0, 0, 0, label != 0);
+      env.atc_stats(closes, labelled_closes, switches, counted, kind);
+      $display("%s: %0d windows closed in the model, %0d labelled", name, closes, labelled_closes);
+      if (label == 0 && labelled_closes != 0) sb.fail("a labelled window closed with ATC.NO_LABEL set");
       env.ideal_thresholds(0, ideal);
       print_distances(2, ideal);
     endtask
