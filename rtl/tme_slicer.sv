@@ -450,7 +450,7 @@ module tme_slicer #(
       .decision        (in.decision),
       .label           (atc_label_symbols),
       .labelled        (labelled),
-      .level           (level_now),
+      .level           (level_target),
       .level_current   (level_q),
       .level_pending   (pending_level_q),
       .level_reload    (reload_level),
