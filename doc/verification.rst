@@ -203,7 +203,9 @@ The ratio is counted as follows:
   the fewest errors among the symbols sent at levels i and i+1, and ties take
   the middle of the first run of best edges.
 - The decision is Gray demapped and compared bit by bit with the two
-  transmitted bits of its symbol.
+  transmitted bits of its symbol. An NRZ record, which sends only symbols 0
+  and 3, is sliced at one threshold of fewest errors and counts one bit per
+  symbol.
 - The count covers whole words of 100 symbols, wrapping at the end of the
   record as the testbench plays it (2622 words), and leaves out the first
   8192 symbols. That start-up span covers the equalizer window, which reaches
@@ -229,7 +231,9 @@ counts. The ratio comes from the model itself, built as a shared library and
 fed the record word by word, so the search and the test count over the same
 samples. The chosen OSNR and the ratio are written into the record header
 (``osnr_db``, ``wiener_ber``). The rule is the same for every delay and
-never depends on the block's result.
+never depends on the block's result. When the ratio at 46 dB is still above
+the target, the case is beyond the reach of the one-tap receiver, and the
+script says so and makes no record rather than one at another OSNR.
 
 The operating-point cases start their PRBS from states of mixed weight. A
 start state of all ones, which the older cases use, comes back near bit 2^18

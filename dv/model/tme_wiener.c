@@ -230,9 +230,9 @@ static int by_value(const void *a, const void *b)
     return (x > y) - (x < y);
 }
 
-/* Threshold between levels lower and lower + 1 with the fewest errors among the symbols
+/* Threshold between levels lower and upper with the fewest errors among the symbols
    sent at those two levels. Ties take the middle of the first run of best edges. */
-static double best_threshold(const double *z, const int8_t *sent, long long count, int lower)
+static double best_threshold(const double *z, const int8_t *sent, long long count, int lower, int upper)
 {
     struct labelled *pair = malloc(sizeof *pair * (size_t)(count ? count : 1));
     long long n = 0, errors = 0, best = -1, first = -1, last = -1;
@@ -242,9 +242,9 @@ static double best_threshold(const double *z, const int8_t *sent, long long coun
     if (!pair)
         abort();
     for (long long k = 0; k < count; k++) {
-        if (sent[k] == lower || sent[k] == lower + 1) {
+        if (sent[k] == lower || sent[k] == upper) {
             pair[n].value = z[k];
-            pair[n].upper = sent[k] == lower + 1;
+            pair[n].upper = sent[k] == upper;
             errors += !pair[n].upper;
             n++;
         }
@@ -278,9 +278,10 @@ static double best_threshold(const double *z, const int8_t *sent, long long coun
     return threshold;
 }
 
-/* PAM4 bit error ratio of the Wiener equalizer with the transmitted previous symbol fed
-   back, sliced at the thresholds of fewest errors and Gray demapped, over the transmitted
-   symbols from skip on. */
+/* Bit error ratio of the Wiener equalizer with the transmitted previous symbol fed back,
+   sliced at the thresholds of fewest errors, over the transmitted symbols from skip on. A
+   record that sends only symbols 0 and 3 is NRZ, with one threshold and one bit per symbol,
+   and the PAM4 count is Gray demapped to two bits. */
 double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_errors, long long *bits)
 {
     static const int gray[4] = {0, 1, 3, 2};
@@ -291,6 +292,7 @@ double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_e
     double *z;
     int8_t *sent;
     long long count = 0;
+    int pam4 = 0;
 
     *bit_errors = 0;
     *bits = 0;
@@ -299,8 +301,8 @@ double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_e
     if (!wiener_solve(theta, index, &nact, level, &mmse))
         return -1.0;
 
-    z = malloc(sizeof *z * (size_t)(wn.next + 1));
-    sent = malloc((size_t)(wn.next + 1));
+    z = calloc((size_t)(wn.next + 1), sizeof *z);
+    sent = calloc((size_t)(wn.next + 1), 1);
     if (!z || !sent)
         abort();
     for (long long q = skip < 1 ? 1 : skip; q < wn.next; q++) {
@@ -316,17 +318,27 @@ double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_e
         }
         z[count] = value;
         sent[count] = (int8_t)now;
+        pam4 |= now == 1 || now == 2;
         count++;
     }
 
-    for (int i = 0; i < 3; i++)
-        thresholds[i] = best_threshold(z, sent, count, i);
-    for (long long k = 0; k < count; k++) {
-        int decision = (z[k] >= thresholds[0]) + (z[k] >= thresholds[1]) + (z[k] >= thresholds[2]);
-        int wrong = gray[decision] ^ gray[sent[k]];
-        *bit_errors += (wrong & 1) + (wrong >> 1);
+    if (pam4) {
+        for (int i = 0; i < 3; i++)
+            thresholds[i] = best_threshold(z, sent, count, i, i + 1);
+        for (long long k = 0; k < count; k++) {
+            int decision = (z[k] >= thresholds[0]) + (z[k] >= thresholds[1]) + (z[k] >= thresholds[2]);
+            int wrong = gray[decision] ^ gray[sent[k]];
+            *bit_errors += (wrong & 1) + (wrong >> 1);
+        }
+        *bits = 2 * count;
+    } else {
+        double middle = best_threshold(z, sent, count, 0, 3);
+        for (int i = 0; i < 3; i++)
+            thresholds[i] = middle;
+        for (long long k = 0; k < count; k++)
+            *bit_errors += (z[k] >= middle) != (sent[k] == 3);
+        *bits = count;
     }
-    *bits = 2 * count;
     free(z);
     free(sent);
     return count ? (double)*bit_errors / (double)*bits : -1.0;

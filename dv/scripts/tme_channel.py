@@ -63,8 +63,8 @@ def check_params(name, params):
         raise ValueError(f"case {name}: give exactly one of cd_ps_nm and beta2l_ps2")
     if len(keys & NOISE_KEYS) != 1:
         raise ValueError(f"case {name}: give exactly one of osnr_db and target_ber")
-    if "target_ber" in keys and not (params["pam4"] and 0 < params["target_ber"] < 0.5):
-        raise ValueError(f"case {name}: target_ber needs a PAM4 case and a ratio below 0.5")
+    if "target_ber" in keys and not 0 < params["target_ber"] < 0.5:
+        raise ValueError(f"case {name}: target_ber must be a ratio below 0.5")
     if params["sps"] not in (1, 2):
         raise ValueError(f"case {name}: sps must be 1 or 2")
     if not 6 <= params["adc_w"] <= 8:
@@ -430,8 +430,12 @@ def choose_osnr(params, receiver, symbols_count=None, adc_w=None, sps=None, log=
         return measured[index]["ber"]
 
     low, high = 0, steps
-    if evaluate(low) <= target or evaluate(high) > target:
-        raise RuntimeError(f"Wiener BER {target:g} is not crossed between {OSNR_LOW_DB} and {OSNR_HIGH_DB} dB")
+    if evaluate(high) > target:
+        raise RuntimeError(f"beyond the reach of the Wiener receiver with one ideal-feedback tap: its BER is "
+                           f"{measured[high]['ber']:.3e} at {OSNR_HIGH_DB} dB, above the target {target:g}, "
+                           f"so no record is made")
+    if evaluate(low) <= target:
+        raise RuntimeError(f"Wiener BER {target:g} is already met at {OSNR_LOW_DB} dB, the low end of the search")
     while high - low > 1:
         middle = (low + high) // 2
         if evaluate(middle) > target:
