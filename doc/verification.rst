@@ -220,7 +220,8 @@ moves the slicer thresholds of the block to the error-count minimum in the
 same way, so the midpoints would count errors that the receiver in service
 does not make. The thresholds are fitted to the symbols they count, which
 makes the count slightly optimistic at about 120 errors. The model self-test
-checks the count on levels in white noise against 3/4 Q(d/sigma).
+checks the count on levels in white noise against 3/4 Q(d/sigma), and
+the NRZ count against Q(d/sigma).
 
 ``tme_channel.py`` finds the OSNR for a case that gives ``target_ber`` in
 place of ``osnr_db``. It searches a grid of 0.05 dB from 16 to 46 dB by

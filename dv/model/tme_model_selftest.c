@@ -420,6 +420,37 @@ static void test_wiener_ber(void)
           "wiener ber: thresholds near the midpoints of the levels");
 }
 
+/* The same in NRZ, where symbols 0 and 3 give one bit each at a ratio of Q(d / sigma). */
+static void test_wiener_ber_nrz(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    double coef[NTAPS], tap, thresholds[3];
+    long long bit_errors, bits;
+    const double sigma = 40.0;
+    const int words = 3000;
+    const int skip = 64;
+    double expected = 0.5 * erfc(96.0 / sigma / sqrt(2.0));
+    double ber;
+
+    start();
+    for (int n = 0; n < words; n++) {
+        for (int k = 0; k < P; k++) {
+            symbols[k] = 3 * (int)(next_random() & 1u);
+            samples[k] = (int)lround(code_level[symbols[k]] + sigma * gaussian());
+        }
+        send_word(samples, symbols);
+    }
+    idle(30);
+
+    (void)tme_model_wiener(coef, &tap);
+    ber = tme_model_wiener_ber(skip, thresholds, &bit_errors, &bits);
+    printf("wiener ber nrz: %lld of %lld bits (%.3e, expected %.3e), threshold %.1f\n", bit_errors, bits, ber,
+           expected, thresholds[1]);
+    check(bits == (long long)words * P - skip - (NTAPS - 1), "wiener ber nrz: one bit per counted symbol");
+    check(fabs(ber / expected - 1.0) < 0.15, "wiener ber nrz: within 15 percent of Q(d / sigma)");
+    check(fabs(thresholds[1]) < 24.0, "wiener ber nrz: threshold near zero");
+}
+
 static void test_registers(void)
 {
     uint32_t value = 0;
@@ -1181,6 +1212,7 @@ int main(void)
     test_full_scale();
     test_lms_against_wiener();
     test_wiener_ber();
+    test_wiener_ber_nrz();
     test_registers();
     test_ideal_thresholds();
     test_training_registers();
