@@ -1491,24 +1491,38 @@ converges toward it:
 
 - After ``rst_n`` and ``presetn`` the host writes ``MODE`` (modulation, LMS,
   ``ADAPT_FFE`` and ``ADAPT_LVL`` set) and keeps the reset steps.
-- It writes ``TABLE_INIT`` with ``T[i][j] = L_j + b*L_i``, where ``L`` are the
-  ``LEVEL`` values and ``b`` is the first post-cursor of the link relative to
-  the main cursor. Without an estimate it takes ``b = 1/4`` (``L_i >>> 2``),
-  which suits positive post-cursors near a quarter. A link with a negative or
-  a much larger post-cursor needs ``b`` from a channel estimate, because from
-  a start of the wrong sign adaptation settles on a wrong table.
+- It takes the received outer level ``A`` at the FFE input in y units, which
+  with the unity centre tap is four times half the distance between the mean
+  ingress outputs of symbols 3 and 0, and the scale ``g = A / L_3``. The block
+  does not measure ``A``, so the host takes it from its knowledge of the
+  front end.
+- It writes ``TABLE_INIT`` with ``T[i][j] = g*(L_j + b*L_i)``, where ``L`` are
+  the ``LEVEL`` values and ``b`` is the first post-cursor of the link relative
+  to the main cursor. Without an estimate it takes ``b = 1/4``, which suits
+  positive post-cursors near a quarter. A link with a negative or a much
+  larger post-cursor needs ``b`` from a channel estimate, because from a start
+  of the wrong sign adaptation settles on a wrong table.
 - It commits with ``RELOAD_FFE`` and ``RELOAD_LVL`` before the first word, so
   the FFE starts from ``COEF_INIT`` (the unity centre tap) and the table from
   ``TABLE_INIT``. Adaptation is decision-directed from the first word.
-- The slicer's level targets are then the diagonal ``(1 + b)*L_l``, and the
+- The slicer's level targets are then the diagonal ``g*(1 + b)*L_l``, and the
   thresholds serve only the pseudo-error monitor. A host that reads that
-  monitor scales ``THR`` by ``1 + b`` or sets ``ATC_EN``.
+  monitor scales ``THR`` by ``g*(1 + b)`` or sets ``ATC_EN``.
+
+The scale matters because the swing ``T[0][3] - T[0][0]`` is the only gain
+reference of the table. A start at the nominal levels on a link whose
+received level is well below them leaves the held swing far above the signal.
+The FFE then raises its gain toward that swing while the free entries move
+down toward the signal, so the rows of the table part and the detector
+settles on a table that fits no channel. With the start at the received level
+the FFE and the table begin consistent and no row has to move far.
 
 The reset value of ``TABLE_INIT`` has no post-cursor and suits links without
 channel memory, where a quarter start leaves decision errors that
 decision-directed adaptation does not remove. The DFE build is brought up by
-the same sequence with ``b`` in ``TAP_INIT`` (128 for one quarter), and the
-two builds are compared after it.
+the same sequence, with ``b`` in ``TAP_INIT`` (128 for one quarter) and with
+``LEVEL`` and ``THR`` scaled by ``g``, and the two builds are compared after
+it.
 
 Table banks
 ~~~~~~~~~~~

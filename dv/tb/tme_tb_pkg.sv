@@ -217,6 +217,32 @@ package tme_tb_pkg;
       end
     endfunction
 
+    // Half the distance between the mean first samples of symbols 3 and 0 over
+    // the first symbols of the record, in ADC codes.
+    function real outer_estimate(int count);
+      int handle;
+      string line;
+      int symbol;
+      int sample;
+      real sum[2];
+      int seen[2];
+      handle = $fopen(path, "r");
+      if (handle == 0) $fatal(1, "cannot open record %s", path);
+      sum = '{0.0, 0.0};
+      seen = '{0, 0};
+      while (seen[0] + seen[1] < count && $fgets(line, handle) > 0) begin
+        if (line.getc(0) == "#" || line.len() < 3) continue;
+        if ($sscanf(line, "%d %d", symbol, sample) != 2) $fatal(1, "record %s: line '%s'", path, line);
+        if (symbol == 0 || symbol == 3) begin
+          sum[symbol / 3] += sample;
+          seen[symbol / 3]++;
+        end
+      end
+      $fclose(handle);
+      if (seen[0] == 0 || seen[1] == 0) $fatal(1, "record %s: no outer symbols", path);
+      return (sum[1] / seen[1] - sum[0] / seen[0]) / 2.0;
+    endfunction
+
     function int level_code(int symbol);
       int outer;
       outer = (3 << (prm.adc_w - 1)) / 4;

@@ -72,6 +72,7 @@ package tme_tb_regs_pkg;
   localparam int unsigned COMMIT_RELOAD_FFE = 32'h2;
   localparam int unsigned COMMIT_RELOAD_LVL = 32'h4;
   localparam int BRING_UP_POST = 64;  // post-cursor of the bring-up, 1/256 of the levels
+  localparam int ESTIMATE_SYMBOLS = 8192;  // record symbols of the received level estimate
 
   localparam int unsigned STATUS_PENDING    = 32'h01;
   localparam int unsigned STATUS_IN_FLIGHT  = 32'h02;

@@ -3648,6 +3648,8 @@ package tme_tb_tests_pkg;
       longint expected;
       bit nrz;
       int post = BRING_UP_POST;
+      real outer;
+      real scale;
       int unsigned values[$];
       nrz = $test$plusargs("nrz");
       use_source(nrz ? "nrz" : "pam4");
@@ -3662,18 +3664,29 @@ package tme_tb_tests_pkg;
       if (sb.late_to > env.words.source.record_symbols) sb.late_to = env.words.source.record_symbols;
       expected = sb.late_to - sb.late_from;
 
-      // Both builds start with the same post-cursor, in 1/256 of the levels
+      // Both builds start with the same post-cursor, in 1/256 of the levels, and
+      // with levels scaled to the received outer level
       void'($value$plusargs("post=%d", post));
+      outer = env.words.source.outer_estimate(ESTIMATE_SYMBOLS);
+      scale = outer / env.words.source.level_code(3);
+      $display("%s: received outer level %.1f, level scale %.3f", name, outer, scale);
       env.write_ok(REG_MODE, mode_value(!nrz, ALG_LMS, 1, 1, 1, 0));
       if (prm.mlse) begin
         for (int i = 0; i < 4; i++) begin
           for (int j = 0; j < 4; j++) begin
             int entry;
-            entry = 4 * env.words.source.level_code(j) + (post * 4 * env.words.source.level_code(i)) / 256;
+            entry = $rtoi(scale * (4 * env.words.source.level_code(j)
+                                   + post * 4.0 * env.words.source.level_code(i) / 256.0));
             env.write_ok(REG_TABLE_INIT + 4 * (4 * i + j), 32'(entry) & 'hFFFF);
           end
         end
       end else begin
+        int level[4];
+        foreach (level[l]) level[l] = $rtoi(scale * 4 * env.words.source.level_code(l));
+        env.write_ok(REG_LEVEL01, pair_value(level[0], level[1]));
+        env.write_ok(REG_LEVEL23, pair_value(level[2], level[3]));
+        env.write_ok(REG_THR01, pair_value((level[0] + level[1]) / 2, (level[1] + level[2]) / 2));
+        env.write_ok(REG_THR2, pair_value((level[2] + level[3]) / 2, 0));
         env.write_ok(REG_TAP_INIT, 32'(2 * post) & 'hFFFF);
       end
       commit_with_traffic(COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL, count);
