@@ -310,7 +310,7 @@ condition left out, and a single difference fails it. A test ends with
      - the training and threshold-control routines of the DFE build, with
        their waits moved to the slicer cycle ``s_n``
    * - ``mlse_vs_dfe``, ``mlse_vs_dfe_strong``, ``mlse_vs_dfe_nrz``,
-       ``mlse_vs_dfe_nrz_long``
+       ``mlse_vs_dfe_nrz_long`` and their ``_op`` versions
      - the MLSE build against the DFE build on the same record after the
        specified bring-up, compared over the second half of the record (see
        below)
@@ -318,15 +318,25 @@ condition left out, and a single difference fails it. A test ends with
 The records ``cd_mlse_pam4`` and ``cd_mlse_nrz`` carry 60 ps/nm at 1550 nm,
 where the DFE build leaves symbol errors in PAM4 but not in NRZ.
 ``cd_long_nrz`` carries 100 ps/nm, where the noiseless NRZ eye is closed, and
-``cd_strong_pam4`` carries 160 ps/nm.
+``cd_strong_pam4`` carries 160 ps/nm. All four are at 40 dB OSNR. Their
+operating-point versions (``cd_mlse_pam4_op``, ``cd_mlse_nrz_op``,
+``cd_long_nrz_op`` and ``cd_strong_pam4_op``) follow the record rule above,
+with their own seeds and PRBS start states of mixed weight. The search puts
+the first three at 36.65, 26.9 and 27.4 dB. At 160 ps/nm the Wiener bit error
+ratio is still 1.37e-2 at 46 dB, so ``cd_strong_pam4_op`` is beyond the reach
+of the one-tap receiver and has no record, and its pair cannot run.
 
 Each ``mlse_vs_dfe`` test has a partner, the same routine in the DFE build on
 the same record (``dfe_vs_mlse``, ``dfe_vs_mlse_strong``, ``dfe_vs_mlse_nrz``
 and ``dfe_vs_mlse_nrz_long``). Both runs bring the receiver up by the
 sequence of the specification with a post-cursor of one quarter, in
-``TABLE_INIT`` or in ``TAP_INIT``, play the whole record without gaps, and
-print their decision errors against the transmitted symbols from the middle
-of the record to the last symbol that both builds decide. The entry's
+``TABLE_INIT`` or in ``TAP_INIT``, and with the table or the levels and
+thresholds scaled to the received outer level. The test takes that level from
+the first 8192 symbols of the record (half the distance between the mean
+samples of symbols 3 and 0), where a host would take it from the front end,
+so the estimate itself is not tested. Both runs play the whole record without
+gaps, and print their decision errors against the transmitted symbols from
+the middle of the record to the last symbol that both builds decide. The entry's
 ``fewer_errors_than`` key makes the runner read both counts after the runs.
 It fails the MLSE test unless both runs passed, both printed a count over the
 same symbols, both counts are below 1% of the counted symbols (so that both
