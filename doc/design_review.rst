@@ -245,7 +245,7 @@ exists for, and the specification gained a bring-up sequence. A reviewer with
 the requirements, the specification, the plan of the change and the channel
 records, but not the RTL, checked it with a floating-point model of the
 adaptation loop. The first row is the failing case, the R4 rows are the
-review's findings and the last row is a case found while testing.
+review's findings and B-2 to B-4 are cases found while testing.
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +340,42 @@ review's findings and the last row is a case found while testing.
        in both builds 1,720 against none. With none for the DFE build the
        MLSE build can at best tie on this record.
      - high
-     - None yet. The cause is not isolated, and the case is a listed known
-       issue.
-     - ``mlse_vs_dfe_nrz_long`` (known issue)
+     - The table start was at the nominal levels, 2.2 times the received
+       outer level. Only the swing of row 0 is held, so the FFE raised its
+       gain toward it while the row-3 entries fell toward the signal, and the
+       rows parted (the final table had a row-3 swing of 207 against 768).
+       The post-cursor was not the cause: the ideal-feedback Wiener tap is
+       0.85 and starts of 0.5 to 0.85 did worse in the model driven outside
+       the testbench. The
+       agreement below 99.99% came from windows that had not merged on that
+       table. The bring-up now scales the table start, and the DFE levels
+       and thresholds, by the received outer level over ``L_3``. Both builds
+       then make no error over the second half, so the record does not
+       separate them.
+     - ``mlse_vs_dfe_nrz_long`` (known issue, 0 against 0)
+   * - B-3
+     - The comparison records were at 40 dB and not at the operating point.
+     - medium
+     - Operating-point versions of the four records, at the OSNR where the
+       ideal-feedback Wiener receiver has a bit error ratio of 2.4e-4, with
+       the NRZ count at one bit per symbol. ``cd_strong_pam4_op`` is beyond
+       that receiver's reach (1.37e-2 at 46 dB) and has no record. Before
+       the scaled start the PAM4 pair gave 207 against 339 and the NRZ pair
+       308 against 14. With its levels scaled by 0.44 the DFE build does
+       not acquire ``cd_long_nrz_op`` (2,117 errors), while the model driven
+       outside the testbench with nominal DFE levels gives it 101 against the
+       MLSE build's 109.
+     - ``mlse_vs_dfe_op`` (63 against 86), ``mlse_vs_dfe_nrz_op`` and
+       ``mlse_vs_dfe_nrz_long_op`` (known issues)
+   * - B-4
+     - In NRZ at the operating point the MLSE build loses, 66 against 17 on
+       ``cd_mlse_nrz_op``. A branch metric saturates at ``BM_MAX`` when the
+       sample lies 256 y units from the entry (``BMS = 6``), which is a third
+       of the nominal NRZ swing, so samples near the middle of the eye get
+       equal metrics on both branches. A copy of the model without the
+       saturation, driven outside the testbench and not a make target, made
+       13 on that record and 45 on ``cd_long_nrz_op`` against 109.
+     - high
+     - None yet. The metric range is a specification matter and the RTL
+       follows it. Listed as a known issue.
+     - ``mlse_vs_dfe_nrz_op``, ``mlse_vs_dfe_nrz_long_op`` (known issues)
