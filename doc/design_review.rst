@@ -340,18 +340,22 @@ review's findings and B-2 to B-4 are cases found while testing.
        in both builds 1,720 against none. With none for the DFE build the
        MLSE build can at best tie on this record.
      - high
-     - The table start was at the nominal levels, 2.2 times the received
-       outer level. Only the swing of row 0 is held, so the FFE raised its
-       gain toward it while the row-3 entries fell toward the signal, and the
-       rows parted (the final table had a row-3 swing of 207 against 768).
-       The post-cursor was not the cause: the ideal-feedback Wiener tap is
-       0.85 and starts of 0.5 to 0.85 did worse in the model driven outside
-       the testbench. The
-       agreement below 99.99% came from windows that had not merged on that
-       table. The bring-up now scales the table start, and the DFE levels
-       and thresholds, by the received outer level over ``L_3``. Both builds
-       then make no error over the second half, so the record does not
-       separate them.
+     - In NRZ the quarter start sets the four entries in use to 1.25 and
+       0.75 of ``L_3`` with their signs, a proper partial response, and all
+       four adapt. The start was at the nominal levels, about twice the
+       received outer level, and only the swing of row 0 is held. So the FFE
+       raised its gain toward that swing while the row-3 entries fell toward
+       the signal, and the rows parted (the final table had a row-3 swing of
+       207 against 768). The post-cursor was not the cause: the
+       ideal-feedback Wiener tap is 0.85, and starts of 0.5 to 0.85 did
+       worse in the model driven outside the testbench. In that model the
+       agreement with the untruncated Viterbi fell with the windows whose
+       survivors had not merged on such tables, to 88% to 96% with 392 to
+       1,014 unmerged tracebacks from those starts. The bring-up now scales
+       the table start, and the DFE levels and thresholds, by the received
+       outer level over ``L_3``. Both builds then make no error over the
+       second half, so the record does not separate them, and all seven
+       MLSE runs of the comparison agree 100% with the untruncated Viterbi.
      - ``mlse_vs_dfe_nrz_long`` (known issue, 0 against 0)
    * - B-3
      - The comparison records were at 40 dB and not at the operating point.
