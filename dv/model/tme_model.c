@@ -258,11 +258,23 @@ struct los_change {
     int value;
 };
 
+/* Training view of one word of a block */
+struct block_word {
+    int uses_ref;       /* compared against the generator */
+    int lock;           /* seeds the generator */
+    int restart;        /* clears the checker before its bits */
+    int offset, count;  /* its bits in rx_bits */
+    uint32_t poly;
+    long long add_cycle;  /* counters take its bits at the end of this cycle */
+};
+
 struct block {
     long long cycle;
     uint32_t bits[8];
     int epoch;
     long long set_word;  /* word whose publish the block uses, -1 for the state held at the epoch start */
+    int words;
+    struct block_word word[2];
 };
 
 #define BLOCK_LOG 64
@@ -406,6 +418,10 @@ static struct {
     int block_thr[3];
     int decision_thr[3];  /* held by the blocks until a result of their own epoch */
     uint32_t block_bits[8];
+    int block_words;
+    struct block_word block_word[2];
+    struct block popped;  /* latest block taken by tme_model_pop_block */
+    int block_open;       /* an NRZ word at the slicer waits for the second word of its block */
 
     /* threshold control */
     int atc_open, atc_open_before, atc_kind, atc_opened_labelled;
@@ -1013,6 +1029,8 @@ static void datapath_reset(void)
     m.block_set_word = -1;
     memcpy(m.block_thr, m.cfg.thr, sizeof m.block_thr);
     memset(m.block_bits, 0, sizeof m.block_bits);
+    m.block_words = 0;
+    m.block_open = 0;
     memcpy(m.decision_thr, m.cfg.thr, sizeof m.decision_thr);
     m.atc_open = 0;
     m.atc_open_before = 0;
@@ -1111,6 +1129,7 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
     memset(&m.cur, 0, sizeof m.cur);
     register_reset();
     memset(m.block_log, 0, sizeof m.block_log);
+    memset(&m.popped, 0, sizeof m.popped);
     m.block_log_next = 0;
     m.take_cycle = NONE;
     m.snap_at = NONE;
@@ -2157,6 +2176,7 @@ static void slicer_word_at(struct word_record *w, long long t)
         m.block_set_word = w->set_word;
         memcpy(m.block_thr, m.decision_thr, sizeof m.block_thr);
         memset(m.block_bits, 0, sizeof m.block_bits);
+        m.block_words = 0;
     }
 
     /* decisions and slicer */
@@ -2200,6 +2220,16 @@ static void slicer_word_at(struct word_record *w, long long t)
     pending->lock_event = m.lock_event;
     pending->loss_event = m.loss_event;
     pending->restart_seen = 0;
+    if (m.block_words < 2) {
+        struct block_word *entry = &m.block_word[m.block_words++];
+        entry->uses_ref = pending->uses_ref;
+        entry->lock = m.lock_event;
+        entry->restart = w->train_restart;
+        entry->count = cfg->pam4 ? 2 * m.p : m.p;
+        entry->offset = cfg->pam4 || block_start ? 0 : m.p;
+        entry->poly = cfg->poly;
+        entry->add_cycle = t + AT_TRAIN_STATUS - 1;
+    }
 
     /* levels at the slicer */
     {
@@ -2225,12 +2255,15 @@ static void slicer_word_at(struct word_record *w, long long t)
             m.block_bits[bit / 32] |= (uint32_t)(decision[p] == 3) << (bit % 32);
         }
     }
+    m.block_open = !cfg->pam4 && block_start;
     if (cfg->pam4 || !block_start) {
         struct block *out = vector_push(&m.block_queue);
         out->cycle = t + AT_RECEIVE;
         memcpy(out->bits, m.block_bits, sizeof out->bits);
         out->epoch = m.block_epoch;
         out->set_word = m.block_set_word;
+        out->words = m.block_words;
+        memcpy(out->word, m.block_word, sizeof out->word);
         m.block_log[m.block_log_next] = *out;
         m.block_log_next = (m.block_log_next + 1) % BLOCK_LOG;
     }
@@ -2671,6 +2704,7 @@ int tme_model_pop_block(long long *cycle, unsigned int *bits)
     *cycle = out->cycle;
     for (int i = 0; i < 8; i++)
         bits[i] = out->bits[i];
+    m.popped = *out;
     vector_pop_front(&m.block_queue);
     return 1;
 }
@@ -2688,6 +2722,31 @@ int tme_model_block_info(long long cycle, int *epoch, long long *set_word)
     *epoch = -1;
     *set_word = -2;
     return 0;
+}
+
+int tme_model_block_training(long long cycle, int *uses_ref, int *lock, int *restart, int *offset, int *count,
+                             unsigned int *poly, long long *add_cycle)
+{
+    const struct block *entry = &m.popped;
+
+    if (entry->cycle == cycle && entry->cycle > 0) {
+        for (int k = 0; k < entry->words; k++) {
+            uses_ref[k] = entry->word[k].uses_ref;
+            lock[k] = entry->word[k].lock;
+            restart[k] = entry->word[k].restart;
+            offset[k] = entry->word[k].offset;
+            count[k] = entry->word[k].count;
+            poly[k] = entry->word[k].poly;
+            add_cycle[k] = entry->word[k].add_cycle;
+        }
+        return entry->words;
+    }
+    return 0;
+}
+
+int tme_model_block_open(void)
+{
+    return m.block_open;
 }
 
 int tme_model_los(long long cycle)

@@ -15,6 +15,12 @@ int tme_model_pop_block(long long *cycle, unsigned int *bits);
 /* Epoch and adaptation set of the block due at an output cycle, kept for the
    last 64 blocks. Returns 0 when no such block was made. */
 int tme_model_block_info(long long cycle, int *epoch, long long *set_word);
+/* Words of the latest block taken by tme_model_pop_block, as training saw them,
+   when it is due at this output cycle. Returns the number of words, else 0. */
+int tme_model_block_training(long long cycle, int *uses_ref, int *lock, int *restart, int *offset, int *count,
+                             unsigned int *poly, long long *add_cycle);
+/* 1 while the last word at the slicer opened an NRZ block that has not come out */
+int tme_model_block_open(void);
 int tme_model_los(long long cycle);
 int tme_model_irq(long long cycle);
 void tme_model_stats(long long from_symbol, double *mse, long long *symbol_errors,

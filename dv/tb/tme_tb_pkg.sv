@@ -14,6 +14,12 @@ package tme_tb_pkg;
                                             output int unsigned rdata);
   import "DPI-C" function int tme_model_pop_block(output longint cycle,
                                                   output int unsigned bits[8]);
+  import "DPI-C" function int tme_model_block_training(input longint cycle, output int uses_ref[2],
+                                                       output int lock[2], output int restart[2],
+                                                       output int offset[2], output int count[2],
+                                                       output int unsigned poly[2],
+                                                       output longint add_cycle[2]);
+  import "DPI-C" function int tme_model_block_open();
   import "DPI-C" function int tme_model_los(input longint cycle);
   import "DPI-C" function int tme_model_irq(input longint cycle);
   import "DPI-C" function void tme_model_stats(input longint from_symbol, output real mse,
@@ -359,8 +365,26 @@ package tme_tb_pkg;
     longint decided;
     longint decision_errors;
     longint error_symbols[$];
-    int block_bit_errors[$];  // Gray bit errors of each counted block since rst_n
     longint dut_blocks_since_reset;
+
+    // PRBS counters recounted from rx_bits against a generator of the testbench,
+    // for the words that the model says used the reference
+    bit [30:0] prbs_history;
+    bit [30:0] prbs_state;
+    bit prbs_active;
+    longint prbs_add_cycle[$];  // increments, at the end of these cycles
+    longint prbs_add_errors[$];
+    longint prbs_add_bits[$];
+    longint prbs_load_cycle[$];  // loads, at the end of these cycles
+    int prbs_load_mask[$];       // [0] PRBS_ERRORS, [1] PRBS_BITS
+    int unsigned prbs_load_data[$];
+    int prbs_load_strb[$];
+    longint prbs_load_first[$];
+    longint prbs_words;
+    longint prbs_errors_total;
+    longint prbs_errors_at_lock;  // of the words before the latest lock
+    bit apb_in_access;
+    longint apb_first_access;
 
     // los and irq seen at the ports
     bit los_now;
@@ -451,9 +475,15 @@ package tme_tb_pkg;
       end
 
       // register transfer
+      if (apb.psel === 1'b1 && apb.penable === 1'b1 && !apb_in_access) begin
+        apb_in_access = 1'b1;
+        apb_first_access = cycle;
+      end
       if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1) begin
         expect_err = tme_model_apb(cycle, int'(apb.pwrite), int'(apb.paddr), apb.pwdata,
                                    int'(apb.pstrb), expect_rdata);
+        if (apb.pwrite === 1'b1 && expect_err == 0) prbs_write(int'(apb.paddr), apb.pwdata, int'(apb.pstrb));
+        apb_in_access = 1'b0;
         transfers++;
         progress = 1'b1;
         if (expect_err != 0) refused++;
@@ -483,8 +513,8 @@ package tme_tb_pkg;
         if (have_block && block_cycle >= cycle) have_block = 1'b0;
         latency_words.delete();
         transmitted.delete();
-        block_bit_errors.delete();
         dut_blocks_since_reset = 0;
+        prbs_reset();
       end
 
       // output block
@@ -504,6 +534,7 @@ package tme_tb_pkg;
           for (int i = 0; i < 8; i++) expect_bits[32*i +: 32] = block_bits[i];
           expect_bits &= mask;
           if ((adc.rx_bits & mask) !== expect_bits) report_bits(expect_bits, adc.rx_bits & mask);
+          prbs_block(adc.rx_bits);
           blocks++;
           progress = 1'b1;
         end
@@ -565,7 +596,6 @@ package tme_tb_pkg;
       longint m;
       longint first_symbol;
       int count;
-      int wrong_bits = 0;
       count = pam4 ? prm.p : 2 * prm.p;
       first_symbol = dut_blocks_since_reset * count;
       for (int k = 0; k < count; k++) begin
@@ -585,20 +615,136 @@ package tme_tb_pkg;
           if (decision != transmitted[m]) begin
             decision_errors++;
             if (error_symbols.size() < 1000) error_symbols.push_back(m);
-            wrong_bits += pam4 ? $countones(gray_bits(decision) ^ gray_bits(transmitted[m])) : 1;
           end
         end
       end
-      block_bit_errors.push_back(wrong_bits);
     endfunction
 
-    function bit [1:0] gray_bits(int symbol);
-      case (symbol)
-        0: return 2'b00;
-        1: return 2'b01;
-        2: return 2'b11;
-        default: return 2'b10;
-      endcase
+    // PRBS COUNT
+    // The checker history and the generator follow the training rules, but they
+    // take their bits from the design's rx_bits.
+    function void prbs_block(logic [255:0] bits);
+      int uses_ref[2];
+      int lock[2];
+      int restart[2];
+      int offset[2];
+      int count[2];
+      int unsigned poly[2];
+      longint add_cycle[2];
+      int words;
+      words = tme_model_block_training(cycle, uses_ref, lock, restart, offset, count, poly, add_cycle);
+      if (words == 0) fail("the model gives no training view of the block");
+      for (int k = 0; k < words; k++) begin
+        longint wrong = 0;
+        if (restart[k] != 0) begin
+          prbs_history = '0;
+          prbs_active = 1'b0;
+        end
+        for (int i = 0; i < count[k]; i++) begin
+          bit decided;
+          bit expected;
+          decided = (bits[offset[k] + i] === 1'b1);
+          if (prbs_active) begin
+            expected = ^(prbs_state & poly[k][30:0]);
+            prbs_state = {prbs_state[29:0], expected};
+            if (uses_ref[k] != 0 && decided != expected) wrong++;
+          end
+          prbs_history = {prbs_history[29:0], decided};
+        end
+        if (uses_ref[k] != 0) begin
+          if (!prbs_active) fail("the model counts a word before the testbench generator was seeded");
+          prbs_add_cycle.push_back(add_cycle[k]);
+          prbs_add_errors.push_back(wrong);
+          prbs_add_bits.push_back(count[k]);
+          prbs_words++;
+          prbs_errors_total += wrong;
+        end
+        if (lock[k] != 0) begin
+          prbs_errors_at_lock = prbs_errors_total;
+          prbs_state = prbs_history;
+          prbs_active = 1'b1;
+        end
+      end
+    endfunction
+
+    // Loads of the PRBS counters by a write that completes in this cycle
+    function void prbs_write(int addr, int unsigned data, int strb);
+      int mask = 0;
+      if (addr == REG_PRBS_ERRORS) mask = 1;
+      else if (addr == REG_PRBS_BITS) mask = 2;
+      else if (addr == REG_CTRL && strb[0] && (data & CTRL_CNT_CLEAR) != 0) begin
+        mask = 3;
+        data = 0;
+        strb = 'hF;
+      end
+      if (mask == 0) return;
+      prbs_load_cycle.push_back(cycle + 1);
+      prbs_load_mask.push_back(mask);
+      prbs_load_data.push_back(data);
+      prbs_load_strb.push_back(strb);
+      prbs_load_first.push_back(apb_first_access);
+    endfunction
+
+    // rst_n low in this cycle clears the counters at its end and drops a load due then.
+    function void prbs_reset();
+      int keep = 0;
+      prbs_history = '0;
+      prbs_active = 1'b0;
+      prbs_add_cycle.delete();
+      prbs_add_errors.delete();
+      prbs_add_bits.delete();
+      prbs_words = 0;
+      prbs_errors_total = 0;
+      prbs_errors_at_lock = 0;
+      while (keep < prbs_load_cycle.size()) begin
+        if (prbs_load_cycle[keep] <= cycle) begin
+          prbs_load_cycle.delete(keep);
+          prbs_load_mask.delete(keep);
+          prbs_load_data.delete(keep);
+          prbs_load_strb.delete(keep);
+          prbs_load_first.delete(keep);
+        end else begin
+          keep++;
+        end
+      end
+    endfunction
+
+    // Value of PRBS_ERRORS (which 0) or PRBS_BITS (which 1) during cycle `during`.
+    // A load replaces the increment due in its own cycle, and a write with part
+    // of its strobes keeps the bytes read in its first access cycle.
+    function longint unsigned prbs_counter(int which, longint during);
+      longint unsigned value = 0;
+      int i = 0;
+      int j = 0;
+      while (1) begin
+        longint at;
+        longint unsigned step = 0;
+        bit loaded = 1'b0;
+        at = during;
+        if (i < prbs_add_cycle.size() && prbs_add_cycle[i] < at) at = prbs_add_cycle[i];
+        if (j < prbs_load_cycle.size() && prbs_load_cycle[j] < at) at = prbs_load_cycle[j];
+        if (at >= during) break;
+        while (i < prbs_add_cycle.size() && prbs_add_cycle[i] == at) begin
+          step += (which == 0) ? prbs_add_errors[i] : prbs_add_bits[i];
+          i++;
+        end
+        while (j < prbs_load_cycle.size() && prbs_load_cycle[j] == at) begin
+          if (prbs_load_mask[j][which]) begin
+            int unsigned bytes = 0;
+            int unsigned held;
+            for (int b = 0; b < 4; b++) if (prbs_load_strb[j][b]) bytes[8*b +: 8] = 8'hFF;
+            held = int'(prbs_counter(which, prbs_load_first[j]));
+            value = (held & ~bytes) | (prbs_load_data[j] & bytes);
+            loaded = 1'b1;
+          end
+          j++;
+        end
+        if (!loaded) begin
+          value += step;
+          if (value > 64'hFFFF_FFFF) value = 64'hFFFF_FFFF;
+        end
+      end
+      return value;
     endfunction
 
     // Blocks that the model still holds must all have come out.
@@ -902,6 +1048,18 @@ package tme_tb_pkg;
         next_drive();
         if (!sb.have_block && tme_model_blocks_queued() == 0 && i > 40) break;
       end
+    endtask
+
+    // An NRZ word that opens a block reaches rx_bits only with the next word,
+    // though it is counted at the slicer. Single words are driven until no
+    // block is left open, so every counted word can be seen on rx_bits.
+    task close_block();
+      for (int i = 0; i < prm.mlse_wl + 4 && tme_model_block_open() != 0; i++) begin
+        words.paused = 1'b0;
+        words.drive_words(1);
+        drain();
+      end
+      if (tme_model_block_open() != 0) sb.fail("an NRZ block is still open at the slicer");
     endtask
 
     // In the MLSE build the decisions of a word wait for the words after it,

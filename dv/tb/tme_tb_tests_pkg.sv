@@ -1740,15 +1740,17 @@ package tme_tb_tests_pkg;
       slicer_catch_up();
     endtask
 
-    // Closing reads. The counts must agree with the bit errors of rx_bits
-    // against the record over the words that PRBS_BITS says were counted, which
-    // holds while the lock was never lost and the record did not wrap.
+    // Closing reads. PRBS_ERRORS and PRBS_BITS must equal the testbench's own
+    // count of rx_bits against the generator over the words that the model says
+    // used the reference, with the loads and resets of the run.
     task train_close(bit pam4, output int unsigned status, output int unsigned irq,
                      output int unsigned errors, output int unsigned bits);
-      int per_word;
-      longint counted;
-      longint expect_errors = 0;
+      longint unsigned expect_errors;
+      longint unsigned expect_bits;
+      longint read_at;
       env.drain();
+      env.close_block();
+      read_at = sb.cycle;
       env.read(REG_STATUS, status);
       env.read(REG_IRQ_STATUS, irq);
       env.read(REG_PRBS_ERRORS, errors);
@@ -1756,22 +1758,18 @@ package tme_tb_tests_pkg;
       train_report();
       $display("%s: STATUS 0x%02h, IRQ_STATUS 0x%02h, PRBS_ERRORS %0d, PRBS_BITS %0d", name, status, irq, errors,
                bits);
-      if (!pam4 || !sb.count_errors || train_losses != 0) return;
-      per_word = 2 * prm.p;
-      counted = bits / per_word;
-      if (bits % per_word != 0 || counted > sb.block_bit_errors.size()) begin
-        sb.fail($sformatf("PRBS_BITS %0d is not a whole number of the %0d words seen", bits,
-                          sb.block_bit_errors.size()));
-        return;
+
+      // The reads above start after the drain, so every counted word is in them.
+      expect_errors = sb.prbs_counter(0, read_at);
+      expect_bits = sb.prbs_counter(1, read_at);
+      $display("%s: rx_bits against the generator over %0d reference words: %0d bit errors in %0d bits", name,
+               sb.prbs_words, expect_errors, expect_bits);
+      if (errors != expect_errors || bits != expect_bits) begin
+        sb.fail($sformatf("PRBS_ERRORS %0d and PRBS_BITS %0d, rx_bits hold %0d bit errors in %0d reference bits",
+                          errors, bits, expect_errors, expect_bits));
       end
-      for (int i = sb.block_bit_errors.size() - counted; i < sb.block_bit_errors.size(); i++) begin
-        expect_errors += sb.block_bit_errors[i];
-      end
-      $display("%s: rx_bits against the record over the last %0d words: %0d bit errors", name, counted,
-               expect_errors);
-      if (errors != expect_errors) begin
-        sb.fail($sformatf("PRBS_ERRORS %0d, rx_bits hold %0d bit errors in the counted words", errors,
-                          expect_errors));
+      if (bits % (pam4 ? 2 * prm.p : prm.p) != 0) begin
+        sb.fail($sformatf("PRBS_BITS %0d is not a whole number of %0s words", bits, pam4 ? "PAM4" : "NRZ"));
       end
     endtask
 
