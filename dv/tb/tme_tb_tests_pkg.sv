@@ -71,6 +71,7 @@ package tme_tb_tests_pkg;
         "train_dd_now": train_dd_now();
         "train_nrz": train_nrz();
         "train_restart": train_restart();
+        "train_restart_errors": train_restart_errors();
         "train_regs": train_regs();
         "converge_train": converge_train();
         "search_last_point": search_last_point();
@@ -2012,6 +2013,17 @@ package tme_tb_tests_pkg;
       join
       train_close(1'b1, status, irq, errors, bits);
       if (train_locks < 3) sb.fail($sformatf("%0d locks, three expected", train_locks));
+    endtask
+
+    // The restarts above on a record with decision errors. Reference words of an
+    // earlier lock that hold bit errors must stay in the counters.
+    task train_restart_errors();
+      train_restart();
+      $display("%s: %0d reference bit errors before the last lock, %0d decision errors against the record", name,
+               sb.prbs_errors_at_lock, sb.decision_errors);
+      if (sb.prbs_errors_at_lock == 0) begin
+        sb.fail("no reference word of an earlier lock holds a bit error, so the record does not reach the case");
+      end
     endtask
 
     task train_regs();
