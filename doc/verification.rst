@@ -100,11 +100,13 @@ Tests
        close, freeze, and the acceptance against the ideal error-count search
    * - training
      - ``train_lock``, ``train_burst``, ``train_relock``, ``train_dd_now``,
-       ``train_nrz``, ``train_restart``, ``train_regs``,
-       ``converge_d1_train``
+       ``train_nrz``, ``train_restart``, ``train_restart_errors``,
+       ``train_counter_loads``, ``train_regs``, ``converge_d1_train``
      - lock, a forced error burst during lock, loss and relock, the switch to
        decision-directed by count and by command, NRZ, restarts by commit,
-       the PRBS counters against the model and against the record itself
+       bit errors in a lock period before a restart, counter loads, clears
+       and saturation while locked, and the PRBS counters against the model
+       and against a recount from ``rx_bits``
    * - registers
      - ``regs_reset``, ``regs_access``, ``regs_pending``
      - reset values, read and write, byte strobes, illegal values, unmapped
@@ -172,6 +174,21 @@ and the word whose adaptation publish the block must use, and compares both
 with the reference model's block. Because the reloads in the mixed
 reconfiguration tests alternate between sets that decide most symbols
 differently, a block that mixed two sets would also differ in its bits.
+
+The closing reads of the training routines compare ``PRBS_ERRORS`` and
+``PRBS_BITS`` with a recount of the testbench's own. With every block the model
+tells which of its words used the reference, which locked the generator and
+which restarted the checker, and the cycle in which the counters take each
+word. The scoreboard keeps a checker history and a generator of its own on the
+design's ``rx_bits``, counts the mismatches of the reference words, and replays
+the counter loads, ``CNT_CLEAR``, ``rst_n`` and saturation in cycle order. The
+count therefore holds across restarts and lost locks, in PAM4 and in NRZ. An
+NRZ word that opens a block is counted before its bits leave the design, so
+the routines drive one more word when a block is left open before they read.
+``train_restart_errors`` and its ``mlse_`` copy run the restarts of
+``train_restart`` on ``pmd_g05_d0`` at the product size, where bit errors fall
+in the reference words of the earlier lock periods, and the test fails if none
+does.
 
 Every test runs with random valid gaps. The parameter matrix covers P = 8, 16,
 100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,
