@@ -72,6 +72,8 @@ package tme_tb_tests_pkg;
         "train_dd_now": train_dd_now();
         "train_nrz": train_nrz();
         "train_restart": train_restart();
+        "train_restart_errors": train_restart_errors();
+        "train_counter_loads": train_counter_loads();
         "train_regs": train_regs();
         "converge_train": converge_train();
         "search_last_point": search_last_point();
@@ -1796,15 +1798,17 @@ package tme_tb_tests_pkg;
       slicer_catch_up();
     endtask
 
-    // Closing reads. The counts must agree with the bit errors of rx_bits
-    // against the record over the words that PRBS_BITS says were counted, which
-    // holds while the lock was never lost and the record did not wrap.
-    task train_close(bit pam4, output int unsigned status, output int unsigned irq,
+    // Closing reads. PRBS_ERRORS and PRBS_BITS must equal the testbench's own
+    // count of rx_bits against the generator over the words that the model says
+    // used the reference, with the loads and resets of the run.
+    task train_close(output int unsigned status, output int unsigned irq,
                      output int unsigned errors, output int unsigned bits);
-      int per_word;
-      longint counted;
-      longint expect_errors = 0;
+      longint unsigned expect_errors;
+      longint unsigned expect_bits;
+      longint read_at;
       env.drain();
+      env.close_block();
+      read_at = sb.cycle;
       env.read(REG_STATUS, status);
       env.read(REG_IRQ_STATUS, irq);
       env.read(REG_PRBS_ERRORS, errors);
@@ -1812,22 +1816,15 @@ package tme_tb_tests_pkg;
       train_report();
       $display("%s: STATUS 0x%02h, IRQ_STATUS 0x%02h, PRBS_ERRORS %0d, PRBS_BITS %0d", name, status, irq, errors,
                bits);
-      if (!pam4 || !sb.count_errors || train_losses != 0) return;
-      per_word = 2 * prm.p;
-      counted = bits / per_word;
-      if (bits % per_word != 0 || counted > sb.block_bit_errors.size()) begin
-        sb.fail($sformatf("PRBS_BITS %0d is not a whole number of the %0d words seen", bits,
-                          sb.block_bit_errors.size()));
-        return;
-      end
-      for (int i = sb.block_bit_errors.size() - counted; i < sb.block_bit_errors.size(); i++) begin
-        expect_errors += sb.block_bit_errors[i];
-      end
-      $display("%s: rx_bits against the record over the last %0d words: %0d bit errors", name, counted,
-               expect_errors);
-      if (errors != expect_errors) begin
-        sb.fail($sformatf("PRBS_ERRORS %0d, rx_bits hold %0d bit errors in the counted words", errors,
-                          expect_errors));
+
+      // The reads above start after the drain, so every counted word is in them.
+      expect_errors = sb.prbs_counter(0, read_at);
+      expect_bits = sb.prbs_counter(1, read_at);
+      $display("%s: rx_bits against the generator over %0d reference words: %0d bit errors in %0d bits", name,
+               sb.prbs_words, expect_errors, expect_bits);
+      if (errors != expect_errors || bits != expect_bits) begin
+        sb.fail($sformatf("PRBS_ERRORS %0d and PRBS_BITS %0d, rx_bits hold %0d bit errors in %0d reference bits",
+                          errors, bits, expect_errors, expect_bits));
       end
     endtask
 
@@ -1865,7 +1862,7 @@ package tme_tb_tests_pkg;
           train_traffic();
         end
       join
-      train_close(1'b1, status, irq, errors, bits);
+      train_close(status, irq, errors, bits);
       if (train_locks == 0) sb.fail("no lock on a PRBS31 record");
       if (train_words_done != train_words) begin
         sb.fail($sformatf("%0d words trained, TRAIN_WORDS %0d", train_words_done, train_words));
@@ -1908,7 +1905,7 @@ package tme_tb_tests_pkg;
           train_traffic();
         end
       join
-      train_close(1'b1, status, irq, errors, bits);
+      train_close(status, irq, errors, bits);
       $display("%s: the lock was %0s by the burst", name, (train_losses > losses_before) ? "lost" : "kept");
       if (train_locks == 0) sb.fail("no lock before the burst");
       if (errors == 0) sb.fail("the forced burst made no PRBS error");
@@ -1940,7 +1937,7 @@ package tme_tb_tests_pkg;
           train_traffic();
         end
       join
-      train_close(1'b1, status, irq, errors, bits);
+      train_close(status, irq, errors, bits);
       if (train_losses == 0) sb.fail("the burst did not lose the lock");
       if (train_locks < 2) sb.fail("no relock after the burst");
       if ((irq & (IRQ_LOCK | IRQ_LOCK_LOST)) != (IRQ_LOCK | IRQ_LOCK_LOST)) begin
@@ -1997,7 +1994,7 @@ package tme_tb_tests_pkg;
           train_traffic();
         end
       join
-      train_close(1'b1, status, irq, errors, bits);
+      train_close(status, irq, errors, bits);
     endtask
 
     task train_nrz();
@@ -2017,7 +2014,7 @@ package tme_tb_tests_pkg;
           train_traffic();
         end
       join
-      train_close(1'b0, status, irq, errors, bits);
+      train_close(status, irq, errors, bits);
       if (train_locks == 0) sb.fail("no lock on an NRZ PRBS31 record");
       if (bits % prm.p != 0) sb.fail($sformatf("PRBS_BITS %0d is not a whole number of NRZ words", bits));
       if (train_words_done != 80) sb.fail($sformatf("%0d NRZ words trained, TRAIN_WORDS 80", train_words_done));
@@ -2068,8 +2065,64 @@ package tme_tb_tests_pkg;
           train_traffic();
         end
       join
-      train_close(1'b1, status, irq, errors, bits);
+      train_close(status, irq, errors, bits);
       if (train_locks < 3) sb.fail($sformatf("%0d locks, three expected", train_locks));
+    endtask
+
+    // The restarts above on a record with decision errors. Reference words of an
+    // earlier lock that hold bit errors must stay in the counters.
+    task train_restart_errors();
+      train_restart();
+      $display("%s: %0d reference bit errors before the last lock, %0d decision errors against the record", name,
+               sb.prbs_errors_at_lock, sb.decision_errors);
+      if (sb.prbs_errors_at_lock == 0) begin
+        sb.fail("no reference word of an earlier lock holds a bit error, so the record does not reach the case");
+      end
+    endtask
+
+    // Loads of the PRBS counters while locked: PRBS_BITS brought to saturation,
+    // a CNT_CLEAR, a forced burst, a load through two byte lanes and a second
+    // saturation. Each load also drops the increment due in its own cycle.
+    task train_counter_loads();
+      int unsigned status;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      int per_word = 2 * prm.p;
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      train_setup(1'b1, train_value(1, 1, 64, 0));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(words_or(1200));
+        begin
+          wait_locked(700);
+          wait_words(sb.words + rng.range(5, 30));
+          env.write_ok(REG_PRBS_BITS, 32'hFFFF_FFFF - rng.range(per_word, 10 * per_word));
+          wait_words(sb.words + 20);
+          env.read(REG_PRBS_BITS, bits);
+          if (bits != 32'hFFFF_FFFF) sb.fail($sformatf("PRBS_BITS 0x%08h did not saturate", bits));
+
+          env.write(REG_CTRL, CTRL_CNT_CLEAR, 'h1);
+          wait_words(sb.words + rng.range(5, 30));
+          env.words.corrupt_symbol = rng.range(0, prm.p - 1);
+          env.words.corrupt_count = rng.range(8, 2 * prm.p);
+          env.words.corrupt_word = env.words.words_driven + 2;
+          wait_words(env.words.corrupt_word + 30);
+          slicer_catch_up();
+          env.read(REG_PRBS_ERRORS, errors);
+          if (errors == 0) sb.fail("the forced burst made no PRBS error");
+
+          env.write(REG_PRBS_ERRORS, 32'h00A5_5A00, 'h6);
+          wait_words(sb.words + rng.range(5, 30));
+          env.write(REG_PRBS_BITS, 32'hFF00_0000 | rng.range(0, 'hFF), 'h9);
+          wait_words(sb.words + rng.range(5, 30));
+          env.write_ok(REG_PRBS_BITS, 32'hFFFF_FFFF - rng.range(0, 5 * per_word));
+          train_traffic();
+        end
+      join
+      train_close(status, irq, errors, bits);
+      if (bits != 32'hFFFF_FFFF) sb.fail($sformatf("PRBS_BITS 0x%08h at the end, saturation expected", bits));
     endtask
 
     task train_regs();
