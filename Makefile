@@ -6,6 +6,7 @@ MLSE_LIST := rtl/tme_edc_mlse.f
 
 include tools/tools.mk
 -include dv/tests.mk
+-include syn/layout.mk
 
 # Configurations checked by lint and elab: product, smallest layout, T/2 and narrow widths
 LINT_CONFIGS := \

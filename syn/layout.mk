@@ -1,0 +1,58 @@
+# LAYOUT
+# Each unit is laid out alone through its flat shell in syn/pnr, at P = 8 and
+# 31 taps. A unit that would pass 40,000 cells there is laid out with its own
+# size parameters reduced.
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_UNITS := tme_dfe tme_ingress tme_mon_csr tme_ffe tme_adapt tme_slicer tme_mlse
+
+PNR_PARAMS_tme_ingress := P=8 ADC_W=8 SPS=1
+PNR_PARAMS_tme_dfe := P=8 ADC_W=8
+PNR_PARAMS_tme_mon_csr := P=8 NTAPS=31 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=8
+PNR_PARAMS_tme_ffe := P=8 NTAPS=15 ADC_W=8 COEF_W=12 SPS=1
+PNR_PARAMS_tme_adapt := P=8 NTAPS=15 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=2
+PNR_PARAMS_tme_slicer := P=8 ADC_W=6
+PNR_PARAMS_tme_mlse := P=8 ADC_W=8 MLSE_BLOCK=8 MLSE_ACQ=4 MLSE_TB=4
+
+# The ingress has 2,165 ports and few cells, so its core is made larger to give
+# the pins room along its edges.
+PNR_FLOW_VARS_tme_ingress := CORE_UTILIZATION=14
+
+pnr_args = $(foreach p,$(PNR_PARAMS_$(1)),-G $(p))
+
+.PHONY: pnr pnr-synth pnr-equiv pnr-report
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory pnr-equiv
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-synth: $(addprefix pnr-synth-,$(PNR_UNITS))
+
+pnr-equiv: $(addprefix pnr-equiv-,$(PNR_UNITS))
+
+# SYNTHESIS OF ONE UNIT
+pnr-synth-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@echo "pnr-synth $*: $(PNR_PARAMS_$*)"
+	@start=$$(date +%s); \
+	$(call PNR_SYNTH,$*,$(call pnr_args,$*),$(PNR_DIR)/$*) || { tail -20 $(PNR_DIR)/$*/synth.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/synth.seconds
+
+# PLACE AND ROUTE OF ONE UNIT
+pnr-tme_%: pnr-synth-tme_%
+	@echo "pnr tme_$*: place and route"
+	@start=$$(date +%s); \
+	$(call PNR_FLOW,tme_$*,$(PNR_DIR)/tme_$*,finish,$(PNR_FLOW_VARS_tme_$*)) || { tail -30 $(PNR_DIR)/tme_$*/flow.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/tme_$*/flow.seconds
+
+# EQUIVALENCE OF ONE ROUTED UNIT
+# The status file holds the checker's exit code, and only 0 passes.
+pnr-equiv-%:
+	@echo "pnr-equiv $*"
+	@start=$$(date +%s); \
+	($(call PNR_EQUIV,$*,$(call pnr_args,$*),$(PNR_DIR)/$*)); status=$$?; \
+	echo $$status > $(PNR_DIR)/$*/equiv.status; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/equiv.seconds; \
+	echo "pnr-equiv $*: exit $$status"
+
+pnr-report:
+	python3 syn/pnr/layout_report.py $(PNR_DIR) $(PNR_UNITS)
