@@ -46,3 +46,56 @@ SYNTH_UNIT = gatesyn --top $(1) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_L
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc $(5) --same-polarity \
   $(foreach unit,$(6),--keep $(unit)) \
   --stat $(4)/cells.txt -o $(4)/$(1).v $(3) -f $(2) > $(4)/synth.log 2>&1
+
+# LAYOUT
+# The stock flow runs on the router with a netlist from synthesis. syn/layout.mk
+# fills in the unit, its parameters and its folders.
+PNR_CORES ?= 3
+PNR_SYNTH_THREADS ?= $(PNR_CORES)
+PNR_SOURCES = -F $(MLSE_LIST) rtl/tme_dfe_prefix.sv rtl/tme_dfe.sv syn/pnr/$(1)_layout.sv
+# $(1) unit, $(2) parameters, $(3) output folder
+PNR_SYNTH = gatesyn --top $(1)_layout $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
+  -D TME_USE_MACROS \
+  --threads $(PNR_SYNTH_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+  --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/pnr/tme_layout.sdc --same-polarity \
+  --stages $(3)/stages --stat $(3)/cells.txt -o $(3)/netlist.v $(2) \
+  $(call PNR_SOURCES,$(1)) > $(3)/synth.log 2>&1
+# $(1) unit, $(2) output folder, $(3) flow target, $(4) flow variables. The netlist and constraints
+# are put in place as the flow's synthesis results, and -o keeps them.
+PNR_RESULTS = $(abspath $(2))/results/asap7/$(1)/base
+PNR_FLOW = mkdir -p $(call PNR_RESULTS,$(1),$(2)) && \
+  cp -p $(2)/netlist.v $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.v && \
+  cp -p syn/pnr/tme_layout.sdc $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc && \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+    -o $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.v -o $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc \
+    DESIGN_CONFIG=$(abspath syn/pnr/config.mk) DESIGN_NAME=$(1)_layout DESIGN_NICKNAME=$(1) \
+    WORK_HOME=$(abspath $(2)) SYNTH_NETLIST_FILES=$(abspath $(2))/netlist.v \
+    OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) $(4) $(3) > $(2)/flow.log 2>&1
+
+# LAYOUT EQUIVALENCE
+# The routed netlist is proved against a reference written from the RTL. The
+# checker refuses inputs in its working folder, so they lie in in/ below it.
+PNR_EQUIV_WALL ?= 1800
+PNR_EQUIV_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+# $(1) unit, $(2) parameters, $(3) unit folder
+PNR_EQUIV = rm -rf $(3)/equiv && mkdir -p $(3)/equiv/in && \
+  gatesyn ref --top $(1)_layout $(foreach lib,$(PNR_EQUIV_LIBS),--lib $(lib)) -D TME_USE_MACROS \
+    --findings $(3)/equiv/findings.txt -o $(3)/equiv/in/ref.v $(2) $(call PNR_SOURCES,$(1)) \
+    > $(3)/equiv/ref.log 2>&1 && \
+  cp $(call PNR_RESULTS,$(1),$(3))/6_final.v $(3)/equiv/in/routed.v && \
+  { echo "input_paths:"; \
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+    echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$(1)_layout'"; \
+    echo "verilog_design2_top: '$(1)_layout'"; \
+    echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(PNR_EQUIV_LIBS),'$(lib)'))]"; \
+    echo "mode: replace"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: ['clk']"; \
+    echo "hints: ['$(abspath $(3))/stages']"; \
+    echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+    echo "report_json: 'report.json'"; \
+  } > $(3)/equiv/job.yaml && \
+  cd $$(realpath $(3)/equiv) && eqcheck --config job.yaml > equiv.log 2>&1
+comma := ,
