@@ -11,7 +11,7 @@ PNR_PARAMS_tme_mon_csr := P=8 NTAPS=31 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=8
 PNR_PARAMS_tme_ffe := P=8 NTAPS=15 ADC_W=8 COEF_W=12 SPS=1
 PNR_PARAMS_tme_adapt := P=8 NTAPS=15 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=2
 PNR_PARAMS_tme_slicer := P=8 ADC_W=6
-PNR_PARAMS_tme_mlse := P=8 ADC_W=8 MLSE_BLOCK=8 MLSE_ACQ=4 MLSE_TB=4
+PNR_PARAMS_tme_mlse := P=8 ADC_W=6 MLSE_BLOCK=8 MLSE_ACQ=1 MLSE_TB=1
 
 # The ingress has 2,165 ports and few cells, so its core is made larger to give
 # the pins room along its edges.
