@@ -5,6 +5,11 @@
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UNITS := tme_dfe tme_ingress tme_mon_csr tme_ffe tme_adapt tme_slicer tme_mlse
 
+# The FFE and adaptation drop to 15 taps, and adaptation to two gradient
+# positions, to stay under 40,000 cells. The slicer's histogram bins depend on
+# none of its parameters, so it stays near 139,000 cells even with 6-bit
+# samples. The MLSE detector is smallest with one 8-symbol block per word, one
+# symbol of acquisition and of traceback, and 6-bit samples.
 PNR_PARAMS_tme_ingress := P=8 ADC_W=8 SPS=1
 PNR_PARAMS_tme_dfe := P=8 ADC_W=8
 PNR_PARAMS_tme_mon_csr := P=8 NTAPS=31 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=8
@@ -56,3 +61,17 @@ pnr-equiv-%:
 
 pnr-report:
 	python3 syn/pnr/layout_report.py $(PNR_DIR) $(PNR_UNITS)
+
+# MACRO CHECK
+# At its layout size no unit holds an array over 4,096 bits. This second
+# layout of the MLSE detector has a window of 27 symbols, so its word FIFO maps
+# to two register-file macros.
+PNR_MACRO_PARAMS := P=8 ADC_W=6 MLSE_BLOCK=8 MLSE_ACQ=10 MLSE_TB=9
+
+.PHONY: pnr-macro
+pnr-macro:
+	$(MAKE) --no-print-directory pnr-tme_mlse BUILD_DIR=$(BUILD_DIR)/macro \
+	  PNR_PARAMS_tme_mlse="$(PNR_MACRO_PARAMS)"
+	$(MAKE) --no-print-directory pnr-equiv-tme_mlse BUILD_DIR=$(BUILD_DIR)/macro \
+	  PNR_PARAMS_tme_mlse="$(PNR_MACRO_PARAMS)"
+	python3 syn/pnr/layout_report.py $(BUILD_DIR)/macro/pnr tme_mlse

@@ -22,10 +22,10 @@ def worst_slack(path):
     text = read(path)
     if "No paths found" in text:
         raise ReportError(f"no timed path in {path}")
-    match = re.search(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)", text, re.M)
-    if not match:
+    slacks = re.findall(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((?:MET|VIOLATED)\)", text, re.M)
+    if not slacks:
         raise ReportError(f"no slack line in {path}")
-    return float(match.group(1))
+    return min(float(slack) for slack in slacks)
 
 
 def summary(path):
