@@ -61,12 +61,13 @@ PNR_SYNTH = gatesyn --top $(1)_layout $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_M
   --stages $(3)/stages --stat $(3)/cells.txt -o $(3)/netlist.v $(2) \
   $(call PNR_SOURCES,$(1)) > $(3)/synth.log 2>&1
 # $(1) unit, $(2) output folder, $(3) flow target, $(4) flow variables. The netlist and constraints
-# are put in place as the flow's synthesis results, and -o keeps them.
+# are put in place as the flow's synthesis results, and -o keeps them. The
+# flow's own steps race under make -j, so its make always runs them one by one.
 PNR_RESULTS = $(abspath $(2))/results/asap7/$(1)/base
 PNR_FLOW = mkdir -p $(call PNR_RESULTS,$(1),$(2)) && \
   cp -p $(2)/netlist.v $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.v && \
   cp -p syn/pnr/tme_layout.sdc $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc && \
-  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile \
     -o $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.v -o $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc \
     DESIGN_CONFIG=$(abspath syn/pnr/config.mk) DESIGN_NAME=$(1)_layout DESIGN_NICKNAME=$(1) \
     WORK_HOME=$(abspath $(2)) SYNTH_NETLIST_FILES=$(abspath $(2))/netlist.v \
