@@ -7,6 +7,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 import tomllib
 from pathlib import Path
@@ -24,6 +25,48 @@ MODEL_INCLUDED = ("dv/model/tme_model_mlse.c", "dv/model/tme_model_mlse.h")  # c
 PARAM_ORDER = ("P", "NTAPS", "ADC_W", "COEF_W", "SPS", "MAX_POS", "BUILD", "MLSE_BLOCK", "MLSE_ACQ",
                "MLSE_TB")
 ERROR_LINE = re.compile(r"^(%?Error|ERROR|FATAL|%Fatal)", re.IGNORECASE)
+
+
+# JOB SLOTS
+# Under make -j every build, record and test takes a slot of make's job server,
+# so that the stages of make ci share one budget of cores. The first job runs on
+# the slot that make gave this process.
+class Slots:
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK) if match else None
+        self.lock = threading.Lock()
+        self.own_free = True
+
+    # The fifo is polled, so that a waiting job also sees the own slot come free.
+    def take(self):
+        while True:
+            with self.lock:
+                if self.own_free or self.fifo is None:
+                    self.own_free = False
+                    return b""
+                try:
+                    return os.read(self.fifo, 1)
+                except BlockingIOError:
+                    pass
+            time.sleep(0.2)
+
+    def give(self, token):
+        if token:
+            os.write(self.fifo, token)
+        else:
+            with self.lock:
+                self.own_free = True
+
+    def run(self, function, *args):
+        token = self.take()
+        try:
+            return function(*args)
+        finally:
+            self.give(token)
+
+
+SLOTS = Slots()
 
 
 # TEST LIST
@@ -139,6 +182,21 @@ def run_command(test, build):
         plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)), extra=extra)
 
 
+def build_one(key, build, sources):
+    name = config_name(key)
+    (build / "obj" / name).mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    try:
+        command = build_command(key, build, sources)
+    except RuntimeError as problem:
+        return str(problem)
+    result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
+    (build / "logs" / f"build_{name}.log").write_text(f"$ {command}\n{result.stdout}{result.stderr}")
+    print(f"build  {name} {time.monotonic() - start:7.1f} s"
+          f"{'' if result.returncode == 0 else '  failed'}", flush=True)
+    return None if result.returncode == 0 else f"build of {name} failed"
+
+
 # RUNS
 def judge(test, returncode, output):
     closing = f"{test['test']}: PASS"
@@ -215,43 +273,47 @@ def main():
     broken = {}
     if missing:
         broken = {test["name"]: f"missing {', '.join(missing)}" for test in tests}
+    records = {record_path(build, test): test for test in tests if "record" in test}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        problems = dict(zip(records, pool.map(
+            lambda item: SLOTS.run(make_record, *item), records.items())))
     for test in tests:
-        if "record" in test:
-            problem = make_record(record_path(build, test), test)
-            if problem:
-                broken[test["name"]] = problem
+        problem = problems.get(record_path(build, test)) if "record" in test else None
+        if problem:
+            broken[test["name"]] = problem
     commands = {}
     try:
-        if args.mode == "build":
-            built = {}
-            for key in sorted({config_key(t) for t in tests}):
-                (build / "obj" / config_name(key)).mkdir(parents=True, exist_ok=True)
-                command = build_command(key, build, sources)
-                result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
-                                        text=True)
-                (build / "logs" / f"build_{config_name(key)}.log").write_text(
-                    f"$ {command}\n{result.stdout}{result.stderr}")
-                built[key] = result.returncode == 0
-            for test in tests:
-                if not built[config_key(test)]:
-                    broken.setdefault(test["name"], f"build of {config_name(config_key(test))} failed")
-                commands[test["name"]] = run_command(test, build)
-        else:
-            for test in tests:
-                commands[test["name"]] = simulator_command(test, build, sources, args.filelist)
+        for test in tests:
+            commands[test["name"]] = run_command(test, build) if args.mode == "build" else \
+                simulator_command(test, build, sources, args.filelist)
     except RuntimeError as problem:
         for test in tests:
             broken.setdefault(test["name"], str(problem))
 
-    # runs
+    # builds and runs
+    # Configurations build side by side, and the tests of each start when its build ends.
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
-        for test in tests:
+    futures = {}
+
+    def submit(group, problem=None):
+        for test in group:
+            if problem:
+                broken.setdefault(test["name"], problem)
             if test["name"] in broken:
                 results[test["name"]] = (False, f"cannot run: {broken[test['name']]}", 0.0)
             else:
-                futures[pool.submit(run_one, test, build, commands[test["name"]])] = test
+                futures[pool.submit(SLOTS.run, run_one, test, build, commands[test["name"]])] = test
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        if args.mode == "build":
+            configs = sorted({config_key(t) for t in tests})
+            with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as builders:
+                builds = {builders.submit(SLOTS.run, build_one, key, build, sources): key
+                          for key in configs}
+                for done in concurrent.futures.as_completed(builds):
+                    submit([t for t in tests if config_key(t) == builds[done]], done.result())
+        else:
+            submit(tests)
         for future in concurrent.futures.as_completed(futures):
             results[futures[future]["name"]] = future.result()
 
