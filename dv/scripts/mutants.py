@@ -11,6 +11,8 @@ import tomllib
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from run_tests import SLOTS
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "test", "old", "new", "waiver"]
@@ -232,9 +234,11 @@ def run_row(row, args):
         config.write_text(text.replace("{gold}", str(ROOT / "rtl")).replace(
             "{gate}", str(folder / "rtl")).replace(
             "{wrapper}", str(ROOT / "dv" / "formal" / "tme_slicer_flat.sv")))
+        # Under make -j the partitions of eqy take their slots from the job server.
+        jobs = [] if SLOTS.fifo is not None else ["-j", str(args.jobs)]
         try:
-            result = subprocess.run(["eqy", "-f", "-d", str(folder / "eqy"), str(config)],
-                                    capture_output=True, text=True, timeout=1500)
+            result = subprocess.run(["eqy", "-f", *jobs, "-d", str(folder / "eqy"), str(config)],
+                                    capture_output=True, text=True, timeout=3600)
         except subprocess.TimeoutExpired:
             return row, "proof timed out, no verdict"
         if result.returncode == 0 and "DONE (PASS" in result.stdout:
@@ -331,8 +335,12 @@ def run(args):
     if not rows:
         print("mutants: no rows selected")
         return 1
+    # The equivalence proofs are the longest rows, so they start first.
+    order = sorted(rows, key=lambda row: row["test"] not in PROOFS)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args), rows))
+        verdicts = dict(zip((row["id"] for row in order),
+                            pool.map(lambda row: SLOTS.run(run_row, row, args)[1], order)))
+    results = [(row, verdicts[row["id"]]) for row in rows]
     killed = survived = unresolved = 0
     for row, verdict in results:
         waived = bool(row["waiver"])
