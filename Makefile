@@ -18,10 +18,50 @@ LINT_CONFIGS := \
 all: lint test elab
 
 # CONTINUOUS INTEGRATION
-ci: tools-check lint test elab mutants formal coverage
+# The stages run side by side under one make job server with a slot per core,
+# and every build, test, mutant row and proof takes a slot of it. Each stage
+# writes its own log in build/ci. Coverage starts first, because its C++ builds
+# are the longest path.
+CORES := $(or $(shell nproc 2> /dev/null),1)
+CI_DIR := $(BUILD_DIR)/ci
+CI_STAGES := coverage mutants formal test lint elab
+
+ci: tools-check
+	@rm -rf $(CI_DIR); mkdir -p $(CI_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(CORES) $(addprefix ci-,$(CI_STAGES)); \
+	failed=0; \
+	for stage in $(CI_STAGES); do \
+	  read code seconds < $(CI_DIR)/$$stage.status || { code=1; seconds=0; }; \
+	  case $$stage in \
+	    test) pattern='^[0-9]+ passed, [0-9]+ failed$$'; lines=1;; \
+	    coverage) pattern='^coverage: (lines|cover points)'; lines=2;; \
+	    *) pattern="^$$stage: [0-9]"; lines=1;; \
+	  esac; \
+	  count=$$(grep -E "$$pattern" $(CI_DIR)/$$stage.log | tail -$$lines | tr '\n' ' '); \
+	  if [ "$$code" != 0 ] || [ -z "$$count" ]; then \
+	    failed=$$((failed + 1)); result=FAIL; \
+	    echo "$$stage failed, the end of $(CI_DIR)/$$stage.log:"; tail -25 $(CI_DIR)/$$stage.log; \
+	  else result=PASS; fi; \
+	  echo "$$stage $$result $$seconds $${count:-no count line in the log}" >> $(CI_DIR)/summary.txt; \
+	done; \
+	echo; printf "%-9s %-6s %7s  %s\n" stage result time count; \
+	while read stage result seconds count; do \
+	  printf "%-9s %-6s %5s s  %s\n" $$stage $$result $$seconds "$$count"; \
+	done < $(CI_DIR)/summary.txt; \
+	echo "ci: $$(( $(words $(CI_STAGES)) - failed )) of $(words $(CI_STAGES)) stages passed in $$(( $$(date +%s) - start )) s on $(CORES) cores"; \
+	echo "ci: user and system time of the stages: $$(times | tail -1)"; \
+	[ $$failed -eq 0 ]
+
+# One stage with its log, exit code and wall time
+ci-%:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; \
+	echo "$$? $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.status
 
 tools-check:
-	@for tool in verilator slang verible-verilog-format python3 cc sby $(TOOL_COMMANDS); do \
+	@for tool in verilator verilator_coverage slang verible-verilog-format python3 cc c++ perl \
+	  sby yosys yosys-smtbmc bitwuzla eqy shuf nproc $(TOOL_COMMANDS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
@@ -51,7 +91,7 @@ lint:
 	  echo "lint slang $$cfg"; \
 	  slang --top tme_edc -Werror $$args -F $(MLSE_LIST) > /dev/null; \
 	done
-	@echo "lint: passed"
+	@echo "lint: $(words $(wildcard rtl/*.sv)) RTL files formatted, $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS)) configurations passed"
 
 # ELABORATION
 elab:
@@ -66,7 +106,7 @@ elab:
 	  echo "elab $$cfg"; \
 	  $(call ELAB,$(MLSE_LIST),$$args); \
 	done
-	@echo "elab: passed"
+	@echo "elab: $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS)) configurations passed"
 
 # UNIT TESTS
 # The model self-test and the unit testbenches run before the top-level tests.
@@ -93,26 +133,32 @@ test-units:
 # MUTANTS
 # Deliberate test bugs from dv/mutants.tsv, each run on a copy of rtl/.
 mutants:
-	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run $(MUTANT_ARGS)
+	python3 dv/scripts/mutants.py --build-dir $(BUILD_DIR) run --jobs $(CORES) $(MUTANT_ARGS)
 
 # FORMAL
-# Each proof is a folder name, its script and its task. A proof passes only
-# when its status file reads PASS, so a failed or undecided proof stops here.
+# Each proof is a folder name, its script and its task, and runs as a target of
+# its own so that the proofs run side by side under make -j. A proof passes only
+# when its status file reads PASS, so a failed or undecided proof fails here.
 FORMAL_PROOFS := dfe_serial:tme_dfe_serial.sby:prove \
   mlse_banks:tme_mlse_banks.sby:bmc
+FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@set -e; for proof in $(FORMAL_PROOFS); do \
-	  name=$${proof%%:*}; rest=$${proof#*:}; script=$${rest%%:*}; task=$${rest#*:}; \
-	  folder=$(abspath $(BUILD_DIR))/formal/$$name; \
-	  start=$$(date +%s); \
-	  (cd dv/formal && sby -f $$script -d $$folder $$task) > $(BUILD_DIR)/formal/$$name.log 2>&1 || true; \
-	  status=$$(cat $$folder/status 2>/dev/null || echo MISSING); \
-	  echo "formal $$name: $$status in $$(( $$(date +%s) - start )) s"; \
-	  case "$$status" in PASS*) ;; *) tail -20 $(BUILD_DIR)/formal/$$name.log; exit 1;; esac; \
-	done
-	@echo "formal: passed"
+	@rm -rf $(BUILD_DIR)/formal; mkdir -p $(BUILD_DIR)/formal
+	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_NAMES)); \
+	passed=$$(cat $(foreach name,$(FORMAL_NAMES),$(BUILD_DIR)/formal/$(name)/status) 2> /dev/null \
+	  | grep -c "^PASS"); \
+	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed"; \
+	[ $$passed -eq $(words $(FORMAL_NAMES)) ]
+
+formal-%:
+	@proof=$(filter $*:%,$(FORMAL_PROOFS)); rest=$${proof#*:}; script=$${rest%%:*}; task=$${rest#*:}; \
+	folder=$(abspath $(BUILD_DIR))/formal/$*; \
+	start=$$(date +%s); \
+	(cd dv/formal && sby -f $$script -d $$folder $$task) > $(BUILD_DIR)/formal/$*.log 2>&1; \
+	status=$$(cat $$folder/status 2> /dev/null || echo MISSING); \
+	echo "formal $*: $$status in $$(( $$(date +%s) - start )) s"; \
+	case "$$status" in PASS*) ;; *) tail -20 $(BUILD_DIR)/formal/$*.log; exit 1;; esac
 
 # SYNTHESIS
 SYNTH_CONFIGS := p100 p8 mlse-p100 mlse-p8

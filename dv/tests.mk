@@ -2,7 +2,7 @@
 # The simulator command comes from TME_SIM, TME_SIM_PARAM and TME_SIM_RANDOM_INIT,
 # which tools/tools.mk exports.
 TEST_BUILD ?= build/tests
-TEST_JOBS ?= 8
+TEST_JOBS ?= $(CORES)
 TEST_RUNNER = python3 dv/scripts/run_tests.py --build $(TEST_BUILD) -j $(TEST_JOBS)
 RECORD_CASES = short_pam4 clean_pam4 clean_nrz pmd_g05_d0 pmd_g05_d05 pmd_g05_d1 asym_pam4 asym_nrz pmd_g05_d075 pmd_g05_d1_b asym_pam4_long_a asym_pam4_long_b asym_pam4_long_c
 
@@ -23,9 +23,9 @@ records:
 # VERILATOR BUILD
 # The same testbench built once per configuration, for the tests marked verilator.
 VERILATOR ?= verilator
-VERILATOR_FLAGS = --binary --timing --assert --top-module tb_tme_edc -Wno-fatal -Wno-lint \
-  -Wno-style --timescale 1ns/1ps --x-assign unique --x-initial unique -j 4 \
-  -CFLAGS -O1 --quiet-exit
+VERILATOR_OPTIONS = --timing --assert --top-module tb_tme_edc -Wno-fatal -Wno-lint -Wno-style \
+  --timescale 1ns/1ps --x-assign unique --x-initial unique --quiet-exit
+VERILATOR_FLAGS = --binary $(VERILATOR_OPTIONS) -j 4 -CFLAGS -O1
 
 # The model is compiled as C beforehand, because Verilator would compile it as C++.
 test-verilator: export TME_BUILD = gcc -O2 -r -o {out}/tme_model.o {sources} && $(VERILATOR) $(VERILATOR_FLAGS) -f {filelist} {out}/tme_model.o {params} --Mdir {out} -o tb_tme_edc
@@ -41,12 +41,18 @@ test-verilator:
 # unit testbenches, each built once with coverage. Every run writes its own
 # data file, and the report reads the merge of them all.
 COVERAGE_BUILD ?= build/coverage
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= $(CORES)
 VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_FLAGS = --main --exe $(VERILATOR_OPTIONS) \
+  --coverage-line --coverage-user $(abspath $(COVERAGE_BUILD))/coverage.vlt
+# Verilator only writes the C++, and a make of its own compiles it. Under make -j
+# that make takes its jobs from the job server, and alone it takes every core.
 # Code that runs once, at start and settle, is compiled without optimization,
 # because at -O1 it alone took about ten minutes of the build.
-COVERAGE_FLAGS = $(subst -CFLAGS -O1,-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",$(VERILATOR_FLAGS)) \
-  --coverage-line --coverage-user $(abspath $(COVERAGE_BUILD))/coverage.vlt
+# $(1) folder, $(2) top
+COVERAGE_COMPILE = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
+  $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(CORES)) $(COVERAGE_OPT)
+COVERAGE_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 COVERAGE_DATA = $(abspath $(COVERAGE_BUILD))/data
 
 # Coverage is turned off inside extend_field of the register unit. Its only
@@ -59,21 +65,21 @@ COVERAGE_OFF = awk '/function automatic .*extend_field/ {first = NR} \
 
 .PHONY: coverage coverage-top coverage-units
 
+# The top-level tests and the unit testbenches run side by side under make -j.
 coverage:
 	@rm -rf $(COVERAGE_BUILD); mkdir -p $(COVERAGE_DATA)
 	@{ echo '`verilator_config'; $(COVERAGE_OFF); } > $(COVERAGE_BUILD)/coverage.vlt
 	@grep -q coverage_off $(COVERAGE_BUILD)/coverage.vlt || { echo "coverage: extend_field not found"; exit 1; }
-	@$(MAKE) --no-print-directory coverage-units > $(COVERAGE_BUILD)/units.log 2>&1 & unit=$$!; \
-	$(MAKE) --no-print-directory coverage-top; top=$$?; \
-	wait $$unit; unit_status=$$?; grep -h "passed\|failed\|PASS\|FAIL" $(COVERAGE_BUILD)/units.log; \
-	[ $$unit_status -eq 0 ] || echo "coverage: a unit testbench failed (see $(COVERAGE_BUILD)/units.log)"; \
+	@$(MAKE) --no-print-directory -k coverage-top coverage-units; runs=$$?; \
+	[ $$runs -eq 0 ] || echo "coverage: a build or a run failed"; \
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/*.dat && \
 	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/coverage.info $(COVERAGE_DATA)/*.dat && \
 	python3 dv/scripts/coverage_report.py $(COVERAGE_BUILD)/coverage.info \
 	  --data $(COVERAGE_BUILD)/merged.dat --missed $(COVERAGE_BUILD)/missed.txt; report=$$?; \
-	[ $$top -eq 0 ] && [ $$unit_status -eq 0 ] && [ $$report -eq 0 ]
+	[ $$runs -eq 0 ] && [ $$report -eq 0 ]
 
-coverage-top: export TME_BUILD = gcc -O2 -r -o {out}/tme_model.o {sources} && $(VERILATOR) $(COVERAGE_FLAGS) -f {filelist} {out}/tme_model.o {params} --Mdir {out} -o tb_tme_edc
+# The model is compiled as C beforehand, because Verilator would compile it as C++.
+coverage-top: export TME_BUILD = gcc -O2 -r -o {out}/tme_model.o {sources} && $(VERILATOR) $(COVERAGE_FLAGS) -f {filelist} {out}/tme_model.o {params} --Mdir {out} -o tb_tme_edc && $(call COVERAGE_COMPILE,{out},tb_tme_edc)
 coverage-top: export TME_RUN = {out}/tb_tme_edc +verilator+seed+{seed} +verilator+error+limit+20 +verilator+coverage+file+$(COVERAGE_DATA)/{name}.dat {plusargs} {extra}
 coverage-top: export TME_RUN_RANDOM_INIT = +verilator+rand+reset+2
 coverage-top: export TME_SIM_PARAM = -G{name}={value}
@@ -82,15 +88,22 @@ coverage-top:
 	python3 dv/scripts/run_tests.py --build $(COVERAGE_BUILD) -j $(COVERAGE_JOBS) --mode build \
 	  --suite all --filter coverage
 
-# $(1) unit testbench, $(2) sources and options
-COVERAGE_UNIT = $(VERILATOR) $(subst -j 4,-j 2,$(subst --top-module tb_tme_edc,--top-module $(1),$(COVERAGE_FLAGS))) \
-  $(2) --Mdir $(COVERAGE_BUILD)/$(1) -o $(1) && \
-  $(COVERAGE_BUILD)/$(1)/$(1) +verilator+seed+1 +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
+# UNIT TESTBENCHES WITH COVERAGE
+COVERAGE_UNITS := tb_tme_mlse tb_tme_mon_snr tb_tme_dfe_prefix tb_tme_slicer_search
+COVERAGE_SOURCES_tb_tme_mlse := -f dv/tb/tb_tme_mlse.f
+COVERAGE_SOURCES_tb_tme_mon_snr := rtl/tme_pkg.sv rtl/tme_slicer_sum_tree.sv rtl/tme_mon_snr.sv \
+  dv/tb/tb_tme_mon_snr.sv dv/checkers/tme_edc_cover.sv
+COVERAGE_SOURCES_tb_tme_dfe_prefix := rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv
+COVERAGE_SOURCES_tb_tme_slicer_search := rtl/tme_pkg.sv rtl/tme_slicer_search.sv \
+  dv/tb/tb_tme_slicer_search.sv
 
-coverage-units:
-	$(call COVERAGE_UNIT,tb_tme_mlse,-f dv/tb/tb_tme_mlse.f)
-	$(call COVERAGE_UNIT,tb_tme_mon_snr,rtl/tme_pkg.sv rtl/tme_slicer_sum_tree.sv rtl/tme_mon_snr.sv dv/tb/tb_tme_mon_snr.sv \
-	  dv/checkers/tme_edc_cover.sv)
-	$(call COVERAGE_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv)
-	$(call COVERAGE_UNIT,tb_tme_slicer_search,rtl/tme_pkg.sv rtl/tme_slicer_search.sv \
-	  dv/tb/tb_tme_slicer_search.sv)
+coverage-units: $(addprefix coverage-unit-,$(COVERAGE_UNITS))
+
+coverage-unit-%:
+	@$(VERILATOR) $(subst --top-module tb_tme_edc,--top-module $*,$(COVERAGE_FLAGS)) \
+	  $(COVERAGE_SOURCES_$*) --Mdir $(COVERAGE_BUILD)/$* -o $* > $(COVERAGE_BUILD)/$*.log 2>&1 && \
+	$(call COVERAGE_COMPILE,$(COVERAGE_BUILD)/$*,$*) >> $(COVERAGE_BUILD)/$*.log 2>&1 && \
+	$(COVERAGE_BUILD)/$*/$* +verilator+seed+1 +verilator+coverage+file+$(COVERAGE_DATA)/$*.dat \
+	  >> $(COVERAGE_BUILD)/$*.log 2>&1; status=$$?; \
+	grep -h "passed\|failed" $(COVERAGE_BUILD)/$*.log | tail -1; \
+	[ $$status -eq 0 ] || { echo "coverage: $* failed (see $(COVERAGE_BUILD)/$*.log)"; exit 1; }
