@@ -47,12 +47,13 @@ COVERAGE_FLAGS = --main --exe $(VERILATOR_OPTIONS) \
   --coverage-line --coverage-user $(abspath $(COVERAGE_BUILD))/coverage.vlt
 # Verilator only writes the C++, and a make of its own compiles it. Under make -j
 # that make takes its jobs from the job server, and alone it takes every core.
-# Code that runs once, at start and settle, is compiled without optimization,
-# because at -O1 it alone took about ten minutes of the build.
 # $(1) folder, $(2) top
 COVERAGE_COMPILE = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
   $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(CORES)) $(COVERAGE_OPT)
-COVERAGE_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+# The coverage build is not optimized. In the MLSE configuration the register
+# readback becomes one C++ function of about 190,000 lines, which took minutes
+# to compile at -O1, while a coverage test runs for seconds.
+COVERAGE_OPT ?= OPT_FAST=-O0 OPT_GLOBAL=-O0 OPT_SLOW=-O0
 COVERAGE_DATA = $(abspath $(COVERAGE_BUILD))/data
 
 # Coverage is turned off inside extend_field of the register unit. Its only

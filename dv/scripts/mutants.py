@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 import tomllib
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -280,6 +281,12 @@ def run_row(row, args):
     return row, f"no verdict ({status})"
 
 
+def timed_row(row, args):
+    start = time.monotonic()
+    verdict = run_row(row, args)[1]
+    return verdict, time.monotonic() - start
+
+
 # A row whose text moved with later edits follows it. The row's line is mapped
 # through the diff from the newest commit where it still held the row's text,
 # and a row whose line was rewritten falls back to the nearest line with the
@@ -338,13 +345,13 @@ def run(args):
     # The equivalence proofs are the longest rows, so they start first.
     order = sorted(rows, key=lambda row: row["test"] not in PROOFS)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = dict(zip((row["id"] for row in order),
-                            pool.map(lambda row: SLOTS.run(run_row, row, args)[1], order)))
-    results = [(row, verdicts[row["id"]]) for row in rows]
+        timed = dict(zip((row["id"] for row in order),
+                         pool.map(lambda row: SLOTS.run(timed_row, row, args), order)))
+    results = [(row, timed[row["id"]][0]) for row in rows]
     killed = survived = unresolved = 0
     for row, verdict in results:
         waived = bool(row["waiver"])
-        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}"
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{timed[row['id']][1]:.0f} s\t{verdict}"
               + (f"\twaived: {row['waiver']}" if waived and verdict != "killed" else ""))
         if verdict in ("killed", "proved equivalent"):
             killed += 1
