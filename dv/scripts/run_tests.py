@@ -269,18 +269,9 @@ def main():
     sources = list(MODEL_SOURCES)
     missing = [source for source in sources + list(MODEL_INCLUDED) if not (ROOT / source).exists()]
 
-    # records and builds
     broken = {}
     if missing:
         broken = {test["name"]: f"missing {', '.join(missing)}" for test in tests}
-    records = {record_path(build, test): test for test in tests if "record" in test}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        problems = dict(zip(records, pool.map(
-            lambda item: SLOTS.run(make_record, *item), records.items())))
-    for test in tests:
-        problem = problems.get(record_path(build, test)) if "record" in test else None
-        if problem:
-            broken[test["name"]] = problem
     commands = {}
     try:
         for test in tests:
@@ -290,8 +281,10 @@ def main():
         for test in tests:
             broken.setdefault(test["name"], str(problem))
 
-    # builds and runs
-    # Configurations build side by side, and the tests of each start when its build ends.
+    # builds, records and runs
+    # Configurations build side by side while the records are made, the MLSE
+    # build and larger P first because they take longest. The tests of each
+    # configuration start when its own build ends.
     results = {}
     futures = {}
 
@@ -304,14 +297,22 @@ def main():
             else:
                 futures[pool.submit(SLOTS.run, run_one, test, build, commands[test["name"]])] = test
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        if args.mode == "build":
-            configs = sorted({config_key(t) for t in tests})
-            with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as builders:
-                builds = {builders.submit(SLOTS.run, build_one, key, build, sources): key
-                          for key in configs}
-                for done in concurrent.futures.as_completed(builds):
-                    submit([t for t in tests if config_key(t) == builds[done]], done.result())
+    configs = sorted({config_key(t) for t in tests},
+                     key=lambda key: (dict(key).get("BUILD") != "MLSE", -dict(key).get("P", 0)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as builders, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        builds = {builders.submit(SLOTS.run, build_one, key, build, sources): key
+                  for key in configs if args.mode == "build"}
+        records = {record_path(build, test): test for test in tests if "record" in test}
+        problems = dict(zip(records, pool.map(
+            lambda item: SLOTS.run(make_record, *item), records.items())))
+        for test in tests:
+            problem = problems.get(record_path(build, test)) if "record" in test else None
+            if problem:
+                broken[test["name"]] = problem
+        if builds:
+            for done in concurrent.futures.as_completed(builds):
+                submit([t for t in tests if config_key(t) == builds[done]], done.result())
         else:
             submit(tests)
         for future in concurrent.futures.as_completed(futures):
