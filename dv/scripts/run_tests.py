@@ -215,8 +215,11 @@ def judge(test, returncode, output):
 def run_one(test, build, command):
     log = build / "logs" / f"{test['name']}.log"
     start = time.monotonic()
+    # A process group of its own lets a timeout end the whole test. A session of
+    # its own would also give the test its own share of the scheduler, ahead of
+    # the builds and proofs of the other stages.
     process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, process_group=0)
     try:
         output, _ = process.communicate(timeout=test["timeout"])
         passed, reason = judge(test, process.returncode, output)
