@@ -346,8 +346,7 @@ exclusion that no longer matches a coverage point.
   only condition compares a loop index with a constant argument. Instrumented,
   it unrolls into one C++ function that was still compiling after ten minutes.
 
-The last run of ``make coverage`` took 32 minutes on a shared machine, most
-of it the C++ compilation of the MLSE configuration. It reached 98.4% of lines
+The last run of ``make coverage`` reached 98.4% of lines
 (2331 of 2368) and 97.6% of branches (2654 of 2718), with 52 excluded lines,
 and hit all 26 cover points. The missed points are written to
 ``build/coverage/missed.txt``.
@@ -408,3 +407,46 @@ checkers (``dv/checkers/tme_edc_cover.sv`` and
    * - ``c_output_waits_for_gap``
      - a word is still in the reorder FIFO when input resumes after a gap
        longer than the read delay
+
+CI time
+-------
+
+``.ci/run`` installs what the machine lacks and calls ``make ci``. After
+``tools-check``, the six stages run side by side under one make job server
+with a slot per core (``nproc``). Every configuration build, C++ compile,
+record, test, deliberate test bug, eqy partition and proof takes a slot, so
+the stages share the cores, and a machine with fewer cores runs the same work
+in more time. Each stage writes its own log to ``build/ci``. The run ends with
+a table of the stages with their result, wall time and count line, followed
+by the wall time of the whole run and the user and system time of all stages.
+A stage fails when its target fails or when its log has no count line, and
+any failed stage fails the run.
+
+Coverage holds the longest path, so its stage starts first. Its three
+top-level configurations (the DFE and MLSE builds at P = 16, and the DFE build
+at P = 100 for ``play_cd_mlse_pam4``) and its four unit testbenches build side
+by side, the MLSE configuration first, while the records are made. Verilator
+only writes the C++, and a make of its own compiles it with slots from the job
+server. The tests of a configuration start as soon as its own build ends, and
+each configuration is built once for all its tests.
+
+The coverage build is compiled at -O0. In the MLSE configuration Verilator
+turns the register readback into one C++ function of about 190,000 lines, an
+if-chain that ``--output-split-cfuncs`` cannot split. Compiled alone, the file
+that holds it took 23 s of CPU time at -O0, while at -O1 it had taken 8 minutes
+of CPU time without finishing when we stopped it. The slower code costs a few
+seconds per test. ``cov_alg_lms`` (P = 16, 4096 words) took 1.1 s of CPU time
+with the -O1 build and 5.5 s with the -O0 build, and ``matrix_p16_t15`` took
+0.3 s and 1.4 s. ccache is not used, because a
+clean clone has nothing to reuse and no configuration is built twice in one
+run.
+
+The mutant rows run side by side, each on its own copy of ``rtl/`` and in its
+own folder under ``build/mutants``, and the log gives each row's run time. The
+equivalence proof of M24 is the longest row. eqy cuts the slicer into 5,974
+partitions after about two minutes of reading and partitioning, and proves
+each partition by its own make target. Those targets now take slots from the
+job server, where before they ran one after another. The proof rows start
+first. The rows and their verdicts are unchanged.
+
+@RUN@

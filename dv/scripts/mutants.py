@@ -236,10 +236,12 @@ def run_row(row, args):
             "{gate}", str(folder / "rtl")).replace(
             "{wrapper}", str(ROOT / "dv" / "formal" / "tme_slicer_flat.sv")))
         # Under make -j the partitions of eqy take their slots from the job server.
+        # The wall-clock limit is the two hours allowed for all of CI, because on a
+        # loaded machine an hour ran out with more than half of the partitions unproved.
         jobs = [] if SLOTS.fifo is not None else ["-j", str(args.jobs)]
         try:
             result = subprocess.run(["eqy", "-f", *jobs, "-d", str(folder / "eqy"), str(config)],
-                                    capture_output=True, text=True, timeout=3600)
+                                    capture_output=True, text=True, timeout=7200)
         except subprocess.TimeoutExpired:
             return row, "proof timed out, no verdict"
         if result.returncode == 0 and "DONE (PASS" in result.stdout:
