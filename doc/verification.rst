@@ -427,8 +427,8 @@ top-level configurations (the DFE and MLSE builds at P = 16, and the DFE build
 at P = 100 for ``play_cd_mlse_pam4``) and its four unit testbenches build side
 by side, the MLSE configuration first, while the records are made. Verilator
 only writes the C++, and a make of its own compiles it with slots from the job
-server. The tests of a configuration start as soon as its own build ends, and
-each configuration is built once for all its tests.
+server. The tests of a configuration start as soon as its own build ends. As
+before, each configuration is built once for all its tests.
 
 The coverage build is compiled at -O0. In the MLSE configuration Verilator
 turns the register readback into one C++ function of about 190,000 lines, an
@@ -437,16 +437,61 @@ that holds it took 23 s of CPU time at -O0, while at -O1 it had taken 8 minutes
 of CPU time without finishing when we stopped it. The slower code costs a few
 seconds per test. ``cov_alg_lms`` (P = 16, 4096 words) took 1.1 s of CPU time
 with the -O1 build and 5.5 s with the -O0 build, and ``matrix_p16_t15`` took
-0.3 s and 1.4 s. ccache is not used, because a
-clean clone has nothing to reuse and no configuration is built twice in one
-run.
+0.3 s and 1.4 s. ccache is not used, because a clean clone has nothing to
+reuse and no configuration is built twice in one run.
 
 The mutant rows run side by side, each on its own copy of ``rtl/`` and in its
 own folder under ``build/mutants``, and the log gives each row's run time. The
 equivalence proof of M24 is the longest row. eqy cuts the slicer into 5,974
-partitions after about two minutes of reading and partitioning, and proves
-each partition by its own make target. Those targets now take slots from the
-job server, where before they ran one after another. The proof rows start
-first. The rows and their verdicts are unchanged.
+partitions after about two minutes of CPU time for reading and partitioning,
+and proves each partition by its own make target. Those targets now take slots
+from the job server, where before they ran one after another. The proof rows
+start first. No row of ``dv/mutants.tsv`` was changed.
 
-@RUN@
+Tests run in a process group of their own, not a session. With the kernel's
+automatic scheduling groups, which are on for the machine below, a session of
+its own gives a test the same share of the processor as all other processes of the run
+together. In the run below, made before this change, each test took most of a
+core while each build, partition and proof of the other stages got about 9% of
+one.
+
+We ran ``.ci/run`` on a clean clone with an empty HOME on a machine with eight
+cores that other work loaded throughout (load average 34 to 104). The run was
+made before the two changes above (process groups for tests, and two hours of
+wall-clock time for the eqy proof instead of one), and had not finished after
+75 minutes, when these figures were taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - state
+     - wall time
+   * - ``elab``
+     - passed, 6 configurations
+     - 116 s
+   * - ``formal``
+     - passed, 2 of 2 proofs (``dfe_serial`` 1058 s and ``mlse_banks`` 2216 s,
+       side by side)
+     - 2216 s
+   * - ``lint``
+     - passed, 53 RTL files formatted, 6 configurations
+     - 3880 s
+   * - ``coverage``
+     - MLSE at P = 16 built in 2100 s and DFE at P = 16 in 1423 s, DFE at
+       P = 100 still compiling
+     - running
+   * - ``test``
+     - unit testbenches passed, top-level suite running
+     - running
+   * - ``mutants``
+     - the eqy proof of M24 reached its one-hour limit with 2,441 of 5,974
+       partitions proved, which leaves that row without a verdict and fails the
+       stage
+     - running
+
+On the same machine and a lighter load, the coverage build as it was before
+(C++ at -O1 for the fast code, ``-j 4``, configurations one after another)
+built DFE at P = 16 in 152 s, while its MLSE configuration had not finished
+after 62 minutes, when we stopped it. A run on an idle machine, and one on two
+cores, were not made.
