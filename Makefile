@@ -50,7 +50,8 @@ ci: tools-check
 	  printf "%-9s %-6s %5s s  %s\n" $$stage $$result $$seconds "$$count"; \
 	done < $(CI_DIR)/summary.txt; \
 	echo "ci: $$(( $(words $(CI_STAGES)) - failed )) of $(words $(CI_STAGES)) stages passed in $$(( $$(date +%s) - start )) s on $(CORES) cores"; \
-	echo "ci: user and system time of the stages: $$(times | tail -1)"; \
+	times > $(CI_DIR)/times.txt; \
+	echo "ci: user and system time of the stages: $$(tail -1 $(CI_DIR)/times.txt)"; \
 	[ $$failed -eq 0 ]
 
 # One stage with its log, exit code and wall time
