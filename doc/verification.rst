@@ -458,37 +458,49 @@ one.
 We ran ``.ci/run`` on a clean clone with an empty HOME on a machine with eight
 cores that other work loaded throughout (load average 34 to 104). The run was
 made before the two changes above (process groups for tests, and two hours of
-wall-clock time for the eqy proof instead of one), and had not finished after
-75 minutes, when these figures were taken:
+wall-clock time for the eqy proof instead of one), and before the total CPU
+time was printed correctly. It took 4741 s (79 minutes), and five of the six
+stages passed:
 
 .. list-table::
    :header-rows: 1
 
    * - stage
-     - state
+     - result
      - wall time
-   * - ``elab``
-     - passed, 6 configurations
-     - 116 s
-   * - ``formal``
-     - passed, 2 of 2 proofs (``dfe_serial`` 1058 s and ``mlse_banks`` 2216 s,
-       side by side)
-     - 2216 s
-   * - ``lint``
-     - passed, 53 RTL files formatted, 6 configurations
-     - 3880 s
+     - count line
    * - ``coverage``
-     - MLSE at P = 16 built in 2100 s and DFE at P = 16 in 1423 s, DFE at
-       P = 100 still compiling
-     - running
-   * - ``test``
-     - unit testbenches passed, top-level suite running
-     - running
+     - passed
+     - 4703 s
+     - lines 2331 of 2368 (98.4%), branches 2654 of 2718 (97.6%), 26 of 26
+       cover points
    * - ``mutants``
-     - the eqy proof of M24 reached its one-hour limit with 2,441 of 5,974
-       partitions proved, which leaves that row without a verdict and fails the
-       stage
-     - running
+     - failed
+     - 4552 s
+     - 32 killed or proved equivalent, 0 survived, 1 without a verdict,
+       2 waived
+   * - ``formal``
+     - passed
+     - 2216 s
+     - 2 of 2 proofs passed
+   * - ``test``
+     - passed
+     - 4740 s
+     - 128 passed, 0 failed
+   * - ``lint``
+     - passed
+     - 3880 s
+     - 53 RTL files formatted, 6 configurations passed
+   * - ``elab``
+     - passed
+     - 116 s
+     - 6 configurations passed
+
+The row without a verdict is M24. Its eqy proof reached the one-hour limit
+with 2,441 of its 5,974 partitions proved, so the stage failed as it must. The
+other rows took 70 s to 190 s each. The coverage configurations built in
+2100 s (MLSE at P = 16), 1423 s (DFE at P = 16) and 2245 s (DFE at P = 100),
+and ``formal`` ran ``dfe_serial`` (1058 s) beside ``mlse_banks`` (2216 s).
 
 On the same machine and a lighter load, the coverage build as it was before
 (C++ at -O1 for the fast code, ``-j 4``, configurations one after another)
