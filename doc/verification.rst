@@ -450,10 +450,10 @@ start first. No row of ``dv/mutants.tsv`` was changed.
 
 Tests run in a process group of their own, not a session. With the kernel's
 automatic scheduling groups, which are on for the machine below, a session of
-its own gives a test the same share of the processor as all other processes of the run
-together. In the run below, made before this change, each test took most of a
-core while each build, partition and proof of the other stages got about 9% of
-one.
+its own gives a test the same share of the processor as all other processes
+of the run together. In the run below, made before this change, each test
+took most of a core while each build, partition and proof of the other stages
+got about 9% of one.
 
 We ran ``.ci/run`` on a clean clone with an empty HOME on a machine with eight
 cores that other work loaded throughout (load average 34 to 104). The run was
