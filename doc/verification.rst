@@ -506,8 +506,7 @@ exclusion that no longer matches a coverage point.
   only condition compares a loop index with a constant argument. Instrumented,
   it unrolls into one C++ function that was still compiling after ten minutes.
 
-The last run of ``make coverage`` took 32 minutes on a shared machine, most
-of it the C++ compilation of the MLSE configuration. It reached 98.4% of lines
+The last run of ``make coverage`` reached 98.4% of lines
 (2331 of 2368) and 97.6% of branches (2654 of 2718), with 52 excluded lines,
 and hit all 26 cover points. The missed points are written to
 ``build/coverage/missed.txt``.
@@ -707,3 +706,103 @@ netlist and on the RTL, all in four states with no random or zero start.
   scoreboard starts sampling after such a short reset and so checks no block. ``make gls`` reports
   this run as KNOWN when ``irq`` is the only unknown output and the other
   checks pass, and as a failure otherwise.
+
+CI time
+-------
+
+``.ci/run`` installs what the machine lacks and calls ``make ci``. After
+``tools-check``, the six stages run side by side under one make job server
+with a slot per core (``nproc``). Every configuration build, C++ compile,
+record, test, deliberate test bug, eqy partition and proof takes a slot, so
+the stages share the cores, and a machine with fewer cores runs the same work
+in more time. Each stage writes its own log to ``build/ci``. The run ends with
+a table of the stages with their result, wall time and count line, followed
+by the wall time of the whole run and the user and system time of all stages.
+A stage fails when its target fails or when its log has no count line, and
+any failed stage fails the run.
+
+Coverage holds the longest path, so its stage starts first. Its three
+top-level configurations (the DFE and MLSE builds at P = 16, and the DFE build
+at P = 100 for ``play_cd_mlse_pam4``) and its four unit testbenches build side
+by side, the MLSE configuration first, while the records are made. Verilator
+only writes the C++, and a make of its own compiles it with slots from the job
+server. The tests of a configuration start as soon as its own build ends. As
+before, each configuration is built once for all its tests.
+
+The coverage build is compiled at -O0. In the MLSE configuration Verilator
+turns the register readback into one C++ function of about 190,000 lines, an
+if-chain that ``--output-split-cfuncs`` cannot split. Compiled alone, the file
+that holds it took 23 s of CPU time at -O0, while at -O1 it had taken 8 minutes
+of CPU time without finishing when we stopped it. The slower code costs a few
+seconds per test. ``cov_alg_lms`` (P = 16, 4096 words) took 1.1 s of CPU time
+with the -O1 build and 5.5 s with the -O0 build, and ``matrix_p16_t15`` took
+0.3 s and 1.4 s. ccache is not used, because a clean clone has nothing to
+reuse and no configuration is built twice in one run.
+
+The mutant rows run side by side, each on its own copy of ``rtl/`` and in its
+own folder under ``build/mutants``, and the log gives each row's run time. The
+equivalence proof of M24 is the longest row. eqy cuts the slicer into 5,974
+partitions after about two minutes of CPU time for reading and partitioning,
+and proves each partition by its own make target. Those targets now take slots
+from the job server, where before they ran one after another. The proof rows
+start first. No row of ``dv/mutants.tsv`` was changed.
+
+Tests run in a process group of their own, not a session. With the kernel's
+automatic scheduling groups, which are on for the machine below, a session of
+its own gives a test the same share of the processor as all other processes
+of the run together. In the run below, made before this change, each test
+took most of a core while each build, partition and proof of the other stages
+got about 9% of one.
+
+We ran ``.ci/run`` on a clean clone with an empty HOME on a machine with eight
+cores that other work loaded throughout (load average 34 to 104). The run was
+made before the two changes above (process groups for tests, and two hours of
+wall-clock time for the eqy proof instead of one), and before the total CPU
+time was printed correctly. It took 4741 s (79 minutes), and five of the six
+stages passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - result
+     - wall time
+     - count line
+   * - ``coverage``
+     - passed
+     - 4703 s
+     - lines 2331 of 2368 (98.4%), branches 2654 of 2718 (97.6%), 26 of 26
+       cover points
+   * - ``mutants``
+     - failed
+     - 4552 s
+     - 32 killed or proved equivalent, 0 survived, 1 without a verdict,
+       2 waived
+   * - ``formal``
+     - passed
+     - 2216 s
+     - 2 of 2 proofs passed
+   * - ``test``
+     - passed
+     - 4740 s
+     - 128 passed, 0 failed
+   * - ``lint``
+     - passed
+     - 3880 s
+     - 53 RTL files formatted, 6 configurations passed
+   * - ``elab``
+     - passed
+     - 116 s
+     - 6 configurations passed
+
+The row without a verdict is M24. Its eqy proof reached the one-hour limit
+with 2,441 of its 5,974 partitions proved, so the stage failed as it must. The
+other rows took 70 s to 190 s each. The coverage configurations built in
+2100 s (MLSE at P = 16), 1423 s (DFE at P = 16) and 2245 s (DFE at P = 100),
+and ``formal`` ran ``dfe_serial`` (1058 s) beside ``mlse_banks`` (2216 s).
+
+On the same machine and a lighter load, the coverage build as it was before
+(C++ at -O1 for the fast code, ``-j 4``, configurations one after another)
+built DFE at P = 16 in 152 s, while its MLSE configuration had not finished
+after 62 minutes, when we stopped it. A run on an idle machine, and one on two
+cores, were not made.

@@ -7,9 +7,12 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 import tomllib
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+
+from run_tests import SLOTS
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants.tsv"
@@ -232,9 +235,13 @@ def run_row(row, args):
         config.write_text(text.replace("{gold}", str(ROOT / "rtl")).replace(
             "{gate}", str(folder / "rtl")).replace(
             "{wrapper}", str(ROOT / "dv" / "formal" / "tme_slicer_flat.sv")))
+        # Under make -j the partitions of eqy take their slots from the job server.
+        # The wall-clock limit is the two hours allowed for all of CI, because on a
+        # loaded machine an hour ran out with more than half of the partitions unproved.
+        jobs = [] if SLOTS.fifo is not None else ["-j", str(args.jobs)]
         try:
-            result = subprocess.run(["eqy", "-f", "-d", str(folder / "eqy"), str(config)],
-                                    capture_output=True, text=True, timeout=1500)
+            result = subprocess.run(["eqy", "-f", *jobs, "-d", str(folder / "eqy"), str(config)],
+                                    capture_output=True, text=True, timeout=7200)
         except subprocess.TimeoutExpired:
             return row, "proof timed out, no verdict"
         if result.returncode == 0 and "DONE (PASS" in result.stdout:
@@ -274,6 +281,12 @@ def run_row(row, args):
     if status == "PASS":
         return row, "survived"
     return row, f"no verdict ({status})"
+
+
+def timed_row(row, args):
+    start = time.monotonic()
+    verdict = run_row(row, args)[1]
+    return verdict, time.monotonic() - start
 
 
 # A row whose text moved with later edits follows it. The row's line is mapped
@@ -331,12 +344,16 @@ def run(args):
     if not rows:
         print("mutants: no rows selected")
         return 1
+    # The equivalence proofs are the longest rows, so they start first.
+    order = sorted(rows, key=lambda row: row["test"] not in PROOFS)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args), rows))
+        timed = dict(zip((row["id"] for row in order),
+                         pool.map(lambda row: SLOTS.run(timed_row, row, args), order)))
+    results = [(row, timed[row["id"]][0]) for row in rows]
     killed = survived = unresolved = 0
     for row, verdict in results:
         waived = bool(row["waiver"])
-        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}"
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{timed[row['id']][1]:.0f} s\t{verdict}"
               + (f"\twaived: {row['waiver']}" if waived and verdict != "killed" else ""))
         if verdict in ("killed", "proved equivalent"):
             killed += 1

@@ -7,6 +7,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 import tomllib
 from pathlib import Path
@@ -27,6 +28,48 @@ ERROR_LINE = re.compile(r"^(%?Error|ERROR|FATAL|%Fatal)", re.IGNORECASE)
 COUNT_LINE = re.compile(r"^\S+: (DFE|MLSE) build: (\d+) decision errors in symbols (\d+) to (\d+) "
                         r"\((\d+) counted\)")
 ACQUIRED_RATIO = 0.01  # both builds of a comparison must end below this symbol error ratio
+
+
+# JOB SLOTS
+# Under make -j every build, record and test takes a slot of make's job server,
+# so that the stages of make ci share one budget of cores. The first job runs on
+# the slot that make gave this process.
+class Slots:
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK) if match else None
+        self.lock = threading.Lock()
+        self.own_free = True
+
+    # The fifo is polled, so that a waiting job also sees the own slot come free.
+    def take(self):
+        while True:
+            with self.lock:
+                if self.own_free or self.fifo is None:
+                    self.own_free = False
+                    return b""
+                try:
+                    return os.read(self.fifo, 1)
+                except BlockingIOError:
+                    pass
+            time.sleep(0.2)
+
+    def give(self, token):
+        if token:
+            os.write(self.fifo, token)
+        else:
+            with self.lock:
+                self.own_free = True
+
+    def run(self, function, *args):
+        token = self.take()
+        try:
+            return function(*args)
+        finally:
+            self.give(token)
+
+
+SLOTS = Slots()
 
 
 # TEST LIST
@@ -142,6 +185,21 @@ def run_command(test, build):
         plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)), extra=extra)
 
 
+def build_one(key, build, sources):
+    name = config_name(key)
+    (build / "obj" / name).mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    try:
+        command = build_command(key, build, sources)
+    except RuntimeError as problem:
+        return str(problem)
+    result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
+    (build / "logs" / f"build_{name}.log").write_text(f"$ {command}\n{result.stdout}{result.stderr}")
+    print(f"build  {name} {time.monotonic() - start:7.1f} s"
+          f"{'' if result.returncode == 0 else '  failed'}", flush=True)
+    return None if result.returncode == 0 else f"build of {name} failed"
+
+
 # RUNS
 def judge(test, returncode, output):
     closing = f"{test['test']}: PASS"
@@ -160,8 +218,11 @@ def judge(test, returncode, output):
 def run_one(test, build, command):
     log = build / "logs" / f"{test['name']}.log"
     start = time.monotonic()
+    # A process group of its own lets a timeout end the whole test. A session of
+    # its own would also give the test its own share of the scheduler, ahead of
+    # the builds and proofs of the other stages.
     process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, process_group=0)
     try:
         output, _ = process.communicate(timeout=test["timeout"])
         passed, reason = judge(test, process.returncode, output)
@@ -267,47 +328,52 @@ def main():
     sources = list(MODEL_SOURCES)
     missing = [source for source in sources + list(MODEL_INCLUDED) if not (ROOT / source).exists()]
 
-    # records and builds
     broken = {}
     if missing:
         broken = {test["name"]: f"missing {', '.join(missing)}" for test in tests}
-    for test in tests:
-        if "record" in test:
-            problem = make_record(record_path(build, test), test)
-            if problem:
-                broken[test["name"]] = problem
     commands = {}
     try:
-        if args.mode == "build":
-            built = {}
-            for key in sorted({config_key(t) for t in tests}):
-                (build / "obj" / config_name(key)).mkdir(parents=True, exist_ok=True)
-                command = build_command(key, build, sources)
-                result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
-                                        text=True)
-                (build / "logs" / f"build_{config_name(key)}.log").write_text(
-                    f"$ {command}\n{result.stdout}{result.stderr}")
-                built[key] = result.returncode == 0
-            for test in tests:
-                if not built[config_key(test)]:
-                    broken.setdefault(test["name"], f"build of {config_name(config_key(test))} failed")
-                commands[test["name"]] = run_command(test, build)
-        else:
-            for test in tests:
-                commands[test["name"]] = simulator_command(test, build, sources, args.filelist)
+        for test in tests:
+            commands[test["name"]] = run_command(test, build) if args.mode == "build" else \
+                simulator_command(test, build, sources, args.filelist)
     except RuntimeError as problem:
         for test in tests:
             broken.setdefault(test["name"], str(problem))
 
-    # runs
+    # builds, records and runs
+    # Configurations build side by side while the records are made, the MLSE
+    # build and larger P first because they take longest. The tests of each
+    # configuration start when its own build ends.
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
-        for test in tests:
+    futures = {}
+
+    def submit(group, problem=None):
+        for test in group:
+            if problem:
+                broken.setdefault(test["name"], problem)
             if test["name"] in broken:
                 results[test["name"]] = (False, f"cannot run: {broken[test['name']]}", 0.0)
             else:
-                futures[pool.submit(run_one, test, build, commands[test["name"]])] = test
+                futures[pool.submit(SLOTS.run, run_one, test, build, commands[test["name"]])] = test
+
+    configs = sorted({config_key(t) for t in tests},
+                     key=lambda key: (dict(key).get("BUILD") != "MLSE", -dict(key).get("P", 0)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as builders, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        builds = {builders.submit(SLOTS.run, build_one, key, build, sources): key
+                  for key in configs if args.mode == "build"}
+        records = {record_path(build, test): test for test in tests if "record" in test}
+        problems = dict(zip(records, pool.map(
+            lambda item: SLOTS.run(make_record, *item), records.items())))
+        for test in tests:
+            problem = problems.get(record_path(build, test)) if "record" in test else None
+            if problem:
+                broken[test["name"]] = problem
+        if builds:
+            for done in concurrent.futures.as_completed(builds):
+                submit([t for t in tests if config_key(t) == builds[done]], done.result())
+        else:
+            submit(tests)
         for future in concurrent.futures.as_completed(futures):
             results[futures[future]["name"]] = future.result()
 
