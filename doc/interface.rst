@@ -690,8 +690,9 @@ levels and thresholds are not changed. The result is published after that
 word like any other update, so it reaches the datapath at a block start
 under the rules above. Every publish carries the point index of the latest
 load (0 after ``rst_n``), and every word carries the index of the publish
-whose levels it uses. A flagged word keeps the index of the word before it.
-This index is written ``point(m)`` for word m below.
+whose levels it uses. In the DFE build a flagged word keeps the index of the
+word before it. The MLSE build takes the index from the word's table bank
+(see Table banks). This index is written ``point(m)`` for word m below.
 
 The search state is kept at the slicer and is updated with every valid word
 m, in the cycle ``t_m + 17``. It holds the current point ``cur``, a count of
@@ -1548,6 +1549,13 @@ bank.
 An ordinary publish leaves a bank free, and the commit rule below keeps the
 words before a flagged word out of the detector by the next commit, so a
 flagged word always finds a free bank.
+
+Every bank also holds a point index of the start-point search. A publish
+carries the index of the latest load and writes it with its table, a reload
+writes the index of the bank that was current, and ``rst_n`` sets every index
+to 0. Every word, a flagged word included, carries the index of the bank it
+holds, so ``point(m)`` names the publish whose table diagonal word m uses as
+its levels.
 
 Commits in the MLSE build
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -250,7 +250,8 @@ module tme_slicer #(
   logic [2:0] load_point;
 
   tme_slicer_start #(
-      .LEVEL_DELAY(LEVEL_DELAY)
+      .LEVEL_DELAY(LEVEL_DELAY),
+      .WORD_POINT (BUILD == BUILD_MLSE)
   ) u_search (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -265,6 +266,7 @@ module tme_slicer #(
       .lock_event        (train.lock_event),
       .loss_event        (train.loss_event),
       .publish_point     (level.point),
+      .word_point        (in.point),
       .arrival           (arrival),
       .swap              (swap),
       .search_en         (search_en),

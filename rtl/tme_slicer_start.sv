@@ -1,6 +1,7 @@
 // Start-point search of training: point tracking, hold count and load requests.
 module tme_slicer_start #(
-    parameter int LEVEL_DELAY = 14
+    parameter int LEVEL_DELAY = 14,
+    parameter bit WORD_POINT  = 1'b0  // the word brings its point, as in the MLSE build
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -15,6 +16,7 @@ module tme_slicer_start #(
     input  logic        lock_event,         // lock decided by the word before, this cycle
     input  logic        loss_event,
     input  logic [ 2:0] publish_point,      // point of the level publish from adaptation
+    input  logic [ 2:0] word_point,         // point that came with the word
     input  logic        arrival,            // level publish enters the pending set
     input  logic        swap,               // pending levels taken at this block start
     output logic        search_en,          // search enabled for the word at the slicer
@@ -50,27 +52,41 @@ module tme_slicer_start #(
   end
 
   // POINT OF THE WORD
-  // The index follows the level publish through the same delay and block-start swap as
-  // the levels, so it names the point the word was decided with.
-  logic [LEVEL_DELAY-1:0][2:0] delayed_point_q;
-  logic [            2:0]      pending_point_q;
-  logic [            2:0]      point_q;
-  logic [            2:0]      point;
+  logic [2:0] point;
 
-  assign point = swap ? pending_point_q : point_q;
+  if (WORD_POINT) begin : g_word_point
+    // verilator lint_off UNUSEDSIGNAL
+    logic [4:0] unused_publish;  // the word's own table names its point
+    // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk) begin
-    delayed_point_q <= {delayed_point_q[LEVEL_DELAY-2:0], publish_point};
-    if (arrival) begin
-      pending_point_q <= delayed_point_q[LEVEL_DELAY-1];
+    assign unused_publish = {publish_point, arrival, swap};
+    assign point = word_point;
+  end else begin : g_published_point
+    // The index follows the level publish through the same delay and block-start swap as
+    // the levels, so it names the point the word was decided with.
+    logic [LEVEL_DELAY-1:0][2:0] delayed_point_q;
+    logic [            2:0]      pending_point_q;
+    logic [            2:0]      point_q;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [            2:0]      unused_word_point;  // zero in this build
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_word_point = word_point;
+    assign point = swap ? pending_point_q : point_q;
+
+    always_ff @(posedge clk) begin
+      delayed_point_q <= {delayed_point_q[LEVEL_DELAY-2:0], publish_point};
+      if (arrival) begin
+        pending_point_q <= delayed_point_q[LEVEL_DELAY-1];
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      point_q <= '0;
-    end else if (word_valid) begin
-      point_q <= point;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        point_q <= '0;
+      end else if (word_valid) begin
+        point_q <= point;
+      end
     end
   end
 

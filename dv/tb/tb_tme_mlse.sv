@@ -504,6 +504,7 @@ module tb_tme_mlse;
       table_publish.valid = 1'b0;
       table_publish.epoch = '0;
       table_publish.table_entry = '0;
+      table_publish.point = '0;
       model_reset();
       word_bank.delete();
       valid_percent = 100;
