@@ -1460,7 +1460,8 @@ nothing saturates. Threshold control labels every symbol with its MLSE
 decision, which does not depend on the thresholds. It also bins each word with
 the diagonal of the word's own table, so the level centres of a window without
 labels (``ATC.NO_LABEL`` set), the allowed edges of its search and indices 388
-to 391 of the readback all use that diagonal.
+to 391 of the readback all use that diagonal, and so does the threshold clamp
+of the start-point search.
 
 Table adaptation
 ~~~~~~~~~~~~~~~~

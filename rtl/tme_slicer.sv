@@ -445,6 +445,29 @@ module tme_slicer #(
     end
   end
 
+  // CLAMP LEVELS
+  // The clamp takes the levels of the latest word, which in the MLSE build are
+  // its table diagonal.
+  logic [3:0][Y_W-1:0] clamp_level;
+
+  if (BUILD == BUILD_MLSE) begin : g_clamp_word_level
+    logic [3:0][Y_W-1:0] word_level_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int i = 0; i < 4; i++) begin
+          word_level_q[i] <= DEFAULTS.level[i][Y_W-1:0];
+        end
+      end else if (in.valid) begin
+        word_level_q <= in.level;
+      end
+    end
+
+    assign clamp_level = word_level_q;
+  end else begin : g_clamp_published_level
+    assign clamp_level = level_q;
+  end
+
   assign labelled = !atc_no_label && (reference_valid || atc_label_valid);
   assign atc_label_symbols = reference_valid ? reference_symbols : atc_label;
 
@@ -486,7 +509,7 @@ module tme_slicer #(
       .held_margin     (atc_margin_q),
       .epoch           (epoch_q),
       .clamp           (search_en),
-      .clamp_level     (level_q),
+      .clamp_level     (clamp_level),
       .reload_threshold(reload_threshold),
       .threshold       (threshold),
       .publish         (publish),
