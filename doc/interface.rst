@@ -690,9 +690,9 @@ levels and thresholds are not changed. The result is published after that
 word like any other update, so it reaches the datapath at a block start
 under the rules above. Every publish carries the point index of the latest
 load (0 after ``rst_n``), and every word carries the index of the publish
-whose levels it uses. In the DFE build a flagged word keeps the index of the
-word before it. The MLSE build takes the index from the word's table bank
-(see Table banks). This index is written ``point(m)`` for word m below.
+whose levels it uses (its FFE coefficients in the MLSE build, see Start
+points in the MLSE build). A flagged word keeps the index of the word before
+it. This index is written ``point(m)`` for word m below.
 
 The search state is kept at the slicer and is updated with every valid word
 m, in the cycle ``t_m + 17``. It holds the current point ``cur``, a count of
@@ -1445,6 +1445,19 @@ the first cycle with ``rst_n`` high, as above.
      - ``t_f + 18``
      - ``s_f + 1``
 
+Start points in the MLSE build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There is no DFE tap, so a start-point load sets the FFE taps alone. The
+table is not loaded, and it reaches each word through the table banks below,
+which drop a publish while fewer than two banks are free. A word's table can
+therefore be older than its coefficients, and the point index travels with
+the FFE coefficients instead. ``point(m)`` is the index of the publish whose
+coefficients the FFE block of word m uses, by the rule ``t_m + 2`` above, and
+a flagged word keeps the index of the word before it, as it keeps its
+coefficients. A lock thus loads the point whose taps made the decisions that
+locked.
+
 Previous decision and slicer input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1550,13 +1563,6 @@ bank.
 An ordinary publish leaves a bank free, and the commit rule below keeps the
 words before a flagged word out of the detector by the next commit, so a
 flagged word always finds a free bank.
-
-Every bank also holds a point index of the start-point search. A publish
-carries the index of the latest load and writes it with its table, a reload
-writes the index of the bank that was current, and ``rst_n`` sets every index
-to 0. Every word, a flagged word included, carries the index of the bank it
-holds, so ``point(m)`` names the publish whose table diagonal word m uses as
-its levels.
 
 Commits in the MLSE build
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -516,6 +516,7 @@ module tme_adapt #(
 
   assign coef.valid = valid_q[26];
   assign coef.epoch = publish_epoch;
+  assign coef.point = search_point;
   for (genvar j = 0; j < NTAPS; j++) begin : g_coef
     assign coef.coef[j*COEF_W+:COEF_W] = accumulator[j][AF+:COEF_W];
   end
@@ -527,6 +528,5 @@ module tme_adapt #(
   assign level.point = search_point;
 
   assign table_publish.epoch = publish_epoch;
-  assign table_publish.point = search_point;
 
 endmodule

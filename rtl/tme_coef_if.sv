@@ -6,7 +6,8 @@ interface tme_coef_if #(
   logic                        valid;
   logic [tme_pkg::EPOCH_W-1:0] epoch;
   logic [    NTAPS*COEF_W-1:0] coef;  // held between publishes
+  logic [                 2:0] point;  // start point of the latest load
 
-  modport source(output valid, output epoch, output coef);
-  modport sink(input valid, input epoch, input coef);
+  modport source(output valid, output epoch, output coef, output point);
+  modport sink(input valid, input epoch, input coef, input point);
 endinterface

@@ -10,7 +10,6 @@ interface tme_decision_if #(
   logic          [      1:0] previous;  // decision before symbol 0
   logic          [P*X_W-1:0] slicer_in;
   logic          [4*Y_W-1:0] level;  // L_l in [l*Y_W +: Y_W]
-  logic          [      2:0] point;  // start point of the word's levels, MLSE build only
 
   modport source(
       output valid,
@@ -18,8 +17,7 @@ interface tme_decision_if #(
       output decision,
       output previous,
       output slicer_in,
-      output level,
-      output point
+      output level
   );
   modport sink(
       input valid,
@@ -27,7 +25,6 @@ interface tme_decision_if #(
       input decision,
       input previous,
       input slicer_in,
-      input level,
-      input point
+      input level
   );
 endinterface

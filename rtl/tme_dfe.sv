@@ -413,6 +413,5 @@ module tme_dfe #(
   assign out.previous = out_previous;
   assign out.slicer_in = out_slicer_in;
   assign out.level = out_level;
-  assign out.point = '0;  // the slicer follows the level publish in this build
 
 endmodule

@@ -224,6 +224,32 @@ module tme_ffe #(
 
   assign out.data = pad_q[PAD-1];
 
+  // POINT OF THE WORD
+  // The point travels with the coefficient banks and is written into the tag
+  // of the word that takes them.
+  logic          [2:0] pending_point_q;
+  logic          [2:0] active_point_q;
+  tme_pkg::tag_t       in_tag;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      pending_point_q <= coef.point;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_point_q <= '0;
+    end else if (swap) begin
+      active_point_q <= pending_point_q;
+    end
+  end
+
+  always_comb begin
+    in_tag = in.tag;
+    in_tag.point = swap ? pending_point_q : active_point_q;
+  end
+
   // VALID AND TAG
   logic          [LATENCY-1:0] valid_q;
   tme_pkg::tag_t [LATENCY-1:0] tag_q;
@@ -234,7 +260,7 @@ module tme_ffe #(
       tag_q   <= '0;
     end else begin
       valid_q <= {valid_q[LATENCY-2:0], in.valid};
-      tag_q   <= {tag_q[LATENCY-2:0], in.tag};
+      tag_q   <= {tag_q[LATENCY-2:0], in_tag};
     end
   end
 

@@ -44,7 +44,6 @@ module tme_mlse
 
   // BANKS
   logic [ BANKS-1:0][ENTRIES-1:0][Y_W-1:0] banks;
-  logic [ BANKS-1:0][        2:0]          bank_point;
   logic [BANK_W-1:0]                       word_bank;
   logic                                    word_pam4;
   logic                                    word_clear;
@@ -65,11 +64,9 @@ module tme_mlse
       .table_valid   (table_publish.valid),
       .table_epoch   (table_publish.epoch),
       .table_entry   (table_publish.table_entry),
-      .table_point   (table_publish.point),
       .release_valid (out.valid),
       .release_bank  (out_bank),
       .banks         (banks),
-      .bank_point    (bank_point),
       .word_bank     (word_bank),
       .word_pam4     (word_pam4),
       .word_clear    (word_clear)
@@ -166,18 +163,5 @@ module tme_mlse
   assign out.previous = out_previous;
   assign out.slicer_in = out_slicer_in;
   assign out.level = out_level;
-
-  // The word still holds its bank in its output cycle, so the bank's point is unchanged there.
-  logic [2:0] out_point;
-
-  always_comb begin
-    unique case (out_bank)
-      2'd1: out_point = bank_point[1];
-      2'd2: out_point = bank_point[2];
-      default: out_point = bank_point[0];
-    endcase
-  end
-
-  assign out.point = out_point;
 
 endmodule

@@ -74,6 +74,7 @@ package tme_pkg;
     logic               flag;         // first word of a configuration epoch
     logic [EPOCH_W-1:0] epoch;
     logic               freeze;       // los or CTRL.FREEZE
+    logic [2:0]         point;        // start point of the word's FFE coefficients
   } tag_t;
 
   // ACTIVE CONFIGURATION

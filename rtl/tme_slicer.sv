@@ -266,7 +266,7 @@ module tme_slicer #(
       .lock_event        (train.lock_event),
       .loss_event        (train.loss_event),
       .publish_point     (level.point),
-      .word_point        (in.point),
+      .word_point        (in.tag.point),
       .arrival           (arrival),
       .swap              (swap),
       .search_en         (search_en),

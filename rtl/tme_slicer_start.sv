@@ -68,7 +68,7 @@ module tme_slicer_start #(
     logic [            2:0]      pending_point_q;
     logic [            2:0]      point_q;
     // verilator lint_off UNUSEDSIGNAL
-    logic [            2:0]      unused_word_point;  // zero in this build
+    logic [            2:0]      unused_word_point;  // the level publish brings it here
     // verilator lint_on UNUSEDSIGNAL
 
     assign unused_word_point = word_point;

@@ -34,6 +34,13 @@ module tme_ffe_checker #(
     return taps;
   endfunction
 
+  // The FFE writes the point of its coefficients into the tag.
+  function automatic tme_pkg::tag_t without_point(input tme_pkg::tag_t tag);
+    tme_pkg::tag_t result = tag;
+    result.point = '0;
+    return result;
+  endfunction
+
   // A bank may change after a block start at the input or after reset
   logic swap_allowed;
 
@@ -52,7 +59,7 @@ module tme_ffe_checker #(
   a_no_extra_word :
   assert property (out_valid |-> $past(in_valid, LATENCY));
   a_tag_follows :
-  assert property (out_valid |-> out_tag == $past(in_tag, LATENCY));
+  assert property (out_valid |-> without_point(out_tag) == without_point($past(in_tag, LATENCY)));
   a_output_known :
   assert property (out_valid |-> !$isunknown(out_data));
 

@@ -78,7 +78,6 @@ module tme_mlse_formal #(
   assign table_publish.valid = table_valid;
   assign table_publish.epoch = table_epoch;
   assign table_publish.table_entry = table_entry;
-  assign table_publish.point = '0;
 
   tme_mlse #(
       .P         (P),

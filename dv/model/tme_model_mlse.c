@@ -47,7 +47,6 @@ struct bank_publish {
     long long cycle;
     long long generation;
     int table[4][4];
-    int point;
 };
 
 static struct {
@@ -63,7 +62,6 @@ static struct {
 
     /* detector banks */
     int bank[BANKS][4][4];
-    int bank_point[BANKS];  /* start point of the publish in each bank */
     int current;
     long long generation;
     struct vector publishes;  /* struct bank_publish, by cycle */
@@ -505,7 +503,6 @@ static void bank_take(struct word_record *w, long long c)
                 b = ml.current;
             }
             memcpy(ml.bank[b], w->cfg.table_init, sizeof ml.bank[b]);
-            ml.bank_point[b] = ml.bank_point[ml.current];
             ml.current = b;
         }
     }
@@ -514,7 +511,6 @@ static void bank_take(struct word_record *w, long long c)
     else
         w->bank = ring_word(w->n - 1)->bank;
     memcpy(w->table, ml.bank[w->bank], sizeof w->table);
-    w->point = ml.bank_point[w->bank];
     w->taken = 1;
 }
 
@@ -528,7 +524,6 @@ static void bank_publish(long long c, struct bank_publish *entry)
     if (free_count < 2)
         return;
     memcpy(ml.bank[b], entry->table, sizeof ml.bank[b]);
-    ml.bank_point[b] = entry->point;
     ml.current = b;
 }
 
@@ -605,7 +600,6 @@ static void mlse_queue_publish(long long cycle, long long generation, const stru
     entry->cycle = cycle;
     entry->generation = generation;
     memcpy(entry->table, state->table, sizeof entry->table);
-    entry->point = state->point;
 }
 
 static void mlse_datapath_reset(void)
@@ -617,7 +611,6 @@ static void mlse_datapath_reset(void)
     memset(ml.y, 0, sizeof ml.y);
     memset(ml.bank, 0, sizeof ml.bank);
     memcpy(ml.bank[0], m.cfg.table_init, sizeof ml.bank[0]);
-    memset(ml.bank_point, 0, sizeof ml.bank_point);
     ml.current = 0;
     ml.generation = m.generation;
     vector_clear(&ml.publishes);
