@@ -2292,7 +2292,9 @@ package tme_tb_tests_pkg;
         env.cycles(1);
         train_update();
         if (train_locks > locks_before) begin
-          env.cycles(20);
+          // The MLSE model counts a lock when the decisions are complete, a
+          // window and the slicer delay before the search state takes it.
+          env.cycles(prm.mlse ? 20 + prm.mlse_win + 17 : 20);
           search_update();
           locked = 1'b1;
           cur_at_lock = search_cur_at_lock;
