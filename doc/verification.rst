@@ -121,15 +121,19 @@ Tests
        ``search_relock``, ``search_commit``, ``search_reset_datapath``,
        ``search_reset_register``, ``search_thresholds``, ``search_regs``,
        ``search_hold_limit``, ``converge_d1_train``, ``converge_d1_train_b``,
-       ``converge_d075_train``
+       ``converge_d075_train``, ``mlse_search_last_point_p16``,
+       ``mlse_search_short_hold_p16``, ``mlse_search_thresholds_p16``,
+       ``mlse_search_thresholds_clean_p16``
      - a lock at the last point only, no lock at all with the search wrapping
        and adaptation held, the shortest hold where the lock run ends after
        the next load, relock from the last locked point, commits and each
        reset in mid-search with an access in the first cycle after it,
        thresholds between their levels, ``HOLD`` refused one below
        ``HOLD_MIN`` and accepted at it and ``LOCK_RUN`` refused one above what
-       the hold allows (P = 100, 16 and 8), and convergence from the reset
-       table at 0.75 and one symbol (long suite)
+       the hold allows (P = 100, 16 and 8), convergence from the reset
+       table at 0.75 and one symbol (long suite), and three of the routines
+       in the MLSE build at P = 16, where the point of a word comes with its
+       FFE coefficients and the clamp takes the word's table diagonal
    * - threshold acceptance and labels
      - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
        ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
