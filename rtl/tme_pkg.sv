@@ -73,8 +73,8 @@ package tme_pkg;
     logic               block_end;
     logic               flag;         // first word of a configuration epoch
     logic [EPOCH_W-1:0] epoch;
-    logic               freeze;       // los or CTRL.FREEZE
     logic [2:0]         point;        // start point of the word's FFE coefficients
+    logic               freeze;       // los or CTRL.FREEZE
   } tag_t;
 
   // ACTIVE CONFIGURATION
