@@ -56,7 +56,7 @@ module tme_slicer_start #(
 
   if (WORD_POINT) begin : g_word_point
     // verilator lint_off UNUSEDSIGNAL
-    logic [4:0] unused_publish;  // the word's own table names its point
+    logic [4:0] unused_publish;  // the word tag brings the point here
     // verilator lint_on UNUSEDSIGNAL
 
     assign unused_publish = {publish_point, arrival, swap};
