@@ -690,8 +690,9 @@ levels and thresholds are not changed. The result is published after that
 word like any other update, so it reaches the datapath at a block start
 under the rules above. Every publish carries the point index of the latest
 load (0 after ``rst_n``), and every word carries the index of the publish
-whose levels it uses. A flagged word keeps the index of the word before it.
-This index is written ``point(m)`` for word m below.
+whose levels it uses (its FFE coefficients in the MLSE build, see Start
+points in the MLSE build). A flagged word keeps the index of the word before
+it. This index is written ``point(m)`` for word m below.
 
 The search state is kept at the slicer and is updated with every valid word
 m, in the cycle ``t_m + 17``. It holds the current point ``cur``, a count of
@@ -1444,6 +1445,19 @@ the first cycle with ``rst_n`` high, as above.
      - ``t_f + 18``
      - ``s_f + 1``
 
+Start points in the MLSE build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There is no DFE tap, so a start-point load sets the FFE taps alone. The
+table is not loaded, and it reaches each word through the table banks below,
+which drop a publish while fewer than two banks are free. A word's table can
+therefore be older than its coefficients, and the point index travels with
+the FFE coefficients instead. ``point(m)`` is the index of the publish whose
+coefficients the FFE block of word m uses, by the rule ``t_m + 2`` above, and
+a flagged word keeps the index of the word before it, as it keeps its
+coefficients. A lock thus loads the point whose taps made the decisions that
+locked.
+
 Previous decision and slicer input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1459,7 +1473,8 @@ nothing saturates. Threshold control labels every symbol with its MLSE
 decision, which does not depend on the thresholds. It also bins each word with
 the diagonal of the word's own table, so the level centres of a window without
 labels (``ATC.NO_LABEL`` set), the allowed edges of its search and indices 388
-to 391 of the readback all use that diagonal.
+to 391 of the readback all use that diagonal, and so does the threshold clamp
+of the start-point search.
 
 Table adaptation
 ~~~~~~~~~~~~~~~~

@@ -516,6 +516,7 @@ module tme_adapt #(
 
   assign coef.valid = valid_q[26];
   assign coef.epoch = publish_epoch;
+  assign coef.point = search_point;
   for (genvar j = 0; j < NTAPS; j++) begin : g_coef
     assign coef.coef[j*COEF_W+:COEF_W] = accumulator[j][AF+:COEF_W];
   end

@@ -73,6 +73,7 @@ package tme_pkg;
     logic               block_end;
     logic               flag;         // first word of a configuration epoch
     logic [EPOCH_W-1:0] epoch;
+    logic [2:0]         point;        // start point of the word's FFE coefficients
     logic               freeze;       // los or CTRL.FREEZE
   } tag_t;
 

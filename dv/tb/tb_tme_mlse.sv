@@ -588,6 +588,7 @@ module tb_tme_mlse;
           tag.flag   = flag;
           tag.epoch  = 2'(epoch);
           tag.freeze = 1'($urandom_range(7) == 0);
+          tag.point  = '0;
           if (flag) pam4 = cfg_pam4;
           tag.block_end = pam4 || expect_end;
           expect_end = !pam4 && !expect_end;
