@@ -2,10 +2,11 @@ Design review
 =============
 
 The plan was reviewed twice before the RTL was written, by reviewers who had
-only the requirements and the plan. Each finding is a concrete failing case.
-The table gives the fix and the test or run that covers it. Tests are the
-top-level tests of ``dv/tests/tests.toml`` unless another target is named.
-Every part of the plan is now built, and each row names what covers it.
+only the requirements and the plan. The start-point search and the MLSE
+bring-up, which changed the plan later, each had a review of their own. Each
+finding is a concrete failing case. The table gives the fix and the test or
+run that covers it. Tests are the top-level tests of ``dv/tests/tests.toml``
+unless another target is named.
 
 First review
 ------------
@@ -90,7 +91,8 @@ First review
      - medium
      - MLSE window and gradient positions are parameters, and a unit that is
        too large is laid out alone or at reduced size.
-     - ``make synth`` cell counts in the README; layout not run yet
+     - ``make synth`` cell counts in the README; ``make pnr`` lays out each
+       unit alone, the FFE, adaptation and MLSE detector at reduced sizes
    * - DR-9
      - Histogram windows counted 1 to 8 subsampled positions, so the shortest
        window was far longer than 2^12 symbols.
@@ -320,7 +322,8 @@ review's findings and B-2 to B-4 are cases found while testing.
      - The specification keeps the swing. Holding ``T[0][0]`` and
        ``T[3][3]`` was tried and gave the same counts on ``cd_mlse_pam4``
        and ``cd_strong_pam4`` and more errors on ``cd_long_nrz`` (35,775
-       against 26,876). The architecture text is outside this change.
+       against 26,876). R2-2 already replaced the two entries by the swing,
+       and only the wording of the plan was left behind.
      - ``mlse_vs_dfe``, ``mlse_vs_dfe_strong``
    * - R4-7
      - With a partial-response table the slicer's level targets are
