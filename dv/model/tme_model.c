@@ -68,7 +68,7 @@
 #define AT_SEARCH_STATUS 19
 #define ATC_LEVEL_LAG 21    /* latest word whose levels a window clamp uses, after the closing word */
 #define ATC_CLAMP_READY 22  /* cycles after the closing word when those words have all arrived */
-#define LEVEL_HISTORY 64
+#define LEVEL_HISTORY 256  /* the MLSE build marks words up to a window plus 17 cycles ahead */
 
 #define FIELD(value, NAME) (((uint32_t)(value) & NAME##_MASK) >> NAME##_SHIFT)
 #define PLACE(value, NAME) (((uint32_t)(value) << NAME##_SHIFT) & NAME##_MASK)
@@ -1664,15 +1664,19 @@ static void atc_finalize(long long now)
 
     if (!m.atc_result_clamp || now < m.atc_result_cycle + ready)
         return;
+    /* A drop clears the clamp request itself, so the slicer flag is not
+       checked here. In the MLSE build a word is modelled a window plus 17
+       cycles ahead of its slicer cycle and can clear that flag before the
+       result is due. */
     m.atc_result_clamp = 0;
-    if (!m.atc_result_slicer)
-        return;
     for (int k = m.level_mark_count - 1; k >= first; k--) {
         const struct level_mark *mark = &m.level_marks[k % LEVEL_HISTORY];
         if (mark->cycle <= m.atc_result_cycle + ATC_LEVEL_LAG) {
             level = mark->level;
             break;
         }
+        if (k == first && first > 0)
+            abort();
     }
     for (int i = 0; i < 3; i++) {
         int low = m.atc_result_pam4 ? level[i] + 1 : level[0] + 1;
