@@ -14,11 +14,10 @@ GLS_RESET_TB := dv/tb/tme_tb_regs_pkg.sv dv/tb/tb_tme_reset_x.sv
 GLS_MODEL := dv/model/tme_model.c dv/model/tme_wiener.c
 
 # Reset lengths of the reset-from-X runs, in cycles. The specification sets no
-# minimum, so one cycle is the case that counts. A run at one cycle whose only
-# unknown output is irq is the known issue of the LOS edge register and is
-# reported as KNOWN, not as a failure.
+# minimum, so one cycle is the case that counts. A length listed as known is
+# reported as KNOWN when irq is its only unknown output; none is listed now.
 GLS_RESET_CYCLES := 1 2
-GLS_KNOWN_RESET_CYCLES := 1
+GLS_KNOWN_RESET_CYCLES :=
 
 .PHONY: gls
 .PRECIOUS: $(GLS_BUILD)/%/tme_edc_netlist.v
