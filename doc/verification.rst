@@ -633,11 +633,11 @@ kept, made ``gls_smoke_p8`` fail: the inverter that drives ``rx_bits[3]``
 turned into a buffer (first difference at word 0), and one AND gate of the FFE
 turned into an OR gate (bit 13 of word 283).
 
-The figures below were measured by ``make gls`` on a shared machine with
-eight cores and a load average of 45 to 60, using two cores. Synthesis times
-are from a run that resynthesized both builds, the rest from the next run.
-Compile is a run of the same testbench stopped at time 1, and simulation is
-the test time less one compile per test.
+The figures below were measured by ``make gls`` on the release RTL, on a
+machine with eight cores that also ran CI and layout, using two cores. The
+netlists are those of ``make synth-p8`` and ``make synth-mlse-p8``. Compile is
+a run of the same testbench stopped at time 1, and simulation is the test time
+less one compile per test.
 
 .. list-table::
    :header-rows: 1
@@ -645,27 +645,27 @@ the test time less one compile per test.
    * - step
      - DFE (``p8``)
      - MLSE (``mlse-p8``)
-   * - synthesis, two threads
-     - 144 s, 370,025 cells
-     - 310 s, 658,627 cells
+   * - synthesis (``make synth``, two threads)
+     - 370,385 cells
+     - 656,486 cells
    * - compile of the netlist testbench
-     - 6 s
      - 7 s
+     - 8 s
    * - netlist tests, in all
-     - 40 s, both pass
-     - 62 s, both pass
+     - 28 s, both pass
+     - 58 s, both pass
    * - netlist simulation
-     - 28 s
-     - 48 s
+     - 14 s
+     - 42 s
    * - the same tests on the RTL
-     - 13 s, both pass
-     - 29 s, both pass
+     - 12 s, both pass
+     - 20 s, both pass
    * - reset from X on the netlist, one and two cycles
-     - 11 s KNOWN, 8 s pass
-     - 33 s KNOWN, 28 s pass
+     - 8 s pass, 7 s pass
+     - 23 s pass, 20 s pass
    * - reset from X on the RTL, one and two cycles
-     - 2 s KNOWN, 1 s pass
-     - 7 s KNOWN, 6 s pass
+     - 2 s pass, 3 s pass
+     - 4 s pass, 3 s pass
 
 No output word, ``los``, ``irq`` or APB response of a netlist differed from
 the model in these runs, so they show no mismatch between the netlists and
@@ -695,21 +695,16 @@ The specification sets no minimum length for either reset, so ``make gls``
 runs the testbench with both resets held one cycle and two cycles, on each
 netlist and on the RTL, all in four states with no random or zero start.
 
-- With two cycles every output is known in every checked cycle, on both
-  netlists and on the RTL.
-- With one cycle ``irq`` is unknown from the ``IRQ_ENABLE`` write on, in both
-  builds and alike on the netlists and the RTL. The interrupt block's copy of
-  ``los`` is not reset, and after a single reset edge it still holds its
-  power-up value when ``presetn`` rises, so ``IRQ_STATUS`` bit 2 (los cleared)
-  takes that value. In silicon this can leave a spurious "los cleared"
-  interrupt pending after a one-cycle power-up reset. A copy of the top-level
-  testbench with one-edge start-up resets, run from random two-state starts
-  of the RTL (``smoke`` at P = 8, seeds 1 to 4), read ``IRQ_STATUS`` as
-  0x00000004 where the model expects zero on seed 4, and as zero on the
-  others. The copy was not kept, because its
-  scoreboard starts sampling after such a short reset and so checks no block. ``make gls`` reports
-  this run as KNOWN when ``irq`` is the only unknown output and the other
-  checks pass, and as a failure otherwise.
+Every output is known in every checked cycle, with one cycle and with two,
+on both netlists and on the RTL. Before the release the one-cycle run left
+``irq`` unknown from the ``IRQ_ENABLE`` write on, because the interrupt
+block's copy of ``los`` is not reset and still held its power-up value when
+``presetn`` rose, so ``IRQ_STATUS`` bit 2 (los cleared) took that value. The
+interrupt block now takes no LOS edge in the first cycle after ``presetn``
+ends, and ``irq_power_up``, ``irq_power_up_random_init`` and
+``mlse_irq_power_up_p8`` test a one-cycle reset against the model. A run
+length may be listed as known in ``dv/netlist.mk``, in which case an unknown
+``irq`` alone is reported as KNOWN; none is listed.
 
 CI time
 -------

@@ -1,5 +1,7 @@
 # Thames-EDC
 
+Release 1.0.
+
 Thames-EDC is an adaptive receive equalizer for one 106 Gb/s PAM4 or NRZ
 intensity-modulated, direct-detection optical lane. Every cycle of its single
 531.25 MHz clock it takes one word of P symbols of ADC samples (P = 100 at
@@ -50,6 +52,9 @@ and the top parameter `BUILD` selects the decision unit.
   P = 100), branch metrics two cycles ahead, 12-bit path metrics with top-bit
   normalization, register exchange, reordering into symbol order, and three
   table banks that are never rewritten while a block in flight holds them.
+  The specification's bring-up starts the table of a dispersion-limited link
+  as a partial response at the received level, so that the channel memory
+  stays in the table while the FFE converges.
 - Adaptation at 1 to 8 programmable positions per word with LMS, LMF
   (saturated cube), sign-sign or error-threshold LMS, steps of 2^-4 to 2^-20,
   leakage, freeze and saturating accumulators. It also adapts the DFE tap and
@@ -75,7 +80,8 @@ and the top parameter `BUILD` selects the decision unit.
 - Monitors: error-variance SNR over 1 to 2^16 words in steps of 2^-8 dB (log2
   by leading-one detection and a 32-entry table), pseudo-errors within a
   programmed margin of the thresholds, saturating 32-bit counters that the
-  host can clear or load, and histogram readback with a hold request.
+  host can clear or load, and histogram readback with a hold request that is
+  answered within `ceil(2^WIN / P) + 24` cycles.
 - APB4 registers with shadow copies committed at block starts under epoch
   tags, snapshot readback of all adaptive state, interrupts, and two
   independent resets.
@@ -87,8 +93,10 @@ and the verification notes are `doc/verification.rst`.
 
 ## Running
 
-`make ci` is the test command, and `.ci/run` calls it. It runs, for both
-builds:
+`make ci` is the test command, and `.ci/run` calls it. Its six stages run
+side by side under one make job server with a slot per core, each with its
+own log in `build/ci`, and the run ends with every stage's result, wall time
+and count line. A stage whose log has no count line fails.
 
 | stage | what it runs |
 |---|---|
@@ -99,7 +107,7 @@ builds:
 | `formal` | the DFE prefix against a serial DFE, and the MLSE table banks, word order and timing |
 | `coverage` | line, branch and cover-point coverage of the tests marked for it, in Verilator |
 
-Other targets:
+Other targets, outside `make ci`:
 
 | target | what it runs |
 |---|---|
@@ -107,6 +115,8 @@ Other targets:
 | `make test-long` | the 2^18-symbol convergence runs |
 | `make test-verilator` | the tests marked for Verilator |
 | `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`) |
+| `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each unit alone at P = 8, then the layout report (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
+| `make gls` | the P = 8 netlists of both builds in the simulator: two top-level tests on each netlist and on the RTL, and reset from X |
 
 The commands of the simulator, synthesis, the router and the equivalence
 checker are kept in `tools/`, whose README lists their versions and the step
@@ -122,74 +132,125 @@ each runs.
 | decisions and coefficients against the model | all match | all match in every passing test, both builds | `make test` |
 | MLSE decisions agreeing with the untruncated Viterbi | at least 99.99% | 131,300 of 131,300 (100%) | `make test` (`mlse_accept`) |
 | MLSE blocks equal to the untruncated Viterbi where survivors merge | all | 2,594 checked, none differ | `make test` (`mlse_accept`) |
-| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, DGD 0 | within 1 dB | 0.28 dB below | `make test-long` (`converge_d0`) |
-| same, DGD 0.5 symbol | within 1 dB | 0.19 dB below | `make test-long` (`converge_d05`) |
-| same, DGD 0.75 symbol, training with the start-point search | within 1 dB | 0.06 dB above, locked at point 2 | `make test-long` (`converge_d075_train`) |
-| same, DGD 1 symbol | within 1 dB | 6.74 dB above with training (7.35 dB on a second record), 7.9 dB above decision-directed (known issues) | `make test-long` (`converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
+| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.11 / 0.36 dB above | `make test-long` (`converge_op_d0`, `converge_op_d05`, `converge_op_d075`) |
+| same, DGD 1 symbol, two records | within 1 dB | 1.99 and 2.33 dB above; 1.08 and 1.21 dB with training throughout and steps of 2^-8 (known issues) | `make test-long` (`converge_op_d1`, `converge_op_d1_b`, `converge_op_d1_fast`, `converge_op_d1_b_fast`) |
+| same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.28 below, 0.19 below, 0.06 above; 6.74 and 7.35 above with training, 7.9 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
 | thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
-| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 33 ps to spare by the layout estimate, 1,398,961 cells | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 80 ps to spare by the layout estimate, 370,025 cells | `make synth-p8` |
-| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 34 ps to spare by the layout estimate, 2,201,562 cells | `make synth-mlse-p100` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 50 ps to spare by the layout estimate, 658,627 cells | `make synth-mlse-p8` |
-| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.4%, branches 97.6%, 26 of 26 cover points hit | `make coverage` |
+| decision errors over symbols 65,536 to 130,969 after the specified bring-up, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 3 | `make test` (`mlse_vs_dfe`) |
+| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 63 against 86 | `make test` (`mlse_vs_dfe_op`) |
+| same, `cd_mlse_nrz_op` (26.9 dB) | same | 66 against 17 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
+| same, `cd_long_nrz_op` (27.4 dB) | same | 109 against 2,117, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
+| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 31,543 against 32,431; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
+| MLSE agreement with the untruncated Viterbi on the comparison records | at least 99.99% | 100% in all seven runs | `make test` (`mlse_vs_dfe*`) |
+| `HIST_CTRL.HELD` after a hold request, P = 100, windows of 2^12 | within the specified bound, 65 cycles | 3 to 48 cycles | `make test` (`atc_win12`) |
+| `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
+| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 49 ps to spare by the layout estimate, 1,395,367 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 115 ps to spare by the layout estimate, 370,385 cells | `make synth-p8` |
+| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells | `make synth-mlse-p100` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 42 ps to spare by the layout estimate, 656,486 cells | `make synth-mlse-p8` |
+| layout of each unit alone at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by all seven units, the table below | `make pnr` |
+| routed netlist of each unit equal to its RTL | proved | proved for six units; the FFE undecided twice (known issue) | `make pnr` (`pnr-equiv`) |
+| DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
+| MLSE netlist, P = 8, 31 taps, MLSE 4/16/16, against the model | all match | `gls_mlse_table_p8` and `gls_mlse_reconfig_p8` pass, no difference | `make gls` |
+| `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
+@@COV@@
+@@CI@@
 
 The MSE is measured against the transmitted symbols over the last quarter of
-each record. Measured below the Wiener figure means the adapted inner levels
-and DFE tap do better than the fixed nominal levels the Wiener path assumes.
-The threshold acceptance uses bins of 4 y units and a step limit of 8.
+each record. The OSNR of each operating-point record is chosen by the rule in
+`doc/verification.rst` (the ideal-feedback Wiener receiver at the same taps and
+delay has a bit error ratio of 2.4e-4) and written into the record header.
+Measured below the Wiener figure means the adapted inner levels and DFE tap do
+better than the fixed nominal levels the Wiener path assumes. The threshold
+acceptance uses bins of 4 y units and a step limit of 8.
 
 Cells per unit (`make synth`, units kept as modules):
 
 | unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
 |---|---|---|---|---|
-| tme_ingress | 3,161 | 30,274 | 3,137 | 27,916 |
-| tme_ffe | 66,253 | 750,348 | 65,827 | 755,660 |
-| tme_dfe | 8,100 | 52,472 | | |
-| tme_mlse | | | 277,627 | 839,001 |
-| tme_slicer | 145,038 | 385,786 | 142,971 | 389,291 |
-| tme_adapt | 127,536 | 137,560 | 146,917 | 145,133 |
-| tme_mon_csr | 19,909 | 42,409 | 22,106 | 44,467 |
-| registers | 62,210 | 178,656 | 103,239 | 339,965 |
+| tme_ingress | 3,245 | 29,473 | 3,188 | 30,166 |
+| tme_ffe | 66,172 | 748,656 | 66,335 | 759,728 |
+| tme_dfe | 8,120 | 52,572 | | |
+| tme_mlse | | | 277,598 | 836,664 |
+| tme_slicer | 144,985 | 384,514 | 140,919 | 387,435 |
+| tme_adapt | 127,669 | 137,694 | 146,247 | 145,261 |
+| tme_mon_csr | 20,126 | 42,341 | 22,160 | 44,583 |
+| registers | 62,243 | 178,569 | 102,492 | 339,221 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
-At P = 8 the FFE, slicer, adaptation and MLSE detector each exceed 40,000
-cells, so a layout would have to take them one by one or at reduced sizes; no
-layout was run.
+
+Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
+(BC) corners (`make pnr`, slack in ps, area in um²). A unit past 40,000 cells
+at full size is laid out with its own size parameters reduced:
+
+| unit | parameters | cells after routing | area | WC setup / hold | BC setup / hold | router DRC | nets routed | routed netlist equal to the RTL |
+|---|---|---|---|---|---|---|---|---|
+| tme_ingress | P = 8, full size | 3,828 | 495 | 160.9 / 32.5 | 1052.1 / 16.7 | 0 | 4,471 of 4,471 | proved |
+| tme_ffe | P = 8, 15 taps | 36,209 | 5,139 | 316.5 / 47.4 | 990.9 / 17.3 | 0 | 43,510 of 43,510 | undecided |
+| tme_dfe | P = 8, full size | 12,349 | 1,778 | 236.8 / 46.3 | 898.0 / 17.1 | 0 | 13,291 of 13,291 | proved |
+| tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 43,629 | 5,912 | 498.5 / 52.0 | 1024.4 / 21.7 | 0 | 47,943 of 47,943 | proved |
+| tme_slicer | P = 8, 6-bit samples | 154,147 | 21,631 | 33.5 / 40.1 | 802.6 / 11.9 | 0 | 166,147 of 166,147 | proved |
+| tme_adapt | P = 8, 15 taps, 2 gradient positions | 43,270 | 5,609 | 47.2 / 47.9 | 813.3 / 17.3 | 0 | 47,756 of 47,756 | proved |
+| tme_mon_csr | P = 8, full size | 29,666 | 3,737 | 138.0 / 46.5 | 667.4 / 17.1 | 0 | 31,309 of 31,309 | proved |
+
+The FFE at 31 taps has 66,172 cells and adaptation at full size 127,669, so
+both drop to 15 taps, and adaptation to two gradient positions. The MLSE
+detector is smallest with one 8-symbol block per word, one symbol of
+acquisition and of traceback and 6-bit samples. The slicer's histogram bins depend on none of its parameters, so it
+stays near 140,000 cells. None of these units has an array over 4,096 bits at
+its layout size. `make pnr-macro` lays the MLSE detector out with a 27-symbol
+window whose word FIFO maps to two register-file macros; on the RTL before
+this release's fixes it reached 98,125 cells with WC setup / hold 570.3 / 45.6
+ps, BC 1061.9 / 19.5 ps, no DRC, and the equivalence checker proved it with
+the macros compared at their pins. Each unit was laid out on its own, so the
+input and output delays of 400 ps on either side of every port are budgets,
+not figures from a floor plan of the top.
 
 ## Known issues
 
-- `converge_d1_train` and `converge_d1_train_b`: the start-point search
-  locks the checker at point 5 of the reset table, but the MSE ends 6.74 dB
-  and 7.35 dB above the Wiener MMSE. The Wiener figure assumes ideal DFE
-  feedback, while the slicer input carries the decided previous symbol. On a
-  record of the same case the least-squares 31-tap FFE and DFE tap make 18%
-  symbol errors with decided feedback, and their MSE is 4.2 dB above the
-  ideal-feedback figure (`dv/scripts/tme_start_points.py --feedback-check 1`,
-  not a make target), so the 1 dB limit looks out of reach for a one-tap DFE
-  on this record.
-- `converge_d1`: decision-directed adaptation from a unity tap, without
-  training, does not converge at a differential delay of one symbol.
+- `converge_op_d1` and `converge_op_d1_b`: at one symbol of delay at the
+  operating point the MSE ends 1.99 and 2.33 dB above the ideal-feedback
+  Wiener MMSE. The start-point search locks only after about 72,400 symbols,
+  the FFE adapts slowly at this delay, and the DFE tap of about 0.9 carries
+  each decision error into the next slicer input. With training throughout
+  and steps of 2^-8 (`converge_op_d1_fast`, `converge_op_d1_b_fast`) the MSE
+  is 1.08 and 1.21 dB above, still outside the limit.
+- `converge_d1_train`, `converge_d1_train_b` and `converge_d1` are stress
+  cases at 34 dB OSNR, where the Wiener bit error ratio at one symbol is about
+  3e-2, far below the operating point. They end 6.74, 7.35 and 7.9 dB above.
+  The older records start their PRBS from all ones, whose long runs near bit
+  2^18 the DC loop follows, which raises their Wiener figure.
 - `atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c` and `atc_asym_short`:
   without a label, the mirrored estimate ends 3 to 6 bins from the ideal
   threshold. An inner level's far side is seen only out to the next
   threshold, so its mirrored tail is cut short. Labelled windows meet the
   limit.
+- The MLSE build beats the DFE build only after the bring-up in the
+  specification. From the reset settings it loses on `cd_mlse_pam4` (5,152
+  against 3,401 decision errors over the record, `mlse_accept` and
+  `play_cd_mlse_pam4`), because the reset table has no post-cursor and the
+  FFE takes the channel memory first. The bring-up needs the received outer
+  level, which the block does not measure, so the tests take it from the
+  record.
+- `mlse_vs_dfe_nrz_op`: in NRZ the MLSE build makes 66 errors against 17. Its
+  branch metric saturates 256 y units from the table entry, which in NRZ lies
+  inside the decision region. A model copy without the saturation made 13.
+- `mlse_vs_dfe_nrz_long_op`: the DFE build, with its levels scaled to the
+  received level, is above 1% symbol errors, so the pair cannot pass.
+- `mlse_vs_dfe_strong` and `mlse_vs_dfe_strong_op`: neither build acquires
+  `cd_strong_pam4`, and the ideal-feedback Wiener receiver does not reach
+  2.4e-4 at any OSNR up to 46 dB, so no operating-point record exists.
+  `mlse_vs_dfe_nrz` and `mlse_vs_dfe_nrz_long` make no errors in either build
+  at 40 dB and do not separate them.
+- The start-point search does not load the MLSE table, and the reset start
+  points were fitted for the DFE build. `mlse_search_thresholds_p16` never
+  locks on `pmd_g05_d075` from the reset table.
+- The bring-up's quarter post-cursor suits positive post-cursors near a
+  quarter. No record with a negative post-cursor is in the suite.
 - A flat labelled histogram moves a threshold to the middle of its allowed
   range, because ties go to the middle of the tied edges. Only an empty
   window keeps the thresholds.
-- `cov_monitor_counters`: at P = 16 the design's `PE_ERRORS` reads 13
-  pseudo-errors above the model by cycle 1306. The same routine matches at
-  P = 100 and P = 8. The cause is not yet found, so either the pseudo-error
-  count or its model has a fault at this size.
-- `cov_atc_hist_dd`: at P = 16 `HIST_CTRL.HELD` is not seen within the
-  test's wait.
-- `cov_full_scale`: at P = 16 the adaptation checker's no-wrap assertion
-  fails in the Verilator build only, while the checker's step assertion on
-  the same accumulator holds, so we read it as a sampling difference of the
-  two simulators. It was not isolated.
-- Not run: layout (`make pnr`), equivalence of a netlist to the RTL, and a
-  netlist simulation.
 - The DFE proof takes each word's settings from the unit's own selection and
   cuts the tap-times-level products, so those are covered by simulation only.
 - The MLSE proof is bounded at depth 15 at P = 8 with one traceback word, and
@@ -200,15 +261,41 @@ layout was run.
   diagonal with each word.
 - The 21-bit histogram counters cannot saturate within the longest window, so
   their saturation logic is never exercised.
+- The PRBS recount of the testbench does not merge a partial-strobe counter
+  write that completes just before an `rst_n` pulse and loads after it. No
+  test makes such a write.
+- The one-cycle reset tests (`irq_power_up`, `irq_power_up_random_init`,
+  `mlse_irq_power_up_p8`) run in the simulator only, not in Verilator.
 - Two deliberate test bugs are waived with their reasons in `dv/mutants.tsv`.
+- The slicer was laid out at 154,147 cells, past the 40,000-cell guide,
+  because no parameter of its own shrinks its histogram bins.
+- The MLSE detector was laid out at the shortest legal window, far from the
+  product window, because that is the only setting under 40,000 cells. Only
+  `make pnr-macro` puts an array on the register-file macros, and it was run
+  on the RTL before this release's fixes.
+- The slicer, adaptation and register block were laid out in their DFE-build
+  form. Their MLSE-build forms and the whole top were not laid out.
+- The early input delay of each unit is taken from the ideal clock while its
+  own clock tree is 100 to 250 ps long, so the router pads input paths for
+  hold with several hundred to several thousand buffers per unit.
+- The equivalence checker gave no answer for the routed FFE in two attempts
+  (exit 2, the second with `rst_n` named as the reset), because its search
+  found no relation between the registers of the 15-tap FFE within its
+  budget. The FFE laid out from the RTL before this release's fixes was
+  proved equal to that RTL.
 
-## Layout
+Not run: layout of the whole top or of the MLSE-build forms of the shared
+units, the full-size units at P = 8 past 40,000 cells, layout or netlist
+simulation at P = 100, netlist simulation with timing, and `make ci` on two
+cores.
+
+## Folders
 
 | folder | contents |
 |---|---|
 | `rtl/` | the RTL and the file lists `tme_edc_dfe.f` and `tme_edc_mlse.f` |
 | `dv/` | model, testbench, checkers, tests, channel records, proofs, scripts |
 | `doc/` | specification, design review, verification notes |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, and the layout config, constraints and flat unit shells in `syn/pnr` |
 | `include/` | register header |
 | `tools/` | tool commands and their versions |
