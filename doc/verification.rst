@@ -473,7 +473,7 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds twenty-nine deliberate test bugs, one line each, drawn
+``dv/mutants.tsv`` holds 35 deliberate test bugs, one line each, drawn
 with ``shuf`` across the units (half in control logic) by
 ``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved
