@@ -510,8 +510,8 @@ exclusion that no longer matches a coverage point.
   only condition compares a loop index with a constant argument. Instrumented,
   it unrolls into one C++ function that was still compiling after ten minutes.
 
-The last run of ``make coverage`` reached 98.4% of lines
-(2331 of 2368) and 97.6% of branches (2654 of 2718), with 52 excluded lines,
+The last run of ``make coverage``, in the CI run below, reached 98.7% of lines
+(2365 of 2396) and 98.0% of branches (2688 of 2744), with 52 excluded lines,
 and hit all 26 cover points. The missed points are written to
 ``build/coverage/missed.txt``.
 
@@ -805,3 +805,44 @@ On the same machine and a lighter load, the coverage build as it was before
 built DFE at P = 16 in 152 s, while its MLSE configuration had not finished
 after 62 minutes, when we stopped it. A run on an idle machine, and one on two
 cores, were not made.
+
+The release was then run by ``.ci/run`` on a clean clone with an empty HOME,
+on the same eight cores, after the process-group and proof-limit changes.
+Layout, the long convergence suite and an equivalence run shared the machine
+during its first ten minutes, and it ran alone after that. All six stages
+passed in 1708 s (28.5 minutes), with 160 minutes of user time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - result
+     - wall time
+     - count line
+   * - ``coverage``
+     - passed
+     - 1576 s
+     - lines 2365 of 2396 (98.7%), branches 2688 of 2744 (98.0%), 26 of 26
+       cover points
+   * - ``mutants``
+     - passed
+     - 1229 s
+     - 33 killed or proved equivalent, 0 survived, 2 waived
+   * - ``formal``
+     - passed
+     - 669 s
+     - 2 of 2 proofs passed
+   * - ``test``
+     - passed
+     - 1708 s
+     - 172 passed, 0 failed
+   * - ``lint``
+     - passed
+     - 909 s
+     - 53 RTL files formatted, 6 configurations passed
+   * - ``elab``
+     - passed
+     - 39 s
+     - 6 configurations passed
+
+A run on two cores was not made.
