@@ -808,7 +808,7 @@ cores, were not made.
 
 The release was then run by ``.ci/run`` on a clean clone with an empty HOME,
 on the same eight cores, after the process-group and proof-limit changes.
-Layout, the long convergence suite and an equivalence run shared the machine
+The long convergence suite and an equivalence run shared the machine
 during its first ten minutes, and it ran alone after that. All six stages
 passed in 1708 s (28.5 minutes), with 160 minutes of user time:
 
