@@ -1,0 +1,524 @@
+Thames-CDR interface specification
+==================================
+
+``tme_cdr`` recovers the sampling phase of one lane. Every word it takes a
+timing observation from the equalizer, runs a Mueller-Müller timing detector
+over the word, filters the result in a second-order loop and drives the code
+of the phase interpolator that sets the ADC sampling phase. A frequency
+acquisition aid brings the loop into its pull-in range, and a lock detector
+on the slicer-error magnitude decides when acquisition ends. It runs on the
+equalizer's 531.25 MHz clock and has its own APB4 register port.
+
+The DSP clock is divided from the recovered ADC clock, so every word carries
+exactly P symbols whatever the frequency offset. An offset between the far
+transmitter and the local reference shows as a steady ramp of the code. The
+code is modular: 127 + 1 wraps to 0 and moves the sampling instant by one
+step of 1/128 UI, never by a symbol.
+
+This document is what verification works from. Every number and rule that
+the reference model needs is given here once. The testbench's interpolator
+and ADC model, with its delay, is given in the verification notes.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - range
+     - product
+     - meaning
+   * - ``P``
+     - 8 to 128, even
+     - 100
+     - symbols per word, as in the equalizer
+   * - ``SPS``
+     - 1 or 2
+     - 1
+     - samples per symbol
+   * - ``ADC_W``
+     - 6 to 8
+     - 8
+     - sample width
+
+The parameters must equal those of the equalizer instance that feeds the
+block.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - the equalizer's clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous loop reset, active low
+   * - ``presetn``
+     - in
+     - 1
+     - synchronous register reset, active low
+   * - ``obs_early_valid``
+     - in
+     - 1
+     - an early word is present
+   * - ``obs_early_samples``
+     - in
+     - ``P*SPS*ADC_W``
+     - ingress output word of the equalizer, sample ``i`` in bits
+       ``[i*ADC_W +: ADC_W]``, earliest lowest
+   * - ``obs_valid``
+     - in
+     - 1
+     - a decided word is present
+   * - ``obs_samples``
+     - in
+     - ``P*SPS*ADC_W``
+     - the ingress word of the decided word, same layout
+   * - ``obs_decisions``
+     - in
+     - ``2*P``
+     - decided level index of symbol ``k`` in bits ``[2k +: 2]``, 0 the
+       lowest level
+   * - ``obs_pam4``
+     - in
+     - 1
+     - the decided word was decided in PAM4
+   * - ``los``
+     - in
+     - 1
+     - loss of signal from the equalizer
+   * - ``pi_code``
+     - out
+     - 7
+     - phase interpolator code, 128 steps per UI, a larger code samples
+       earlier
+   * - ``lock``
+     - out
+     - 1
+     - the loop is in lock (state ``TRACK``)
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+The observation ports connect to the equalizer ports of the same names. Their
+timing is given in the equalizer specification.
+
+Timing convention
+-----------------
+
+A word "at cycle c" is present with its valid high during cycle c and is
+taken at the clock edge that ends cycle c. ``X(c)`` is the value that a
+register ``X`` holds during cycle c. A register written by an APB transfer
+that completes at cycle ``t_w`` holds the new value from cycle ``t_w + 1``,
+and every setting is used from that cycle by the stage that reads it.
+
+For a word of the active source at cycle c:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycle
+   * - decisions, detector terms and error terms formed from the port
+     - c
+   * - word sums ``Z``, ``E`` and ``A`` ready
+     - c + 4
+   * - loop terms of the word applied, ``PH(c + 5)`` and ``F(c + 5)`` include them
+     - c + 4
+   * - ``pi_code`` moves toward the new target
+     - c + 6
+
+So the latency from an observation word to the code is 6 cycles.
+
+Arithmetic
+----------
+
+All shifts written ``>>>`` are arithmetic (floor toward minus infinity).
+``sgn(v)`` is +1, 0 or -1. ``sat(v, m)`` clamps ``v`` to ``[-m, m]``.
+``wrap7(v)`` is ``v`` modulo 128 taken in -64 to 63. Every sum below is exact.
+The widths are chosen so that nothing wraps except the phase accumulator and
+the code.
+
+Samples and levels
+~~~~~~~~~~~~~~~~~~
+
+The detector uses one sample per symbol. Symbol ``k`` of a word (``k`` from 0
+to P-1) has the sample ``x_k``, lane ``k*SPS`` of the word, so with
+``SPS = 2`` the first sample of each pair is the on-time sample. A decision
+``d`` is a level index 0 to 3 and has the level value ``L(d) = 2*d - 3``
+(-3, -1, 1, 3). In NRZ the decisions are 0 and 3.
+
+Own slicer
+~~~~~~~~~~
+
+Words of the early port are decided by the block's own slicer, whose
+thresholds follow the mean absolute sample, so no host setting is needed.
+
+- ``A_w`` is the sum of ``|x_k|`` over the P symbols of early word w.
+- The level register ``LV`` (unsigned, 4 fraction bits) follows it:
+  ``LV <- LV + (((A_w << 4) - LV) >>> 3)`` at cycle c + 4 of the word.
+  ``LVI = LV >> 4``. After ``rst_n`` ``LV`` is 0.
+- The slicer of an early word at cycle c uses ``LVI(c)``. A symbol is outer
+  when ``P*|x_k| >= LVI``. In PAM4 ``d_k`` is 3 (outer) or 2 for
+  ``x_k >= 0``, and 0 (outer) or 1 for ``x_k < 0``. In NRZ ``d_k`` is 3 for
+  ``x_k >= 0`` and 0 otherwise, and every symbol is outer.
+
+With equiprobable PAM4 levels ``±a`` and ``±3a`` the mean absolute sample is
+``2a``, so ``LVI/P`` converges to the threshold between inner and outer
+levels.
+
+Slicer error
+~~~~~~~~~~~~
+
+The error of an early symbol is taken against the target ``T(d)*LVI/(2P)``,
+where ``T(d) = L(d)`` in PAM4 and ``T(d) = ±2`` (sign of ``L(d)``) in NRZ. In
+integers, scaled by ``2P``:
+
+``E_w = sum over k of |2*P*x_k - T(d_k)*LVI|``
+
+The ratio of the mean error magnitude to the level spacing unit is then
+``E_w / (P*LVI)``.
+
+Timing detector
+~~~~~~~~~~~~~~~
+
+For each symbol of a word of the active source (see below):
+
+``z_k = x_k*L(d_{k-1}) - x_{k-1}*L(d_k)``
+
+where ``x_{-1}`` and ``d_{-1}`` are the last symbol of the previous valid word
+of the same port. Each port keeps its own carry, updated by every valid word
+of that port whether or not the port is active, so a source switch finds a
+valid carry. ``rst_n`` clears both carries to ``x = 0``, ``d = 0``.
+
+In acquisition a term counts only when ``d_{k-1}`` and ``d_k`` are both outer
+levels (0 or 3) and differ, because decision-directed Mueller-Müller at unity
+taps has false stable points near ±0.4 UI. In tracking every term counts.
+
+``Z0_w`` is the sum of the counted terms. In PAM4 ``Z_w = Z0_w``. In NRZ the
+decisions at ±3 raise the detector gain by 9/5, so
+``Z_w = (Z0_w >>> 1) + (Z0_w >>> 4)``. The modulation is ``CTRL.PAM4`` for
+early words and ``obs_pam4`` for decided words.
+
+With ``h`` the sampled pulse, ``E[z] = h_1 - h_-1``, which is negative when
+the sampling is late. A larger code samples earlier, so the loop subtracts
+its terms.
+
+Sources and states
+------------------
+
+The loop is in one of two states.
+
+- ``ACQ`` (acquisition). The active source is the early port, the detector
+  counts outer transitions only, the frequency aid runs, and the acquisition
+  gains ``KP_ACQ`` and ``KI_ACQ`` apply.
+- ``TRACK`` (lock). The active source is the early port when ``CTRL.SRC`` is
+  0 and the decided port when it is 1. Every term counts, the frequency aid
+  stops, and the tracking gains ``KP`` and ``KI`` apply.
+
+The state, ``CTRL.SRC`` and ``CTRL.PAM4`` are taken at the cycle c at which a
+word enters and travel with it. The gains are taken at cycle c + 4 from the
+state the word entered in. ``A_w``, ``E_w`` and the lock windows always come
+from the early port, whatever the active source.
+
+Loop
+----
+
+Registers
+~~~~~~~~~
+
+- ``PH``, the phase accumulator, 24 bits unsigned, one UI per 2^24. It wraps
+  modulo one UI, which is the one intended wrap in the block.
+- ``F``, the frequency register, 28 bits signed, in units of 2^-32 UI per
+  cycle. It saturates at ``FMAX = MAX_STEP * 2^25 - 1``, so holdover never
+  moves the phase faster than the slew limit.
+- ``pi_code``, 7 bits.
+
+Terms of a word
+~~~~~~~~~~~~~~~
+
+When the ``Z_w`` of a word of the active source is ready at cycle c + 4, and
+the loop is not held (below):
+
+- ``PT = (Z_w * 2^KP) >>> 6`` in units of 2^-24 UI,
+- ``IT = (Z_w * 2^KI) >>> 4`` in units of 2^-32 UI per cycle,
+
+with ``KP``, ``KI`` the gains of the state the word entered in. Otherwise
+``PT = IT = 0``. ``FT`` is the frequency-aid term below and ``ESC`` is 2^23
+in a cycle of a half-UI escape and 0 otherwise.
+
+Every cycle
+~~~~~~~~~~~
+
+- ``F(c + 1) = sat(F(c) - IT - FT, FMAX(c))``
+- ``PH(c + 1) = (PH(c) + (F(c) >>> 8) - PT + ESC) mod 2^24``
+- the target code is ``TGT(c) = (PH(c) >> 17) + PHASE_OFFSET mod 128``, or
+  ``OVERRIDE_CODE`` when ``CTRL.OVERRIDE`` is set
+- ``pi_code(c + 1) = (pi_code(c) + sat(wrap7(TGT(c) - pi_code(c)),
+  MAX_STEP(c))) mod 128``
+
+The frequency register adds to the phase every cycle, also while the loop is
+held, overridden or without words (holdover), because at 200 ppm a held code
+walks off the eye centre in about 14 cycles. The slew limit never drops
+phase: the part of the target not yet reached stays between ``PH`` and the
+code and is applied in later cycles. It is bounded while ``|F| >>> 25`` and
+the proportional steps stay within ``MAX_STEP`` on average, which the
+saturation of ``F`` ensures for holdover.
+
+Holding the loop
+~~~~~~~~~~~~~~~~
+
+The loop is held while ``CTRL.FREEZE``, ``CTRL.OVERRIDE`` or ``los`` is set,
+or ``CTRL.ENABLE`` is clear, each taken at cycle c + 4. A held loop makes
+``PT``, ``IT`` and ``FT`` zero and adds no word to a lock window. The state,
+the window count and the escape count keep their values. When the loop is
+released it continues from where it stopped, without a new acquisition.
+
+Frequency aid
+-------------
+
+A decision-directed detector averages zero while the phase slips, so the
+second-order loop alone pulls in only a small offset. In ``ACQ`` a
+rotational frequency detector pairs the sign of the timing error with the
+sign of the change of the slicer error, which is an even function of the
+phase. While the phase slips, the two are in quadrature, and their product
+has the sign of the slip whatever the phase.
+
+For an early word w of the active source in ``ACQ``, at cycle c + 4:
+
+``FD_w = sgn(Z_w) * sgn(E_w - E_{w-4})``
+
+``FT = FD_w * 2^FD_SHIFT`` when ``CTRL.FD_EN`` is set and the loop is not
+held, and 0 otherwise. ``E_{w-4}`` is the ``E`` of the fourth earlier early
+word. The block keeps the last four ``E`` values, cleared to 0 by ``rst_n``.
+
+When the sampling drifts later every cycle, the error grows while ``Z`` is
+negative and shrinks while it is positive, so ``FD`` is -1 and ``F`` rises,
+which moves the code up and the sampling earlier.
+
+The pull-in range and the acquisition time at the product settings are
+measured by the lane tests and given in the verification notes.
+
+Lock detection
+--------------
+
+The lock detector works on windows of ``N = 2^LOCK_WIN`` early words that
+enter while the loop is not held. ``S`` is the sum of ``E_w`` over a window.
+At the cycle c + 4 of the last word of a window, ``S`` is compared with:
+
+``K(c) = THR * P * LVI``, with ``THR`` and ``LVI`` as they were in cycle
+c - 1, so the product is registered,
+
+- in ``ACQ``: lock when ``256*S < N*K`` with ``THR = THR_LOCK``. The state
+  becomes ``TRACK`` from the next cycle, and the lock interrupt is set.
+- in ``TRACK``: lock lost when ``256*S >= N*K`` with ``THR = THR_LOST``. The
+  state becomes ``ACQ``, ``LOCK_LOST`` counts one, and the lock-lost
+  interrupt is set.
+
+``THR/256`` is therefore a limit on the mean error magnitude relative to the
+level unit. A new window starts after each window ends and after a state
+change.
+
+Half-UI escape
+~~~~~~~~~~~~~~
+
+In ``ACQ`` the windows that end without lock are counted. When the count
+reaches ``ACQ_WINDOWS``, ``ESC`` adds half a UI to ``PH`` in that cycle, the
+escape interrupt is set and the count starts again. The frequency register
+is kept. The code then moves to the new phase at the slew limit.
+
+Resets
+------
+
+Both resets are synchronous and active low, and one cycle is enough for
+either.
+
+``rst_n`` resets the loop. While it is low, no word is accepted, ``PH`` is
+``(CODE_INIT - PHASE_OFFSET) << 17``, ``F`` is 0, ``pi_code`` is
+``CODE_INIT``, the state is ``ACQ``, and the carries, ``LV``, the ``E``
+history, the pipeline, the lock window and the escape count are cleared.
+The slew limit does not apply in a cycle with ``rst_n`` low, so the code jumps
+to ``CODE_INIT`` there. From the first cycle with ``rst_n`` high it applies
+again, and a word at that cycle is accepted. The interpolator accepts a jump
+only while the lane is in reset. Registers, ``LOCK_LOST`` and the interrupt
+registers are kept. A read of ``STATUS`` shows ``RESET``.
+
+``presetn`` resets the APB slave and every register of the map. The loop runs
+on with the new register values from the first cycle after the reset. While
+``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing is
+judged or written. A transfer in progress is judged in its first access
+cycle after reset ends and completes normally in the next.
+
+APB4
+----
+
+Every transfer takes one wait state. It is judged in its first access cycle,
+where a read samples its data and every refusal is decided, and it completes
+in the second, where a write takes effect. ``pstrb`` merges byte lanes into
+the old value before the legality check. ``pslverr`` is set, and a write has
+no effect, for an unmapped address, an address that is not a multiple of
+four, a write to a read-only register and an illegal value. A refused read
+returns zero. Reserved bits are ignored on write and read as zero.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x544D4302
+   * - 0x004
+     - ``PARAM``
+     - RO
+     - [7:0] P, [9:8] SPS, [13:10] ADC_W
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - [0] ENABLE, reset 1. [1] FREEZE, reset 0. [2] OVERRIDE, reset 0.
+       [3] SRC, 0 early or 1 decided, reset 0. [4] PAM4, reset 1.
+       [5] FD_EN, reset 1. [8] RESTART, write 1 to return to ``ACQ``, reads 0
+   * - 0x00C
+     - ``GAIN``
+     - RW
+     - [3:0] KP, reset 9. [7:4] KI, reset 7. [11:8] KP_ACQ, reset 11.
+       [15:12] KI_ACQ, reset 9. [20:16] FD_SHIFT, 0 to 24, reset 16
+   * - 0x010
+     - ``SLEW``
+     - RW
+     - [2:0] MAX_STEP, 1 to 4, reset 4
+   * - 0x014
+     - ``PHASE_OFFSET``
+     - RW
+     - [6:0] added to the code, reset 0
+   * - 0x018
+     - ``OVERRIDE_CODE``
+     - RW
+     - [6:0] the target while ``CTRL.OVERRIDE`` is set, reset 0
+   * - 0x01C
+     - ``CODE_INIT``
+     - RW
+     - [6:0] the code during ``rst_n``, reset 0
+   * - 0x020
+     - ``LOCK_CFG``
+     - RW
+     - [3:0] LOCK_WIN, 2 to 10, reset 5. [15:8] THR_LOCK, reset 88.
+       [23:16] THR_LOST, at least THR_LOCK, reset 112
+   * - 0x024
+     - ``ACQ_CFG``
+     - RW
+     - [7:0] ACQ_WINDOWS, 1 to 255, reset 16
+   * - 0x028
+     - ``STATUS``
+     - RO
+     - [0] lock, [1] frequency aid running, [2] held, [3] override,
+       [4] RESET (``rst_n`` low), [5] ``F`` at its limit
+   * - 0x02C
+     - ``FREQ``
+     - RO
+     - ``F`` sign-extended to 32 bits
+   * - 0x030
+     - ``PHASE``
+     - RO
+     - [23:0] ``PH``, [30:24] ``pi_code``
+   * - 0x034
+     - ``LEVEL``
+     - RO
+     - [15:0] ``LVI``
+   * - 0x038
+     - ``WINDOW_ERROR``
+     - RO
+     - ``S`` of the last window, saturated to 32 bits
+   * - 0x03C
+     - ``LOCK_LOST``
+     - RW
+     - [15:0] lock losses, saturating. A write clears it
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] lock, [1] lock lost, [2] half-UI escape, [3] ``F`` reached its
+       limit
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits, reset 0
+
+``CTRL.RESTART`` sets the state to ``ACQ`` in the cycle after the write
+completes and starts a new window and escape count. It does not clear ``PH``
+or ``F``. A write of ``GAIN``, ``SLEW``, ``LOCK_CFG`` or ``ACQ_CFG`` with a
+field out of its range is refused. A write of ``LOCK_CFG`` in the middle of a
+window takes effect from the next window. ``STATUS``, ``FREQ``, ``PHASE``,
+``LEVEL`` and ``WINDOW_ERROR`` are sampled in the first access cycle.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits are set at the end of the cycle of their event. A write
+of 1 clears a bit, and a set and a clear in the same cycle leave the bit set.
+The ``F`` bit is set in a cycle in which ``F`` reaches ``±FMAX`` from inside.
+``irq`` is the registered OR of the enabled bits, one cycle after them.
+
+Bring-up
+--------
+
+The loop locks first with the equalizer at its reset settings and
+adaptation held, and the equalizer trains once the loop reports lock. This
+needs a usable eye at unity taps.
+
+- Release both resets of both blocks, with ``CTRL.FREEZE`` of the equalizer
+  set.
+- Keep ``tme_cdr`` at its reset settings, or write ``GAIN``, ``SLEW`` and
+  ``LOCK_CFG`` first and then ``CTRL.RESTART``.
+- Wait for ``lock`` (or the lock interrupt).
+- Clear the equalizer's ``CTRL.FREEZE`` and start its training as its own
+  specification describes.
+- Optionally set ``CTRL.SRC`` to track on the equalized decisions, with the
+  tracking gains of the decided source.
+
+The product gains for both sources and both builds are given in the
+verification notes with the measured jitter transfer.
