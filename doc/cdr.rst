@@ -323,7 +323,8 @@ sign of the change of the slicer error, which is an even function of the
 phase. While the phase slips, the two are in quadrature, and their product
 has the sign of the slip whatever the phase.
 
-For an early word w of the active source in ``ACQ``, at cycle c + 4:
+For a word w of the active source that entered in ``ACQ`` (so an early
+word), at its cycle c + 4:
 
 ``FD_w = sgn(Z_w) * sgn(E_w - E_{w-4})``
 
@@ -341,8 +342,9 @@ measured by the lane tests and given in the verification notes.
 Lock detection
 --------------
 
-The lock detector works on windows of ``N = 2^LOCK_WIN`` early words that
-enter while the loop is not held. ``S`` is the sum of ``E_w`` over a window.
+The lock detector works on windows of ``N = 2^LOCK_WIN`` early words whose
+sums arrive (cycle c + 4) while the loop is not held. ``LOCK_WIN`` is taken
+when a window starts. ``S`` is the sum of ``E_w`` over a window.
 At the cycle c + 4 of the last word of a window, ``S`` is compared with:
 
 ``K(c) = THR * P * LVI``, with ``THR`` and ``LVI`` as they were in cycle
