@@ -490,9 +490,10 @@ Register map
      - RW
      - same bits, reset 0
 
-``CTRL.RESTART`` sets the state to ``ACQ`` in the cycle after the write
-completes and starts a new window and escape count. It does not clear ``PH``
-or ``F``. A write of ``GAIN``, ``SLEW``, ``LOCK_CFG`` or ``ACQ_CFG`` with a
+A write of ``CTRL.RESTART`` that completes at ``t_w`` makes the state
+``ACQ`` from cycle ``t_w + 2`` and starts a new window and escape count there.
+A window that ends at ``t_w + 1`` is dropped, so the restart wins over a lock
+decided in that cycle. It does not clear ``PH`` or ``F``. A write of ``GAIN``, ``SLEW``, ``LOCK_CFG`` or ``ACQ_CFG`` with a
 field out of its range is refused. A write of ``LOCK_CFG`` in the middle of a
 window takes effect from the next window. ``STATUS``, ``FREQ``, ``PHASE``,
 ``LEVEL`` and ``WINDOW_ERROR`` are sampled in the first access cycle.
