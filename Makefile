@@ -120,6 +120,9 @@ test-units:
 	cc -O2 -std=c11 -Wall -Werror dv/model/tme_model.c dv/model/tme_wiener.c \
 	  dv/model/tme_model_selftest.c -lm -o $(BUILD_DIR)/units/model_selftest
 	$(BUILD_DIR)/units/model_selftest
+	cc -O2 -std=c11 -Wall -Werror dv/model/tme_cdr_model.c dv/model/tme_cdr_model_selftest.c \
+	  -o $(BUILD_DIR)/units/cdr_model_selftest
+	$(BUILD_DIR)/units/cdr_model_selftest
 	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \
 	  > $(BUILD_DIR)/units/dfe_prefix.log 2>&1 || { tail -20 $(BUILD_DIR)/units/dfe_prefix.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/dfe_prefix.log
