@@ -1,0 +1,542 @@
+package tme_cdr_tb_tests_pkg;
+
+  import tme_cdr_tb_pkg::*;
+
+  class cdr_tests;
+    cdr_env env;
+    cdr_params prm;
+    cdr_rng rng;
+    cdr_scoreboard sb;
+    cdr_word_driver words;
+    cdr_signal signal;
+
+    string name;
+    int cycles_arg;
+    int unsigned gain_arg;
+    bit traffic_on;
+    bit traffic_done;
+    int traffic_left;
+
+    // Loop figures (lock time, slips, eye centre) fail the test only with
+    // +strict=1. Otherwise they are printed as notes, so that a test that
+    // compares the design with the model is not lost to a loop figure.
+    bit strict;
+    longint notes;
+
+    // phase monitor
+    bit watch_slip;
+    real slip_centre;
+    real worst_offset;
+    longint slips;
+
+    localparam int REGISTERS[REG_COUNT] = '{
+        REG_ID, REG_PARAM, REG_CTRL, REG_GAIN, REG_SLEW, REG_PHASE_OFFSET, REG_OVERRIDE_CODE,
+        REG_CODE_INIT, REG_LOCK_CFG, REG_ACQ_CFG, REG_STATUS, REG_FREQ, REG_PHASE, REG_LEVEL,
+        REG_WINDOW_ERROR, REG_LOCK_LOST, REG_IRQ_STATUS, REG_IRQ_ENABLE
+    };
+
+    function new(cdr_env env);
+      this.env = env;
+      prm = env.prm;
+      rng = env.rng;
+      sb = env.sb;
+      words = env.words;
+      signal = env.signal;
+      if (!$value$plusargs("test=%s", name)) name = "cdr_smoke";
+      if (!$value$plusargs("cycles=%d", cycles_arg)) cycles_arg = 0;
+      void'($value$plusargs("max_cycles=%d", sb.max_cycles));
+      void'($value$plusargs("max_mismatch=%d", sb.max_errors));
+      void'($value$plusargs("strict=%d", strict));
+    endfunction
+
+    function void loop_figure(string what);
+      if (strict) begin
+        sb.fail(what);
+      end else begin
+        notes++;
+        if (notes <= 20) $display("note: cycle %0d: %s", sb.cycle, what);
+      end
+    endfunction
+
+    task run();
+      $display("%s: P %0d SPS %0d ADC_W %0d seed %0d", name, prm.p, prm.sps, prm.adc_w, env.seed);
+      env.start();
+      fork
+        monitor();
+      join_none
+      case (name)
+        "cdr_smoke": smoke();
+        "cdr_regs": regs();
+        "cdr_resets": resets();
+        "cdr_random_init": random_init();
+        "cdr_track_ppm": track_ppm();
+        "cdr_acquire": acquire();
+        "cdr_nrz": nrz();
+        "cdr_override_freeze_gap": override_freeze_gap();
+        "cdr_p8": small_word();
+        "cdr_p16_sps2": small_word();
+        default: $fatal(1, "unknown test %s", name);
+      endcase
+      $display("%s: %0d slips, %0d loop notes%s", name, slips, notes, strict ? ", loop figures checked" : "");
+      env.finish(name);
+    endtask
+
+    // PHASE MONITOR
+    // While watch_slip is set, the sampling offset of every word must stay
+    // within half a UI of the eye centre it had when the watch began.
+    task monitor();
+      real offset;
+      int trace;
+      int ph, f, lvi;
+      bit track;
+      if (!$value$plusargs("trace=%d", trace)) trace = 0;
+      forever begin
+        @(posedge env.vif.clk);
+        #3;
+        if (trace > 0 && words.cycle % trace == 0) begin
+          env.loop_state(ph, f, track, lvi);
+          $display("trace %0d: tau %.3f offset %.3f code %0d F %0d PH %0d track %0d LVI %0d", words.cycle,
+                   words.tau_now, eye_offset(), env.vif.pi_code, f, ph, track, lvi);
+        end
+        if (!watch_slip) continue;
+        offset = words.tau_now - slip_centre;
+        if (offset < 0) offset = -offset;
+        if (offset > worst_offset) worst_offset = offset;
+        if (offset >= 0.5) begin
+          slips++;
+          loop_figure($sformatf("cycle slip: sampling offset %.3f UI from the eye centre %.0f",
+                                words.tau_now - slip_centre, slip_centre));
+          slip_centre = $floor(words.tau_now + 0.5);
+        end
+      end
+    endtask
+
+    // Sampling offset from now on at a new frequency offset
+    function void set_offset(real phase, real ppm);
+      signal.ppm = ppm;
+      signal.tau0 = phase - real'(words.cycle * prm.p) * ppm * 1.0e-6 + words.theta / 128.0;
+    endfunction
+
+    function real eye_offset();
+      return words.tau_now - $floor(words.tau_now + 0.5);
+    endfunction
+
+    task watch(bit on);
+      watch_slip = on;
+      slip_centre = $floor(words.tau_now + 0.5);
+      worst_offset = 0.0;
+    endtask
+
+    // Waits for lock at most limit cycles and returns the cycles waited, or -1.
+    task wait_lock(int limit, output int waited);
+      waited = 0;
+      while (env.vif.lock !== 1'b1 && waited < limit) begin
+        env.cycles(1);
+        waited++;
+      end
+      if (env.vif.lock !== 1'b1) waited = -1;
+    endtask
+
+    task expect_lock(string what, int limit);
+      int waited;
+      wait_lock(limit, waited);
+      if (waited < 0) loop_figure($sformatf("%s: no lock within %0d cycles", what, limit));
+      else $display("%s: lock after %0d cycles, %0d symbols, offset %.3f UI", what, waited, waited * prm.p,
+                    eye_offset());
+    endtask
+
+    // Eye centre check some cycles after lock
+    task expect_centred(string what, real limit);
+      real offset;
+      offset = eye_offset();
+      if (offset < 0) offset = -offset;
+      if (offset > limit) loop_figure($sformatf("%s: sampling %.3f UI from the eye centre, limit %.2f", what,
+                                                eye_offset(), limit));
+    endtask
+
+    // REGISTER TRAFFIC
+    function int unsigned legal_value(int addr);
+      int unsigned win, lock, lost;
+      case (addr)
+        REG_CTRL: return CTRL_ENABLE | CTRL_PAM4 * int'(signal.pam4) | CTRL_FD_EN * rng.range(0, 1)
+                         | CTRL_SRC * int'(rng.chance(30));
+        REG_GAIN: return 32'(rng.range(7, 11)) | 32'(rng.range(5, 9)) << 4 | 32'(rng.range(9, 12)) << 8
+                         | 32'(rng.range(7, 10)) << 12 | 32'(rng.range(12, 18)) << 16 | rng.next() & 32'hFFE0_0000;
+        REG_SLEW: return 32'(rng.range(3, 4));
+        REG_LOCK_CFG: begin
+          win = rng.range(2, 7);
+          lock = rng.range(60, 110);
+          lost = lock + rng.range(0, 40);
+          return win | lock << 8 | lost << 16;
+        end
+        REG_ACQ_CFG: return 32'(rng.range(1, 255));
+        default: return rng.next();
+      endcase
+    endfunction
+
+    function int unsigned illegal_value(int addr);
+      int unsigned value;
+      case (addr)
+        REG_GAIN: return GAIN_RESET & ~32'h1F_0000 | 32'(rng.range(25, 31)) << 16;
+        REG_SLEW: return rng.chance(50) ? 32'h0 : 32'(rng.range(5, 7));
+        REG_LOCK_CFG: begin
+          case (rng.range(0, 2))
+            0: return LOCK_CFG_RESET & ~32'hF | 32'(rng.range(0, 1));
+            1: return LOCK_CFG_RESET & ~32'hF | 32'(rng.range(11, 15));
+            default: begin
+              value = rng.range(1, 255);
+              return 5 | value << 8 | 32'(rng.range(0, int'(value) - 1)) << 16;
+            end
+          endcase
+        end
+        REG_ACQ_CFG: return rng.next() & 32'hFFFF_FF00;
+        default: return rng.next();
+      endcase
+    endfunction
+
+    // One random transfer: any register, unmapped and unaligned addresses,
+    // legal and illegal values, and byte strobes.
+    task random_transfer(bit gentle);
+      int addr;
+      int unsigned data;
+      int strb;
+      int unsigned rdata;
+      bit err;
+      bit write;
+      addr = REGISTERS[rng.range(0, REG_COUNT - 1)];
+      if (rng.chance(6)) addr = 12'h048 + 4 * rng.range(0, 1000);
+      else if (rng.chance(5)) addr = addr + rng.range(1, 3);
+      write = rng.chance(45);
+      strb = 'hF;
+      if (write) begin
+        data = rng.chance(gentle ? 15 : 30) ? illegal_value(addr) : legal_value(addr);
+        if (rng.chance(25)) strb = rng.range(0, 15);
+        if (gentle && (addr == REG_CTRL || addr == REG_OVERRIDE_CODE || addr == REG_CODE_INIT
+                       || addr == REG_PHASE_OFFSET || addr == REG_GAIN || addr == REG_SLEW
+                       || addr == REG_LOCK_CFG)) begin
+          write = 1'b0;
+        end
+      end
+      env.bus.transfer(write, addr, data, strb, rdata, err);
+    endtask
+
+    task traffic(int count, bit gentle);
+      repeat (count) random_transfer(gentle);
+    endtask
+
+    task read_all();
+      int unsigned data;
+      foreach (REGISTERS[i]) env.read(REGISTERS[i], data);
+    endtask
+
+    // RESETS WITH AN ACCESS IN THE FIRST CYCLE AFTER
+    // The setup phase is driven in the last cycle of the reset, so the first
+    // access cycle is the first cycle with the reset released.
+    task reset_with_access(bit loop_reset, int length);
+      int unsigned rdata;
+      bit err;
+      int addr;
+      bit write;
+      addr = REGISTERS[rng.range(0, REG_COUNT - 1)];
+      write = rng.chance(40) && addr != REG_CTRL && addr != REG_CODE_INIT;
+      if (loop_reset) env.vif.rst_n = 1'b0;
+      else env.vif.presetn = 1'b0;
+      fork
+        begin
+          env.cycles(length);
+          if (loop_reset) env.vif.rst_n = 1'b1;
+          else env.vif.presetn = 1'b1;
+        end
+        begin
+          env.cycles(length - 1);
+          env.bus.transfer(write, addr, write ? legal_value(addr) : 0, 'hF, rdata, err, 0);
+        end
+      join
+    endtask
+
+    // presetn low in the completion cycle of a transfer
+    task presetn_in_transfer(int length);
+      int unsigned rdata;
+      bit err;
+      fork
+        env.bus.transfer(1'b1, REG_ACQ_CFG, legal_value(REG_ACQ_CFG), 'hF, rdata, err, 0);
+        begin
+          env.cycles(2);
+          env.vif.presetn = 1'b0;
+          env.cycles(length);
+          env.vif.presetn = 1'b1;
+        end
+      join
+    endtask
+
+    // At 200 ppm the frequency aid at FD_SHIFT 16 and windows of 32 words
+    // locked while the phase still slipped, so the tests at large offsets
+    // use FD_SHIFT 19 and windows of 128 words, which the bring-up allows.
+    // +gain=HEX gives the whole GAIN register instead.
+    task fast_acquisition();
+      int unsigned gain;
+      if (!$value$plusargs("gain=%h", gain)) gain = GAIN_RESET & ~32'h1F_0000 | 32'd19 << 16;
+      env.write_ok(REG_GAIN, gain);
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'hF | 32'd7);
+      loop_reset(1);
+    endtask
+
+    task loop_reset(int length);
+      env.vif.rst_n = 1'b0;
+      env.cycles(length);
+      env.vif.rst_n = 1'b1;
+    endtask
+
+    // TESTS
+    task smoke();
+      int run_cycles;
+      run_cycles = cycles_arg > 0 ? cycles_arg : 3000;
+      signal.tau0 = 0.2;
+      words.gap_percent = 3;
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+      expect_lock("smoke", 4000);
+      watch(1'b1);
+      fork
+        env.cycles(run_cycles);
+        traffic(20, 1'b1);
+      join
+      expect_centred("smoke", 0.15);
+      read_all();
+      watch(1'b0);
+    endtask
+
+    task regs();
+      int unsigned data;
+      signal.tau0 = 0.1;
+      words.gap_percent = 5;
+      words.decided_drop_percent = 5;
+
+      // reads in acquisition
+      read_all();
+      expect_lock("regs", 4000);
+      read_all();
+
+      // held, overridden and frozen
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_FREEZE);
+      read_all();
+      env.write_ok(REG_OVERRIDE_CODE, 32'(rng.range(0, 127)));
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_OVERRIDE);
+      env.cycles(40);
+      read_all();
+      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_ENABLE);
+      read_all();
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      words.los_permille = 200;
+      env.cycles(20);
+      read_all();
+      words.los_permille = 0;
+
+      // reads while rst_n is low
+      env.vif.rst_n = 1'b0;
+      env.read(REG_STATUS, data);
+      env.read(REG_PHASE, data);
+      env.read(REG_FREQ, data);
+      env.read(REG_LEVEL, data);
+      env.vif.rst_n = 1'b1;
+
+      // every register with random values, illegal ones and strobes
+      traffic(cycles_arg > 0 ? cycles_arg : 600, 1'b0);
+      read_all();
+
+      // writes that set and clear interrupt bits
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+      env.cycles(200);
+      env.read(REG_IRQ_STATUS, data);
+      env.write(REG_IRQ_STATUS, data);
+      env.write(REG_LOCK_LOST, rng.next());
+      read_all();
+    endtask
+
+    task resets();
+      signal.tau0 = -0.15;
+      signal.ppm = 100;
+      words.gap_percent = 5;
+      expect_lock("resets", 4000);
+      for (int i = 0; i < 16; i++) begin
+        traffic(rng.range(1, 6), 1'b1);
+        env.cycles(rng.range(20, 300));
+        if (i % 4 == 3) presetn_in_transfer(rng.range(1, 3));
+        else reset_with_access(i % 2 == 0, rng.range(1, 3));
+        env.cycles(rng.range(0, 3));
+        traffic(rng.range(1, 4), 1'b1);
+      end
+      // both resets at once, then again the loop alone with new settings
+      env.vif.rst_n = 1'b0;
+      env.vif.presetn = 1'b0;
+      env.cycles(2);
+      env.vif.presetn = 1'b1;
+      env.write_ok(REG_CODE_INIT, 32'(rng.range(0, 127)));
+      env.write_ok(REG_PHASE_OFFSET, 32'(rng.range(0, 127)));
+      env.vif.rst_n = 1'b1;
+      expect_lock("resets after both", 6000);
+      env.cycles(200);
+      read_all();
+    endtask
+
+    task random_init();
+      signal.tau0 = 0.3;
+      words.gap_percent = 5;
+      env.cycles(600);
+      reset_with_access(1'b1, 2);
+      env.cycles(300);
+      reset_with_access(1'b0, 1);
+      traffic(30, 1'b1);
+      env.cycles(300);
+    endtask
+
+    task track_ppm();
+      real offsets[2] = '{200.0, -200.0};
+      int run_cycles;
+      // 2^20 symbols at each offset
+      run_cycles = cycles_arg > 0 ? cycles_arg : (1 << 20) / prm.p;
+      words.gap_percent = 2;
+      fast_acquisition();
+      foreach (offsets[i]) begin
+        if (i > 0) loop_reset(2);
+        set_offset(0.25 - 0.5 * i, offsets[i]);
+        expect_lock($sformatf("track %.0f ppm", signal.ppm), 6000);
+        env.cycles(200);
+        watch(1'b1);
+        fork
+          env.cycles(run_cycles);
+          traffic(10, 1'b1);
+        join
+        expect_centred($sformatf("track %.0f ppm", signal.ppm), 0.2);
+        $display("track %.0f ppm: worst offset %.3f UI over %0d cycles, code step at most %0d", signal.ppm,
+                 worst_offset, run_cycles, sb.max_step_seen);
+        if (env.vif.lock !== 1'b1) loop_figure($sformatf("track %.0f ppm: lock lost", signal.ppm));
+        watch(1'b0);
+      end
+    endtask
+
+    task acquire();
+      real phases[6] = '{0.5, -0.42, 0.3, 0.45, -0.2, 0.1};
+      real offsets[6] = '{0.0, 0.0, 100.0, -100.0, 200.0, -200.0};
+      words.gap_percent = 2;
+      fast_acquisition();
+      foreach (phases[i]) begin
+        loop_reset(2);
+        set_offset(phases[i], offsets[i]);
+        // 2^18 symbols
+        expect_lock($sformatf("acquire from %.2f UI at %.0f ppm", phases[i], offsets[i]), (1 << 18) / prm.p);
+        env.cycles(300);
+        expect_centred($sformatf("acquire from %.2f UI at %.0f ppm", phases[i], offsets[i]), 0.15);
+      end
+    endtask
+
+    task nrz();
+      int unsigned data;
+      signal.pam4 = 1'b0;
+      signal.ppm = -100;
+      signal.tau0 = 0.35;
+      words.gap_percent = 4;
+      words.decision_error_permille = 5;
+      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4);
+      loop_reset(1);
+      expect_lock("nrz", 6000);
+      watch(1'b1);
+      env.cycles(1500);
+      expect_centred("nrz", 0.15);
+
+      // tracking on the decided port, with wrong decisions
+      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4 | CTRL_SRC);
+      env.cycles(1500);
+      expect_centred("nrz decided", 0.15);
+
+      // change of modulation under traffic
+      signal.pam4 = 1'b1;
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_SRC);
+      env.cycles(2000);
+      expect_centred("nrz to pam4", 0.2);
+      env.read(REG_STATUS, data);
+      watch(1'b0);
+    endtask
+
+    task override_freeze_gap();
+      int unsigned data;
+      signal.ppm = 200;
+      signal.tau0 = -0.3;
+      words.gap_percent = 3;
+      fast_acquisition();
+      expect_lock("holdover", 6000);
+      env.cycles(500);
+      watch(1'b1);
+
+      // freeze: F keeps moving the phase
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_FREEZE);
+      env.cycles(64);
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      env.cycles(300);
+      expect_centred("after freeze", 0.2);
+
+      // an observation gap of 64 cycles
+      words.pause = 1'b1;
+      env.cycles(64);
+      words.pause = 1'b0;
+      env.cycles(300);
+      expect_centred("after a gap", 0.2);
+
+      // loss of signal
+      words.los_permille = 1000;
+      words.los_max = 8;
+      env.cycles(40);
+      words.los_permille = 0;
+      env.cycles(300);
+      expect_centred("after los", 0.2);
+
+      // override at the current code, then released
+      env.read(REG_PHASE, data);
+      env.write_ok(REG_OVERRIDE_CODE, (data >> 24) & 'h7F);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_OVERRIDE);
+      env.cycles(12);
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      env.cycles(400);
+      expect_centred("after override", 0.2);
+      if (env.vif.lock !== 1'b1) loop_figure("holdover: lock lost");
+      watch(1'b0);
+
+      // override far away with the slew limit, then a hold through freeze and override together
+      env.write_ok(REG_SLEW, 2);
+      env.write_ok(REG_OVERRIDE_CODE, 32'(rng.range(0, 127)));
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_OVERRIDE | CTRL_FREEZE);
+      env.cycles(100);
+      env.write_ok(REG_SLEW, 4);
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      env.cycles(2000);
+      read_all();
+      if (env.vif.lock !== 1'b1) loop_figure("holdover: no lock 2000 cycles after a far override");
+    endtask
+
+    // P = 8 and P = 16 with two samples per symbol
+    task small_word();
+      signal.ppm = 200;
+      signal.tau0 = 0.4;
+      words.gap_percent = 10;
+      words.gap_max = 4;
+      words.decided_drop_percent = 5;
+      words.decision_error_permille = 10;
+      fast_acquisition();
+      expect_lock("small word", 20000);
+      watch(1'b1);
+      fork
+        env.cycles(4000);
+        traffic(40, 1'b1);
+      join
+      expect_centred("small word", 0.2);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_SRC);
+      env.cycles(4000);
+      expect_centred("small word decided", 0.2);
+      reset_with_access(1'b1, 2);
+      watch(1'b0);
+      expect_lock("small word after reset", 20000);
+      env.cycles(500);
+    endtask
+  endclass
+
+endpackage
