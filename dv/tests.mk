@@ -28,8 +28,10 @@ VERILATOR_OPTIONS = --timing --assert --top-module tb_tme_edc -Wno-fatal -Wno-li
 VERILATOR_FLAGS = --binary $(VERILATOR_OPTIONS) -j 4 -CFLAGS -O1
 
 # The model is compiled as C beforehand, because Verilator would compile it as C++.
-test-verilator: export TME_BUILD = gcc -O2 -r -o {out}/tme_model.o {sources} && $(VERILATOR) $(VERILATOR_FLAGS) -f {filelist} {out}/tme_model.o {params} --Mdir {out} -o tb_tme_edc
-test-verilator: export TME_RUN = {out}/tb_tme_edc +verilator+seed+{seed} +verilator+error+limit+20 {plusargs} {extra}
+# The runner fills in the top of each test's bench.
+BENCH_TOP = --top-module {top}
+test-verilator: export TME_BUILD = gcc -O2 -r -o {out}/tme_model.o {sources} && $(VERILATOR) $(subst --top-module tb_tme_edc,$(BENCH_TOP),$(VERILATOR_FLAGS)) -f {filelist} {out}/tme_model.o {params} --Mdir {out} -o {top}
+test-verilator: export TME_RUN = {out}/{top} +verilator+seed+{seed} +verilator+error+limit+20 {plusargs} {extra}
 test-verilator: export TME_RUN_RANDOM_INIT = +verilator+rand+reset+2
 test-verilator: export TME_SIM_PARAM = -G{name}={value}
 
@@ -80,8 +82,8 @@ coverage:
 	[ $$runs -eq 0 ] && [ $$report -eq 0 ]
 
 # The model is compiled as C beforehand, because Verilator would compile it as C++.
-coverage-top: export TME_BUILD = gcc -O2 -r -o {out}/tme_model.o {sources} && $(VERILATOR) $(COVERAGE_FLAGS) -f {filelist} {out}/tme_model.o {params} --Mdir {out} -o tb_tme_edc && $(call COVERAGE_COMPILE,{out},tb_tme_edc)
-coverage-top: export TME_RUN = {out}/tb_tme_edc +verilator+seed+{seed} +verilator+error+limit+20 +verilator+coverage+file+$(COVERAGE_DATA)/{name}.dat {plusargs} {extra}
+coverage-top: export TME_BUILD = gcc -O2 -r -o {out}/tme_model.o {sources} && $(VERILATOR) $(subst --top-module tb_tme_edc,$(BENCH_TOP),$(COVERAGE_FLAGS)) -f {filelist} {out}/tme_model.o {params} --Mdir {out} -o {top} && $(call COVERAGE_COMPILE,{out},{top})
+coverage-top: export TME_RUN = {out}/{top} +verilator+seed+{seed} +verilator+error+limit+20 +verilator+coverage+file+$(COVERAGE_DATA)/{name}.dat {plusargs} {extra}
 coverage-top: export TME_RUN_RANDOM_INIT = +verilator+rand+reset+2
 coverage-top: export TME_SIM_PARAM = -G{name}={value}
 

@@ -29,6 +29,17 @@ COUNT_LINE = re.compile(r"^\S+: (DFE|MLSE) build: (\d+) decision errors in symbo
                         r"\((\d+) counted\)")
 ACQUIRED_RATIO = 0.01  # both builds of a comparison must end below this symbol error ratio
 
+# TESTBENCHES
+# A test names its bench with "bench", the equalizer's by default. Each bench
+# has its own top, design, file list, model sources and top parameters.
+BENCHES = {
+    "edc": {"top": TOP, "dut": DUT, "sources": MODEL_SOURCES, "included": MODEL_INCLUDED,
+            "params": PARAM_ORDER},
+    "cdr": {"top": "tb_tme_cdr", "dut": "tme_cdr", "filelist": "dv/tb/tb_cdr.f",
+            "sources": ("dv/model/tme_cdr_model.c",), "included": ("dv/model/tme_cdr_model.h",),
+            "params": ("P", "SPS", "ADC_W")},
+}
+
 
 # JOB SLOTS
 # Under make -j every build, record and test takes a slot of make's job server,
@@ -87,6 +98,9 @@ def load_tests(path):
         test.setdefault("seed", 1)
         test.setdefault("suite", "ci")
         test.setdefault("timeout", 600)
+        test.setdefault("bench", "edc")
+        if test["bench"] not in BENCHES:
+            sys.exit(f"test {test['name']}: unknown bench {test['bench']}")
         tests.append(test)
     names = [test["name"] for test in tests]
     duplicates = {name for name in names if names.count(name) > 1}
@@ -95,12 +109,24 @@ def load_tests(path):
     return tests
 
 
+# The equalizer's keys hold its parameters alone, so its build folders keep
+# their names. Another bench's key starts with the bench's name.
 def config_key(test):
-    return tuple((name, test["params"][name]) for name in PARAM_ORDER if name in test["params"])
+    bench = BENCHES[test["bench"]]
+    key = tuple((name, test["params"][name]) for name in bench["params"] if name in test["params"])
+    return key if test["bench"] == "edc" else (("BENCH", test["bench"]),) + key
 
 
 def config_name(key):
     return "_".join(f"{name.lower()}{str(value).lower()}" for name, value in key)
+
+
+def bench_of_key(key):
+    return BENCHES[dict(key).get("BENCH", "edc")]
+
+
+def top_params(key):
+    return [(name, value) for name, value in key if name != "BENCH"]
 
 
 # The build is named in tests.toml and passed to the testbench as a number.
@@ -116,7 +142,8 @@ def param_value(name, value):
 
 
 def filelist_of(key):
-    return FILELISTS[dict(key).get("BUILD", "DFE")]
+    bench = bench_of_key(key)
+    return bench.get("filelist") or FILELISTS[dict(key).get("BUILD", "DFE")]
 
 
 # RECORDS
@@ -154,43 +181,45 @@ def plusargs(test, build):
 
 
 def simulator_command(test, build, sources, filelist=None):
+    bench = BENCHES[test["bench"]]
     param_template = template("TME_SIM_PARAM")
     params = [param_template.format(name=name, value=param_value(name, value))
-              for name, value in config_key(test)]
-    filelist = filelist or FILELISTS[build_of(test)]
+              for name, value in top_params(config_key(test))]
+    filelist = filelist or filelist_of(config_key(test))
     extra = ""
     if test.get("random_init"):
-        extra = template("TME_SIM_RANDOM_INIT").format(seed=test["seed"], module=DUT)
+        extra = template("TME_SIM_RANDOM_INIT").format(seed=test["seed"], module=bench["dut"])
     return template("TME_SIM").format(
-        top=TOP, seed=test["seed"], filelist=filelist, sources=" ".join(sources),
+        top=bench["top"], seed=test["seed"], filelist=filelist, sources=" ".join(sources),
         params=" ".join(params), plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)),
         extra=extra)
 
 
 # Build and run templates (used for Verilator) compile a configuration once.
-def build_command(key, build, sources):
+def build_command(key, build, sources, filelist=None):
     params = [template("TME_SIM_PARAM").format(name=name, value=param_value(name, value))
-              for name, value in key]
+              for name, value in top_params(key)]
     return template("TME_BUILD").format(
-        top=TOP, filelist=filelist_of(key), sources=" ".join(sources), params=" ".join(params),
-        out=build / "obj" / config_name(key))
+        top=bench_of_key(key)["top"], filelist=filelist or filelist_of(key), sources=" ".join(sources),
+        params=" ".join(params), out=build / "obj" / config_name(key))
 
 
 def run_command(test, build):
+    bench = BENCHES[test["bench"]]
     extra = ""
     if test.get("random_init"):
-        extra = os.environ.get("TME_RUN_RANDOM_INIT", "").format(seed=test["seed"], module=DUT)
+        extra = os.environ.get("TME_RUN_RANDOM_INIT", "").format(seed=test["seed"], module=bench["dut"])
     return template("TME_RUN").format(
-        out=build / "obj" / config_name(config_key(test)), seed=test["seed"], name=test["name"],
+        top=bench["top"], out=build / "obj" / config_name(config_key(test)), seed=test["seed"], name=test["name"],
         plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)), extra=extra)
 
 
-def build_one(key, build, sources):
+def build_one(key, build, sources, filelist=None):
     name = config_name(key)
     (build / "obj" / name).mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     try:
-        command = build_command(key, build, sources)
+        command = build_command(key, build, sources, filelist)
     except RuntimeError as problem:
         return str(problem)
     result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
@@ -325,17 +354,22 @@ def main():
 
     build = args.build.resolve()
     (build / "logs").mkdir(parents=True, exist_ok=True)
-    sources = list(MODEL_SOURCES)
-    missing = [source for source in sources + list(MODEL_INCLUDED) if not (ROOT / source).exists()]
+
+    def sources_of(bench):
+        return list(BENCHES[bench]["sources"])
 
     broken = {}
-    if missing:
-        broken = {test["name"]: f"missing {', '.join(missing)}" for test in tests}
+    for test in tests:
+        bench = BENCHES[test["bench"]]
+        missing = [source for source in list(bench["sources"]) + list(bench["included"])
+                   if not (ROOT / source).exists()]
+        if missing:
+            broken[test["name"]] = f"missing {', '.join(missing)}"
     commands = {}
     try:
         for test in tests:
             commands[test["name"]] = run_command(test, build) if args.mode == "build" else \
-                simulator_command(test, build, sources, args.filelist)
+                simulator_command(test, build, sources_of(test["bench"]), args.filelist)
     except RuntimeError as problem:
         for test in tests:
             broken.setdefault(test["name"], str(problem))
@@ -360,7 +394,8 @@ def main():
                      key=lambda key: (dict(key).get("BUILD") != "MLSE", -dict(key).get("P", 0)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as builders, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {builders.submit(SLOTS.run, build_one, key, build, sources): key
+        builds = {builders.submit(SLOTS.run, build_one, key, build,
+                                  sources_of(dict(key).get("BENCH", "edc")), args.filelist): key
                   for key in configs if args.mode == "build"}
         records = {record_path(build, test): test for test in tests if "record" in test}
         problems = dict(zip(records, pool.map(
