@@ -141,6 +141,30 @@ Ports
      - out
      - 1
      - level interrupt
+   * - ``obs_early_valid``
+     - out
+     - 1
+     - an ingress word is on ``obs_early_samples``
+   * - ``obs_early_samples``
+     - out
+     - ``NS*ADC_W``
+     - ingress output word, see observation ports
+   * - ``obs_valid``
+     - out
+     - 1
+     - a decided word is on ``obs_samples``, ``obs_decisions`` and ``obs_pam4``
+   * - ``obs_samples``
+     - out
+     - ``NS*ADC_W``
+     - ingress output word of the decided word
+   * - ``obs_decisions``
+     - out
+     - ``2*P``
+     - the word's symbols as level indices
+   * - ``obs_pam4``
+     - out
+     - 1
+     - the word was decided in PAM4
 
 Timing convention
 -----------------
@@ -997,6 +1021,69 @@ with its active configuration, and the counters and the SNR results are kept.
 While ``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing
 is judged or written. A transfer in progress is judged in its first access
 cycle after reset ends and completes normally in the next.
+
+Observation ports
+-----------------
+
+Two output ports let a clock-recovery block follow the datapath. Each carries
+one word for every valid input word, in word order, and neither can be
+stalled. The early port shows the ingress output of word n (the FFE input,
+after DC removal and gain) one register after the ingress. The decided port
+shows the same ingress output again, together with the P symbols decided for
+it and the modulation it was decided in. It is taken from the regressor FIFO
+of adaptation, where the word meets its decisions, in the cycle after the
+decisions and errors reach adaptation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - DFE build
+     - MLSE build
+   * - early, word n present in cycle
+     - ``t_n + 4``
+     - ``t_n + 4``
+   * - decided, word n present in cycle
+     - ``t_n + 19``
+     - ``s_n + 2 = t_(n+WL) + WIN + 19``
+
+These cycles hold in PAM4 and NRZ and for every P, and ``s_n`` is the slicer
+cycle of the MLSE build (see launch and output timing). In the product MLSE
+build the decided port of word n is at ``t_(n+1) + 101``, which is
+``t_n + 102`` with continuous input. In NRZ every word comes out on its own
+and does not wait for the other word of its block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - layout
+   * - ``obs_early_samples``, ``obs_samples``
+     - sample ``i`` of the word in bits ``[i*ADC_W +: ADC_W]``, earliest in
+       the lowest lane, two's complement, the ingress output ``u`` of the
+       ingress rules
+   * - ``obs_decisions``
+     - symbol ``k`` of the word in bits ``[2*k +: 2]``, earliest in the lowest
+       lane, as the level index 0 (lowest level) to 3 before Gray mapping,
+       0 or 3 in NRZ
+   * - ``obs_pam4``
+     - 1 when the word was decided in PAM4, 0 in NRZ, from the word's own
+       configuration epoch
+
+``obs_decisions`` holds the symbols that adaptation uses with the word. These
+are the slicer decisions, except in a word that adaptation trains against the
+PRBS reference, where they are the reference symbols.
+
+Gaps in ``adc_valid`` do not move the early port or the decided port of the
+DFE build. In the MLSE build the decided port of word n waits for word
+``n + WL``, as its decisions do, so with no traffic after a word the decided
+port of the last WL words waits too.
+
+Both valids are low in every cycle with ``rst_n`` low, as ``rx_valid`` is. A
+word whose port cycle falls in or after the first cycle of ``rst_n`` low never
+appears on that port, so a word can show on the early port and be lost from
+the decided port. After ``rst_n`` both ports start again with the first word
+accepted. The data fields are defined only in a cycle with their valid high.
 
 APB4
 ----
