@@ -18,7 +18,12 @@ module tme_adapt #(
           tme_error_if.sink   err,
           tme_coef_if.source  coef,
           tme_level_if.source level,
-          tme_table_if.source table_publish
+          tme_table_if.source table_publish,
+
+    output logic                   obs_valid,
+    output logic [P*SPS*ADC_W-1:0] obs_samples,
+    output logic [        2*P-1:0] obs_decisions,
+    output logic                   obs_pam4
 );
 
   localparam int NS = P * SPS;
@@ -276,6 +281,22 @@ module tme_adapt #(
       .rd_addr(read_pointer),
       .rd_data(word_19)
   );
+
+  // OBSERVATION
+  // The decisions wait one register for the stored word, which the FIFO returns
+  // at t_n + 19.
+  logic [2*P-1:0] obs_decision_q;
+
+  always_ff @(posedge clk) begin
+    if (err.valid) begin
+      obs_decision_q <= err.decision;
+    end
+  end
+
+  assign obs_valid = valid_q[19];
+  assign obs_samples = word_19;
+  assign obs_decisions = obs_decision_q;
+  assign obs_pam4 = setting[19].pam4;
 
   // REGRESSORS
   logic [MAX_POS-1:0][NTAPS-1:0][ADC_W-1:0] regressor_21;

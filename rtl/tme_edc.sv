@@ -34,7 +34,14 @@ module tme_edc #(
     output logic        pslverr,
 
     output logic los,
-    output logic irq
+    output logic irq,
+
+    output logic                   obs_early_valid,
+    output logic [P*SPS*ADC_W-1:0] obs_early_samples,
+    output logic                   obs_valid,
+    output logic [P*SPS*ADC_W-1:0] obs_samples,
+    output logic [        2*P-1:0] obs_decisions,
+    output logic                   obs_pam4
 );
 
   localparam int NS = P * SPS;
@@ -159,6 +166,26 @@ module tme_edc #(
       .los      (los)
   );
 
+  // EARLY OBSERVATION
+  logic early_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_valid_q <= 1'b0;
+    end else begin
+      early_valid_q <= sample_word.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sample_word.valid) begin
+      obs_early_samples <= sample_word.data;
+    end
+  end
+
+  // Both valids drop in the first cycle of rst_n, as rx_valid does.
+  assign obs_early_valid = early_valid_q && rst_n;
+
   // FFE
   tme_ffe #(
       .P     (P),
@@ -241,6 +268,8 @@ module tme_edc #(
   );
 
   // ADAPTATION
+  logic decided_valid;
+
   tme_adapt #(
       .P         (P),
       .NTAPS     (NTAPS),
@@ -260,7 +289,13 @@ module tme_edc #(
       .err          (error_word),
       .coef         (coef_publish),
       .level        (level_publish),
-      .table_publish(table_publish)
+      .table_publish(table_publish),
+      .obs_valid    (decided_valid),
+      .obs_samples  (obs_samples),
+      .obs_decisions(obs_decisions),
+      .obs_pam4     (obs_pam4)
   );
+
+  assign obs_valid = decided_valid && rst_n;
 
 endmodule

@@ -26,7 +26,13 @@ module tme_edc_checker #(
     input logic                   pready,
     input logic                   pslverr,
     input logic                   los,
-    input logic                   irq
+    input logic                   irq,
+    input logic                   obs_early_valid,
+    input logic [P*SPS*ADC_W-1:0] obs_early_samples,
+    input logic                   obs_valid,
+    input logic [P*SPS*ADC_W-1:0] obs_samples,
+    input logic [2*P-1:0]         obs_decisions,
+    input logic                   obs_pam4
 );
 
   // RESET HISTORY
@@ -58,6 +64,76 @@ module tme_edc_checker #(
     else $error("los is unknown");
   a_irq_known : assert property (@(posedge clk) presetn_seen_q |-> !$isunknown(irq))
     else $error("irq is unknown");
+
+  // OBSERVATION PORTS
+  localparam int EARLY_LAG = 4;
+  localparam int DECIDED_LAG = 19;  // DFE build
+  localparam int HELD = 256;  // early words kept for the decided port
+
+  logic [P*SPS*ADC_W-1:0] early_history[HELD];
+  logic [P*SPS*ADC_W-1:0] early_expected;
+  longint early_count = 0;
+  longint decided_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      early_count <= 0;
+      decided_count <= 0;
+    end else begin
+      if (obs_early_valid === 1'b1) begin
+        early_history[early_count%HELD] <= obs_early_samples;
+        early_count <= early_count + 1;
+      end
+      if (obs_valid === 1'b1) decided_count <= decided_count + 1;
+    end
+  end
+
+  assign early_expected = early_history[decided_count%HELD];
+
+  function automatic bit nrz_levels(logic [2*P-1:0] decisions);
+    for (int k = 0; k < P; k++) begin
+      if (decisions[2*k+:2] != 2'd0 && decisions[2*k+:2] != 2'd3) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_obs_valids_known : assert property (@(posedge clk)
+      rst_seen |-> !$isunknown(obs_early_valid) && !$isunknown(obs_valid))
+    else $error("an observation valid is unknown");
+  a_obs_early_known : assert property (@(posedge clk)
+      rst_seen && obs_early_valid |-> !$isunknown(obs_early_samples))
+    else $error("obs_early_samples is unknown while obs_early_valid is high");
+  a_obs_decided_known : assert property (@(posedge clk)
+      rst_seen && obs_valid |-> !$isunknown({obs_samples, obs_decisions, obs_pam4}))
+    else $error("the decided port is unknown while obs_valid is high");
+  a_obs_quiet_in_reset : assert property (@(posedge clk)
+      rst_seen && !rst_n |-> !obs_early_valid && !obs_valid)
+    else $error("an observation valid is high while rst_n is low");
+
+  // One early word per accepted input word, at a fixed lag in both builds
+  a_obs_early_follows : assert property (@(posedge clk)
+      rst_n && adc_valid ##1 rst_n [* EARLY_LAG] |-> obs_early_valid)
+    else $error("an input word did not reach the early port %0d cycles later", EARLY_LAG);
+  a_obs_early_from_word : assert property (@(posedge clk)
+      rst_seen && obs_early_valid |-> $past(rst_n && adc_valid, EARLY_LAG))
+    else $error("an early word without an input word %0d cycles before", EARLY_LAG);
+
+  // The decided port repeats the early words in their order
+  a_obs_decided_order : assert property (@(posedge clk)
+      rst_seen && obs_valid |-> decided_count < early_count && obs_samples == early_expected)
+    else $error("decided word %0d is not early word %0d", decided_count, decided_count);
+  a_obs_nrz_levels : assert property (@(posedge clk)
+      rst_seen && obs_valid && !obs_pam4 |-> nrz_levels(obs_decisions))
+    else $error("an NRZ word on the decided port has a decision other than 0 or 3");
+
+  if (BUILD == tme_pkg::BUILD_DFE) begin : g_decided_lag
+    a_obs_decided_follows : assert property (@(posedge clk)
+        rst_n && adc_valid ##1 rst_n [* DECIDED_LAG] |-> obs_valid)
+      else $error("an input word did not reach the decided port %0d cycles later", DECIDED_LAG);
+    a_obs_decided_from_word : assert property (@(posedge clk)
+        rst_seen && obs_valid |-> $past(rst_n && adc_valid, DECIDED_LAG))
+      else $error("a decided word without an input word %0d cycles before", DECIDED_LAG);
+  end
 
   // APB4 REQUESTER
   a_penable_needs_psel : assert property (@(posedge clk) penable |-> psel)
@@ -287,5 +363,11 @@ bind tme_edc tme_edc_checker #(
     .pready   (pready),
     .pslverr  (pslverr),
     .los      (los),
-    .irq      (irq)
+    .irq      (irq),
+    .obs_early_valid  (obs_early_valid),
+    .obs_early_samples(obs_early_samples),
+    .obs_valid        (obs_valid),
+    .obs_samples      (obs_samples),
+    .obs_decisions    (obs_decisions),
+    .obs_pam4         (obs_pam4)
 );

@@ -16,14 +16,18 @@ module tb_tme_reset_x #(
   localparam int NS = P * SPS;
   localparam int MAX_REPORTS = 20;
   localparam int ACCESS_LIMIT = 20;
-  localparam int OUTPUTS = 6;
+  localparam int OUTPUTS = 10;
   localparam string OUTPUT_NAMES[OUTPUTS] = '{
       "rx_valid",
       "pready",
       "pslverr",
       "los",
       "irq",
-      "rx_bits"
+      "rx_bits",
+      "obs_early_valid",
+      "obs_valid",
+      "obs_early_samples",
+      "obs_decided"
   };
 
   // CLOCK
@@ -51,6 +55,12 @@ module tb_tme_reset_x #(
   logic                pslverr;
   logic                los;
   logic                irq;
+  logic                obs_early_valid;
+  logic [NS*ADC_W-1:0] obs_early_samples;
+  logic                obs_valid;
+  logic [NS*ADC_W-1:0] obs_samples;
+  logic [     2*P-1:0] obs_decisions;
+  logic                obs_pam4;
 
   // DESIGN
   if (BUILD == 1) begin : g_mlse
@@ -84,7 +94,13 @@ module tb_tme_reset_x #(
         .pready   (pready),
         .pslverr  (pslverr),
         .los      (los),
-        .irq      (irq)
+        .irq      (irq),
+        .obs_early_valid  (obs_early_valid),
+        .obs_early_samples(obs_early_samples),
+        .obs_valid        (obs_valid),
+        .obs_samples      (obs_samples),
+        .obs_decisions    (obs_decisions),
+        .obs_pam4         (obs_pam4)
     );
   end else begin : g_dfe
     tme_edc #(
@@ -113,7 +129,13 @@ module tb_tme_reset_x #(
         .pready   (pready),
         .pslverr  (pslverr),
         .los      (los),
-        .irq      (irq)
+        .irq      (irq),
+        .obs_early_valid  (obs_early_valid),
+        .obs_early_samples(obs_early_samples),
+        .obs_valid        (obs_valid),
+        .obs_samples      (obs_samples),
+        .obs_decisions    (obs_decisions),
+        .obs_pam4         (obs_pam4)
     );
   end
 
@@ -146,7 +168,11 @@ module tb_tme_reset_x #(
         $isunknown(pslverr),
         $isunknown(los),
         $isunknown(irq),
-        rx_valid === 1'b1 && $isunknown(rx_bits)
+        rx_valid === 1'b1 && $isunknown(rx_bits),
+        $isunknown(obs_early_valid),
+        $isunknown(obs_valid),
+        obs_early_valid === 1'b1 && $isunknown(obs_early_samples),
+        obs_valid === 1'b1 && $isunknown({obs_samples, obs_decisions, obs_pam4})
     };
     for (int i = 0; i < OUTPUTS; i++) begin
       if (unknown[i]) begin

@@ -50,7 +50,14 @@ module tme_edc #(
     output logic        pslverr,
 
     output logic los,
-    output logic irq
+    output logic irq,
+
+    output logic                   obs_early_valid,
+    output logic [P*SPS*ADC_W-1:0] obs_early_samples,
+    output logic                   obs_valid,
+    output logic [P*SPS*ADC_W-1:0] obs_samples,
+    output logic [      2*P-1:0]   obs_decisions,
+    output logic                   obs_pam4
 );
 
   // CONFIGURATION CHECK
@@ -93,7 +100,13 @@ module tme_edc #(
       .pready   (pready),
       .pslverr  (pslverr),
       .los      (los),
-      .irq      (irq)
+      .irq      (irq),
+      .obs_early_valid  (obs_early_valid),
+      .obs_early_samples(obs_early_samples),
+      .obs_valid        (obs_valid),
+      .obs_samples      (obs_samples),
+      .obs_decisions    (obs_decisions),
+      .obs_pam4         (obs_pam4)
   );
 
 endmodule

@@ -47,7 +47,12 @@ module tme_adapt_layout #(
 
     output logic                        table_valid,
     output logic [tme_pkg::EPOCH_W-1:0] table_epoch,
-    output logic [          16*Y_W-1:0] table_entry
+    output logic [          16*Y_W-1:0] table_entry,
+
+    output logic                   obs_valid,
+    output logic [P*SPS*ADC_W-1:0] obs_samples,
+    output logic [        2*P-1:0] obs_decisions,
+    output logic                   obs_pam4
 );
 
   tme_cfg_if cfg ();
@@ -106,16 +111,20 @@ module tme_adapt_layout #(
       .err          (error_word),
       .coef         (coef_publish),
       .level        (level_publish),
-      .table_publish(table_publish)
+      .table_publish(table_publish),
+      .obs_valid    (obs_valid),
+      .obs_samples  (obs_samples),
+      .obs_decisions(obs_decisions),
+      .obs_pam4     (obs_pam4)
   );
 
   // OUTPUTS
-  assign coef_valid = coef_publish.valid;
-  assign coef_epoch = coef_publish.epoch;
-  assign coef_coef = coef_publish.coef;
+  assign coef_valid  = coef_publish.valid;
+  assign coef_epoch  = coef_publish.epoch;
+  assign coef_coef   = coef_publish.coef;
   assign level_valid = level_publish.valid;
   assign level_epoch = level_publish.epoch;
-  assign level_tap = level_publish.tap;
+  assign level_tap   = level_publish.tap;
   assign level_level = level_publish.level;
   assign level_point = level_publish.point;
   assign table_valid = table_publish.valid;
