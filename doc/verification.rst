@@ -5,8 +5,9 @@ We verify the block against one transaction-level reference model, a
 bit-exact C model written from ``doc/interface.rst`` (``dv/model``). The
 SystemVerilog testbench drives channel records and register traffic into
 ``tme_edc`` and into the model over DPI in the same cycles, and compares every
-``rx_bits`` block, its cycle, ``los``, ``irq``, every APB response and every
-snapshot readback. Expected values never come from the design.
+``rx_bits`` block, its cycle, ``los``, ``irq``, every APB response, every
+snapshot readback and every word of the two observation ports. Expected values
+never come from the design.
 
 Structure
 ---------
@@ -174,6 +175,13 @@ Tests
      - single-field changes in random order and timing, commits with the
        input stopped and while a flag is in flight, and reloads alternating
        between far-apart coefficient sets (unity, negated, halved)
+   * - observation ports
+     - ``obs_ports``, ``obs_ports_p8``, ``mlse_obs_ports``,
+       ``mlse_obs_ports_p8``
+     - random valid gaps (30% of cycles, up to 6 long) and an ``rst_n`` pulse
+       in mid-traffic, first in PAM4 and then in NRZ, with every port word's
+       cycle against the specified latency as well as against the model, at
+       P = 100 and 8 in both builds
    * - resets with monitors
      - ``reset_monitors_datapath``, ``reset_monitors_register``,
        ``reset_monitors_both``, ``reset_monitors_both_p8``,
@@ -181,6 +189,16 @@ Tests
      - the reset pulses of the reset tests with the monitors enabled, monitor
        registers among the accesses and in the first cycle after each reset,
        and accesses to the counters and results inside a datapath reset
+
+Every top-level test compares both observation ports with the model in every
+cycle: the valids, and on a valid cycle the samples, the decisions and
+``obs_pam4``. The scoreboard also keeps the arrival cycle of every input word
+since ``rst_n`` and fails a port word that is not at ``t_n + 4`` (early),
+``t_n + 19`` (decided, DFE build) or ``t_(n+WL) + WIN + 19`` (decided, MLSE
+build). The top-level checker asserts the same early and DFE lags from the
+ports, no unknown value on a valid cycle, both valids low with ``rst_n`` low,
+decided words that repeat the early words in order, and NRZ decisions of 0 or
+3 only.
 
 The top-level checker follows the commit sequencer and the block phase from
 the ports alone (COMMIT and MODE writes, valid words, both resets). It checks

@@ -21,6 +21,8 @@
 
 #define AT_LOS_PORT 3
 #define AT_RECEIVE 20
+#define AT_OBS_EARLY 4
+#define AT_OBS 19           /* from the cycle that the slicer cycle is counted from */
 #define AT_THR_RELOAD 18
 #define AT_PUBLISH 26
 #define AT_THR_PUBLISH 40
@@ -279,6 +281,14 @@ struct block {
 
 #define BLOCK_LOG 64
 
+/* A word on the early or the decided observation port */
+struct obs_word {
+    long long cycle;
+    int pam4;
+    int16_t samples[MAX_NS];
+    int8_t decisions[MAX_P];
+};
+
 /* Changes of STATUS[7:6], the PRBS counters and their interrupts; -1 keeps a bit */
 struct train_change {
     long long cycle;
@@ -496,6 +506,8 @@ static struct {
     struct vector train_queue;     /* struct train_change */
     struct vector search_queue;    /* struct search_change */
     struct vector hist_queue;      /* struct hist_image */
+    struct vector obs_early_queue; /* struct obs_word, samples only */
+    struct vector obs_queue;       /* struct obs_word */
 
     /* measurements */
     struct vector errors;      /* int16_t per decided symbol */
@@ -1097,11 +1109,13 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 {
     struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
                                &m.block_queue, &m.errors, &m.decisions, &m.transmitted,
-                               &m.true_errors, &m.inputs, &m.train_queue, &m.search_queue, &m.gain_scale, &m.hist_queue};
+                               &m.true_errors, &m.inputs, &m.train_queue, &m.search_queue, &m.gain_scale, &m.hist_queue,
+                               &m.obs_early_queue, &m.obs_queue};
     size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
                       sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
                       sizeof(int8_t), sizeof(int32_t), sizeof(int16_t), sizeof(struct train_change),
-                      sizeof(struct search_change), sizeof(float), sizeof(struct hist_image)};
+                      sizeof(struct search_change), sizeof(float), sizeof(struct hist_image),
+                      sizeof(struct obs_word), sizeof(struct obs_word)};
 
     for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
         vector_init(queues[i], sizes[i]);
@@ -1280,6 +1294,8 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         drop_from(&m.thr_queue, c);
         drop_from(&m.train_queue, c);
         drop_from(&m.search_queue, c);
+        drop_from(&m.obs_early_queue, c);
+        drop_from(&m.obs_queue, c);
         drop_from(&m.los_queue, c + 1);
         change = vector_push(&m.los_queue);
         change->cycle = c + 1;
@@ -2100,6 +2116,15 @@ static void resolve_words(long long now)
         }
         if (load >= 0)
             freeze = 1;
+        {
+            struct obs_word *out = vector_push(&m.obs_queue);
+            out->cycle = w->cycle + AT_OBS;
+            out->pam4 = cfg->pam4;
+            for (int i = 0; i < m.ns; i++)
+                out->samples[i] = (int16_t)w->regressor[REGRESSOR_BACK + i];
+            for (int p = 0; p < m.p; p++)
+                out->decisions[p] = (int8_t)decision[p];
+        }
         monitor_error_word(w->cycle, w->flagged, cfg, error, decision);
         if (!freeze)
             adapt(cfg, w->regressor, error, decision, previous);
@@ -2392,6 +2417,14 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
             m.adc_w + 17);
     else
         m.dc = 0;
+
+    {
+        struct obs_word *out = vector_push(&m.obs_early_queue);
+        out->cycle = t + AT_OBS_EARLY;
+        out->pam4 = 0;
+        for (int i = 0; i < m.ns; i++)
+            out->samples[i] = (int16_t)u_word[i];
+    }
 
     /* loss of signal */
     m.los_count += count;
@@ -2715,6 +2748,46 @@ int tme_model_pop_block(long long *cycle, unsigned int *bits)
     m.popped = *out;
     vector_pop_front(&m.block_queue);
     return 1;
+}
+
+int tme_model_pop_obs_early(long long *cycle, int *samples)
+{
+    const struct obs_word *out;
+
+    if (!m.ready || m.obs_early_queue.count == 0)
+        return 0;
+    out = vector_at(&m.obs_early_queue, 0);
+    if (out->cycle > m.now)
+        return 0;
+    *cycle = out->cycle;
+    for (int i = 0; i < m.ns; i++)
+        samples[i] = out->samples[i];
+    vector_pop_front(&m.obs_early_queue);
+    return 1;
+}
+
+int tme_model_pop_obs(long long *cycle, int *samples, int *decisions, int *pam4)
+{
+    const struct obs_word *out;
+
+    if (!m.ready || m.obs_queue.count == 0)
+        return 0;
+    out = vector_at(&m.obs_queue, 0);
+    if (out->cycle > m.now)
+        return 0;
+    *cycle = out->cycle;
+    *pam4 = out->pam4;
+    for (int i = 0; i < m.ns; i++)
+        samples[i] = out->samples[i];
+    for (int p = 0; p < m.p; p++)
+        decisions[p] = out->decisions[p];
+    vector_pop_front(&m.obs_queue);
+    return 1;
+}
+
+int tme_model_obs_queued(void)
+{
+    return (int)(m.obs_early_queue.count + m.obs_queue.count);
 }
 
 int tme_model_block_info(long long cycle, int *epoch, long long *set_word)

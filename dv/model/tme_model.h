@@ -12,6 +12,12 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols);
 int tme_model_apb(long long cycle, int write, int addr, unsigned int wdata, int strb,
                   unsigned int *rdata);
 int tme_model_pop_block(long long *cycle, unsigned int *bits);
+/* Words of the early and the decided observation ports due by now, one per
+   call, and the words still queued on both. Samples are the ingress output,
+   decisions the level indices that adaptation uses. */
+int tme_model_pop_obs_early(long long *cycle, int *samples);
+int tme_model_pop_obs(long long *cycle, int *samples, int *decisions, int *pam4);
+int tme_model_obs_queued(void);
 /* Epoch and adaptation set of the block due at an output cycle, kept for the
    last 64 blocks. Returns 0 when no such block was made. */
 int tme_model_block_info(long long cycle, int *epoch, long long *set_word);

@@ -23,6 +23,9 @@ module tb_tme_edc #(
   tme_apb_if apb (.clk(clk));
 
   logic [2*P-1:0] rx_bits;
+  logic [P*SPS*ADC_W-1:0] obs_early_samples;
+  logic [P*SPS*ADC_W-1:0] obs_samples;
+  logic [2*P-1:0] obs_decisions;
 
   // The DFE build's top has no MLSE parameters.
   if (BUILD == 1) begin : g_mlse
@@ -56,7 +59,13 @@ module tb_tme_edc #(
         .pready   (apb.pready),
         .pslverr  (apb.pslverr),
         .los      (adc.los),
-        .irq      (adc.irq)
+        .irq      (adc.irq),
+        .obs_early_valid  (adc.obs_early_valid),
+        .obs_early_samples(obs_early_samples),
+        .obs_valid        (adc.obs_valid),
+        .obs_samples      (obs_samples),
+        .obs_decisions    (obs_decisions),
+        .obs_pam4         (adc.obs_pam4)
     );
   end else begin : g_dfe
     tme_edc #(
@@ -85,11 +94,20 @@ module tb_tme_edc #(
         .pready   (apb.pready),
         .pslverr  (apb.pslverr),
         .los      (adc.los),
-        .irq      (adc.irq)
+        .irq      (adc.irq),
+        .obs_early_valid  (adc.obs_early_valid),
+        .obs_early_samples(obs_early_samples),
+        .obs_valid        (adc.obs_valid),
+        .obs_samples      (obs_samples),
+        .obs_decisions    (obs_decisions),
+        .obs_pam4         (adc.obs_pam4)
     );
   end
 
   assign adc.rx_bits = 256'(rx_bits);
+  assign adc.obs_early_samples = 2048'(obs_early_samples);
+  assign adc.obs_samples = 2048'(obs_samples);
+  assign adc.obs_decisions = 256'(obs_decisions);
 
   // TEST
   initial begin

@@ -9,6 +9,12 @@ interface tme_adc_if (
   logic          rx_valid;
   logic          los;
   logic          irq;
+  logic          obs_early_valid;
+  logic [2047:0] obs_early_samples;
+  logic          obs_valid;
+  logic [2047:0] obs_samples;
+  logic [ 255:0] obs_decisions;
+  logic          obs_pam4;
 endinterface
 
 interface tme_apb_if (

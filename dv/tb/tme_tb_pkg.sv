@@ -20,6 +20,10 @@ package tme_tb_pkg;
                                                        output int unsigned poly[2],
                                                        output longint add_cycle[2]);
   import "DPI-C" function int tme_model_block_open();
+  import "DPI-C" function int tme_model_pop_obs_early(output longint cycle, output int samples[256]);
+  import "DPI-C" function int tme_model_pop_obs(output longint cycle, output int samples[256],
+                                                output int decisions[128], output int pam4);
+  import "DPI-C" function int tme_model_obs_queued();
   import "DPI-C" function int tme_model_los(input longint cycle);
   import "DPI-C" function int tme_model_irq(input longint cycle);
   import "DPI-C" function void tme_model_stats(input longint from_symbol, output real mse,
@@ -429,6 +433,31 @@ package tme_tb_pkg;
     int words_after_reset;
     int accesses_after_reset;
 
+    // observation ports against the model
+    bit have_early;
+    longint early_cycle;
+    int early_samples[256];
+    bit have_obs;
+    longint obs_cycle;
+    int obs_samples[256];
+    int obs_decisions[128];
+    int obs_pam4;
+    longint early_words;
+    longint obs_words;
+    longint obs_nrz_words;
+
+    // observation latency by the specified timing, from the input word cycles since rst_n
+    longint obs_arrival[$];
+    longint obs_first;  // word index of obs_arrival[0]
+    longint early_index;
+    longint obs_index;
+    int early_latency_min = 1 << 30;
+    int early_latency_max = -1;
+    int obs_latency_min[2] = '{1 << 30, 1 << 30};  // by obs_pam4
+    int obs_latency_max[2] = '{-1, -1};
+    longint obs_lost_early;
+    longint obs_lost_decided;
+
     // watchdog
     int watchdog_limit = 4000;
     int quiet_cycles;
@@ -510,6 +539,7 @@ package tme_tb_pkg;
           void'(recent_index.pop_front());
         end
         words++;
+        obs_arrival.push_back(cycle);
         if (measure_latency) latency_words.push_back(cycle);
         if (count_errors) for (int k = 0; k < prm.p; k++) transmitted.push_back(symbols[k]);
       end else if (rst_n && adc.adc_valid !== 1'b0 && rst_seen) begin
@@ -583,6 +613,17 @@ package tme_tb_pkg;
       end
       if (expect_valid) have_block = 1'b0;
 
+      check_early(rst_n);
+      check_decided(rst_n);
+      if (!rst_n) begin
+        obs_lost_early += obs_first + obs_arrival.size() - early_index;
+        obs_lost_decided += obs_first + obs_arrival.size() - obs_index;
+        obs_arrival.delete();
+        obs_first = 0;
+        early_index = 0;
+        obs_index = 0;
+      end
+
       // measures taken from the design's own output
       if (adc.rx_valid === 1'b1 && rst_n) begin
         if (measure_latency && latency_words.size() > 0) begin
@@ -612,6 +653,130 @@ package tme_tb_pkg;
         $error("watchdog: no block and no register transfer for %0d cycles at cycle %0d",
                watchdog_limit, cycle);
         $finish;
+      end
+    endfunction
+
+    function int port_sample(logic [2047:0] data, int i);
+      int value;
+      value = int'(data[i * prm.adc_w +: 8]) & ((1 << prm.adc_w) - 1);
+      if (value >= (1 << (prm.adc_w - 1))) value -= 1 << prm.adc_w;
+      return value;
+    endfunction
+
+    // Returns the first sample that differs or is unknown, -1 when all match.
+    function int samples_differ(logic [2047:0] data, int expected[256]);
+      for (int i = 0; i < prm.ns; i++) begin
+        if ($isunknown(data[i * prm.adc_w +: 8] & ((1 << prm.adc_w) - 1))) return i;
+        if (port_sample(data, i) != expected[i]) return i;
+      end
+      return -1;
+    endfunction
+
+    // EARLY PORT
+    function void check_early(bit rst_n);
+      bit expect_valid;
+      int first;
+      if (!have_early) have_early = tme_model_pop_obs_early(early_cycle, early_samples) != 0;
+      while (have_early && early_cycle < cycle) begin
+        fail($sformatf("early word expected at cycle %0d was not checked", early_cycle));
+        have_early = tme_model_pop_obs_early(early_cycle, early_samples) != 0;
+      end
+      expect_valid = have_early && early_cycle == cycle;
+      if (rst_seen) begin
+        if (adc.obs_early_valid !== expect_valid) begin
+          fail($sformatf("obs_early_valid expected %0d, got %b", expect_valid, adc.obs_early_valid));
+        end else if (expect_valid) begin
+          first = samples_differ(adc.obs_early_samples, early_samples);
+          if (first >= 0) begin
+            fail($sformatf("early word %0d: sample %0d expected %0d, got %0d (%b)", early_index, first,
+                           early_samples[first], port_sample(adc.obs_early_samples, first),
+                           adc.obs_early_samples[first * prm.adc_w +: 8]));
+          end
+          early_words++;
+        end
+      end
+      if (expect_valid) have_early = 1'b0;
+
+      // latency by the specification, from the design's own port
+      if (rst_n && adc.obs_early_valid === 1'b1) begin
+        if (early_index - obs_first >= obs_arrival.size()) begin
+          fail($sformatf("early word %0d with no input word", early_index));
+        end else begin
+          int latency;
+          latency = int'(cycle - obs_arrival[early_index - obs_first]);
+          if (latency < early_latency_min) early_latency_min = latency;
+          if (latency > early_latency_max) early_latency_max = latency;
+          if (latency != 4) begin
+            fail($sformatf("early word %0d came %0d cycles after its input word, specified 4",
+                           early_index, latency));
+          end
+        end
+        early_index++;
+      end
+    endfunction
+
+    // DECIDED PORT
+    function void check_decided(bit rst_n);
+      bit expect_valid;
+      int first;
+      if (!have_obs) have_obs = tme_model_pop_obs(obs_cycle, obs_samples, obs_decisions, obs_pam4) != 0;
+      while (have_obs && obs_cycle < cycle) begin
+        fail($sformatf("decided word expected at cycle %0d was not checked", obs_cycle));
+        have_obs = tme_model_pop_obs(obs_cycle, obs_samples, obs_decisions, obs_pam4) != 0;
+      end
+      expect_valid = have_obs && obs_cycle == cycle;
+      if (rst_seen) begin
+        if (adc.obs_valid !== expect_valid) begin
+          fail($sformatf("obs_valid expected %0d, got %b", expect_valid, adc.obs_valid));
+        end else if (expect_valid) begin
+          first = samples_differ(adc.obs_samples, obs_samples);
+          if (first >= 0) begin
+            fail($sformatf("decided word %0d: sample %0d expected %0d, got %0d (%b)", obs_index, first,
+                           obs_samples[first], port_sample(adc.obs_samples, first),
+                           adc.obs_samples[first * prm.adc_w +: 8]));
+          end
+          for (int k = 0; k < prm.p; k++) begin
+            if (adc.obs_decisions[2*k +: 2] !== 2'(obs_decisions[k])) begin
+              fail($sformatf("decided word %0d: decision %0d expected %0d, got %b", obs_index, k,
+                             obs_decisions[k], adc.obs_decisions[2*k +: 2]));
+              break;
+            end
+          end
+          if (adc.obs_pam4 !== obs_pam4[0]) begin
+            fail($sformatf("decided word %0d: obs_pam4 expected %0d, got %b", obs_index, obs_pam4,
+                           adc.obs_pam4));
+          end
+          obs_words++;
+          if (obs_pam4 == 0) obs_nrz_words++;
+        end
+      end
+      if (expect_valid) have_obs = 1'b0;
+
+      // latency by the specification: t_n + 19, or s_n + 2 = t_(n+WL) + WIN + 19
+      if (rst_n && adc.obs_valid === 1'b1) begin
+        longint last;
+        last = obs_index + (prm.mlse ? prm.mlse_wl : 0);
+        if (obs_index >= early_index || last - obs_first >= obs_arrival.size()) begin
+          fail($sformatf("decided word %0d came before its early word or before word %0d arrived",
+                         obs_index, last));
+        end else begin
+          longint due;
+          int latency;
+          int kind;
+          due = obs_arrival[last - obs_first] + (prm.mlse ? prm.mlse_win + 19 : 19);
+          latency = int'(cycle - obs_arrival[obs_index - obs_first]);
+          kind = (adc.obs_pam4 === 1'b1) ? 1 : 0;
+          if (latency < obs_latency_min[kind]) obs_latency_min[kind] = latency;
+          if (latency > obs_latency_max[kind]) obs_latency_max[kind] = latency;
+          if (cycle != due) begin
+            fail($sformatf("decided word %0d at cycle %0d, specified at cycle %0d", obs_index, cycle, due));
+          end
+        end
+        obs_index++;
+        while (obs_arrival.size() > 0 && obs_first < obs_index && obs_first < early_index) begin
+          void'(obs_arrival.pop_front());
+          obs_first++;
+        end
       end
     endfunction
 
@@ -800,6 +965,9 @@ package tme_tb_pkg;
         fail($sformatf("model holds a block for cycle %0d after the run", block_cycle));
       end else if (tme_model_blocks_queued() != 0) begin
         fail($sformatf("model holds %0d blocks for later cycles after the run", tme_model_blocks_queued()));
+      end
+      if (have_early || have_obs || tme_model_obs_queued() != 0) begin
+        fail("observation words of the model are still outstanding after the run");
       end
     endfunction
   endclass
@@ -1108,7 +1276,7 @@ package tme_tb_pkg;
       limit += prm.output_lag();
       for (int i = 0; i < limit; i++) begin
         next_drive();
-        if (!sb.have_block && tme_model_blocks_queued() == 0 && i > 40) break;
+        if (!sb.have_block && tme_model_blocks_queued() == 0 && tme_model_obs_queued() == 0 && i > 40) break;
       end
     endtask
 
@@ -1228,6 +1396,9 @@ package tme_tb_pkg;
       if (prm.mlse && !invariant_checked) void'(mlse_invariant(name));
       $display("%s: %0d words, %0d blocks checked, %0d transfers (%0d refused), %0d cycles", name,
                sb.words, sb.blocks, sb.transfers, sb.refused, sb.cycle);
+      $display("%s: observation ports: %0d early and %0d decided words checked (%0d NRZ)", name,
+               sb.early_words, sb.obs_words, sb.obs_nrz_words);
+      if (sb.words > 0 && sb.early_words == 0) sb.fail("no early observation word was checked");
       if (sb.blocks == 0 && sb.words > 1) sb.fail("no block was checked");
       if (sb.errors == 0) $display("%s: PASS", name);
       else $error("%s: FAIL, %0d mismatches", name, sb.errors);

@@ -101,6 +101,7 @@ package tme_tb_tests_pkg;
         "mlse_table": mlse_table();
         "mlse_commit": mlse_commit();
         "mlse_vs_dfe": mlse_vs_dfe();
+        "obs_ports": obs_ports();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -226,6 +227,57 @@ package tme_tb_tests_pkg;
         $display("%s: latency %0d to %0d cycles (specified 20, limit 32)", name, sb.latency_min,
                  sb.latency_max);
         if (sb.latency_max > 32) sb.fail($sformatf("latency %0d exceeds 32 cycles", sb.latency_max));
+      end
+    endtask
+
+    // OBSERVATION PORTS
+    // Random gaps in adc_valid (+gap) and an rst_n pulse in the middle of the traffic,
+    // first in PAM4 and then in NRZ, with the scoreboard checking every port
+    // word against the model and its cycle against the specified latency.
+    task obs_traffic(longint count, inout int resets);
+      fork
+        play_words(count);
+        begin
+          env.cycles(rng.range(100, 300));
+          env.datapath_reset(rng.range(1, 3));
+          resets++;
+        end
+      join
+    endtask
+
+    task obs_ports();
+      int resets = 0;
+      longint lost_early;
+      longint lost_decided;
+      use_source("pam4");
+      env.words.gap_max = 6;
+      obs_traffic(words_or(300), resets);
+      env.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
+      env.wait_not_pending();
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      obs_traffic(words_or(300), resets);
+
+      // rst_n returned the active modulation to PAM4, so NRZ is committed again
+      env.wait_not_pending();
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      play_words(words_or(300) / 2);
+      env.close_block();
+      env.drain();
+
+      lost_early = sb.obs_lost_early;
+      lost_decided = sb.obs_lost_decided;
+      $display("%s: %0d rst_n pulses under traffic, %0d words lost from the early port and %0d from the decided port",
+               name, resets, lost_early, lost_decided);
+      $display("%s: early port %0d to %0d cycles after the input word (specified 4)", name,
+               sb.early_latency_min, sb.early_latency_max);
+      $display("%s: decided port, PAM4 %0d to %0d cycles, NRZ %0d to %0d cycles after the input word", name,
+               sb.obs_latency_min[1], sb.obs_latency_max[1], sb.obs_latency_min[0], sb.obs_latency_max[0]);
+      if (resets < 2) sb.fail("fewer than two rst_n pulses were applied");
+      if (sb.obs_words - sb.obs_nrz_words == 0 || sb.obs_nrz_words == 0) begin
+        sb.fail("the decided port was not checked in both modulations");
+      end
+      if (sb.early_latency_max < 0 || sb.obs_latency_max[0] < 0 || sb.obs_latency_max[1] < 0) begin
+        sb.fail("a port latency was not measured");
       end
     endtask
 

@@ -82,6 +82,9 @@ and the top parameter `BUILD` selects the decision unit.
   programmed margin of the thresholds, saturating 32-bit counters that the
   host can clear or load, and histogram readback with a hold request that is
   answered within `ceil(2^WIN / P) + 24` cycles.
+- Two observation ports for a clock-recovery block: every ingress word
+  4 cycles after `adc_data`, and every ingress word again with its decided
+  symbols at a fixed latency per build (19 cycles in the DFE build).
 - APB4 registers with shadow copies committed at block starts under epoch
   tags, snapshot readback of all adaptive state, interrupts, and two
   independent resets.
