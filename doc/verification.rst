@@ -395,6 +395,126 @@ with the untruncated Viterbi. The model self-test adds a known ISI channel with 
 ``TABLE_INIT``, whose decisions must equal the transmitted symbols, and the
 commit rule of this build with idle input.
 
+Clock recovery
+--------------
+
+``tme_cdr`` is checked against its own bit-exact C model,
+``dv/model/tme_cdr_model.c``, written from ``doc/cdr.rst`` alone. The model is
+cycle based. Every cycle it takes the port inputs (both resets, both
+observation words with their valids, ``obs_pam4``, ``los`` and the APB
+signals) and returns ``pi_code``, ``lock``, ``irq`` and the APB response of
+that cycle. It also gives ``PH``, ``F``, the state, ``LVI`` and the lock
+window for reports. A handle per instance lets the closed-loop lane
+testbench run it beside the equalizer's model and feed it the observation
+words that the equalizer RTL produced.
+
+The model self-test (``dv/model/tme_cdr_model_selftest.c``, run by ``make
+test`` before the top-level tests) works through cases by hand at P = 8:
+
+- the sign chain: a late word gives Z = -156, PT = IT = -4992, FD = -1,
+  ``F`` = 70528 after the word, and the code steps from 0 to 1 exactly 465
+  cycles after the word,
+- the NRZ scaling (Z0 = -156 gives -88), and the acquisition filter on a word
+  of inner and outer symbols (Z = -24 in ``ACQ``) against the decided port in
+  ``TRACK`` (Z = -252),
+- the slew limit across the wrap (0 to 125 in one step, 125 to 1 to 3, 3 to
+  126 through 0 at one step a cycle, a difference of -64 going down),
+- ``F`` stopping at exactly ``FMAX`` for every ``MAX_STEP`` with one limit
+  event, and clamping to the new limit one cycle after ``MAX_STEP`` is lowered
+  without an event,
+- the half-UI escape after two windows, a restart from ``TRACK`` and a
+  restart that drops a window ending at ``t_w + 1``, the code during
+  ``rst_n``,
+- the lock threshold on a window of E = 16 per word at ``LVI`` = 79, where
+  ``THR`` 6 keeps ``ACQ`` and 7 locks (16384 against 4 × THR × 8 × 79),
+- every refusal of the register map, byte strobes merged before the check,
+  and ``presetn`` in the completion cycle of a transfer.
+
+The testbench ``dv/tb/tb_tme_cdr.sv`` (file list ``dv/tb/tb_cdr.f``) drives
+the top alone. Its observation words are samples of PAM4 or NRZ symbols
+through a Gaussian pulse (h(±1) = 0.06), taken at an offset that moves with a
+chosen frequency offset and with the code that the block drives, fed back
+after 8 cycles, so the loop closes through the testbench. The decided port
+carries the same words 18 cycles later with some decisions wrong and some
+words dropped. Both ports have random valid gaps, ``los`` has random pulses,
+and idle data is random. The scoreboard compares ``pi_code`` and ``lock``
+every cycle once the loop state is known, ``irq`` every cycle once the
+registers are known, ``pready`` in every access cycle and while ``presetn``
+is low, and ``pslverr`` and read data at every completion. It reports the
+first mismatches with their cycle, field, expected and actual value, and a
+watchdog ends a test that runs past its cycle limit or a transfer that waits
+64 cycles for ``pready``. The runner selects the bench by the ``bench`` key
+of ``dv/tests/tests.toml``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what is driven
+   * - ``cdr_smoke``
+     - P = 100, 0 ppm, from 0.2 UI, product settings, lock and eye centre checked
+   * - ``cdr_regs``
+     - every register, illegal values, strobes, unmapped and unaligned
+       addresses, reads in ``ACQ``, ``TRACK``, freeze, override, disable,
+       ``los`` and ``rst_n`` low
+   * - ``cdr_resets``
+     - ``rst_n`` alone and ``presetn`` alone, 1 to 3 cycles, with an access in
+       the first cycle after each, and ``presetn`` in a completion cycle
+   * - ``cdr_random_init``
+     - random start state of the design, then both resets
+   * - ``cdr_track_ppm``, ``cdr_track_ppm_strict``
+     - +200 ppm, then -200 ppm after ``rst_n``, 2^20 symbols each after lock
+   * - ``cdr_acquire``, ``cdr_acquire_strict``
+     - six start phases at 0, ±100 and ±200 ppm
+   * - ``cdr_nrz``
+     - NRZ at -100 ppm, tracking on the decided port, then a change to PAM4
+   * - ``cdr_override_freeze_gap``
+     - freeze, a 64-cycle observation gap, ``los`` and override at +200 ppm
+   * - ``cdr_p8``, ``cdr_p16_sps2``
+     - P = 8, and P = 16 with two samples per symbol and 6-bit samples
+
+Slips, lock times and the distance from the eye centre are printed as notes,
+and fail only the tests run with ``+strict=1`` (``cdr_smoke`` and the two
+``_strict`` tests), so that a loop figure never hides a comparison. The tests
+at ±200 ppm write ``FD_SHIFT`` 19 and windows of 128 words before they
+start. At the reset settings (``FD_SHIFT`` 16, windows of 32 words) the model
+locked at +200 ppm after about 2,600 cycles while the phase still slipped,
+then slipped on in ``TRACK``. The small-word tests raise the gains by 3 and
+by 2 steps (``+gain``), because Z grows with P and with the square of the
+sample amplitude.
+
+Where the specification leaves a choice, the model takes these readings:
+
+- ``pready`` is low in every cycle with ``presetn`` low, also in the cycle
+  after a transfer was judged. ``pready`` and ``prdata`` are compared only
+  where the specification defines them.
+- ``THR_LOCK`` and ``THR_LOST`` are taken with ``LOCK_WIN`` when a window
+  starts, and a window starts in the cycle after the previous one ends, in
+  the first cycle with ``rst_n`` high, and at ``t_w + 2`` of a restart.
+- A window dropped by a restart changes nothing, ``WINDOW_ERROR`` included.
+- The escape count is cleared only by ``rst_n``, a restart and an escape. It
+  reaches ``ACQ_WINDOWS`` when the count of windows without lock is at least
+  ``ACQ_WINDOWS``.
+- In a cycle with ``rst_n`` low no window ends and no event is raised.
+- ``STATUS`` bit 1 is ``ACQ`` with ``FD_EN`` set and the loop not held, and
+  bit 5 is ``|F| >= FMAX``. Bits 2 and 4 use ``los`` and ``rst_n`` of the
+  judging cycle.
+- A write of ``IRQ_STATUS`` clears only bits in strobed lanes, and any
+  accepted write of ``LOCK_LOST`` clears it, whatever its strobes. A loss in
+  the same cycle counts after the clear.
+- ``irq`` is cleared by ``presetn``.
+
+Known issues:
+
+- ``cdr_acquire_strict``: from +0.10 UI at -200 ppm the model locked after
+  671 cycles and was 0.39 UI from the eye centre 300 cycles later. The same
+  phase and offset ended 0.02 UI from the centre on the seed of
+  ``cdr_acquire``, so acquisition at 200 ppm depends on the noise. The figure
+  was measured on the model behind the top's ports.
+- At P = 16 with 6-bit samples the loop slipped about once every 900 cycles
+  at 200 ppm even with the raised gains, so ``cdr_p16_sps2`` prints slips as
+  notes.
+
 Formal
 ------
 
