@@ -227,12 +227,26 @@ package tme_cdr_tb_pkg;
     int last_code = -1;
     int max_step_seen;
 
+    // first cycles after a reset ends
+    bit last_rst_n;
+    bit last_presetn;
+    int rst_n_releases;
+    int presetn_releases;
+    int accesses_after_rst_n;
+    int accesses_after_presetn;
+
     function new(virtual tme_cdr_tb_if vif, cdr_params prm);
       this.vif = vif;
       this.prm = prm;
     endfunction
 
+    // The cycle before the first edge is sampled too, as cycle -1, so that the
+    // model sees the first cycle of both resets.
     task run();
+      cycle = -1;
+      #3;
+      sample();
+      cycle++;
       forever begin
         @(negedge vif.clk);
         #3;
@@ -301,7 +315,7 @@ package tme_cdr_tb_pkg;
         if (e_lock[0] && !last_lock) lock_rises++;
         if (!e_lock[0] && last_lock) lock_falls++;
         last_lock = e_lock[0];
-        if (last_code >= 0 && rst_n && !$isunknown(vif.pi_code)) begin
+        if (last_code >= 0 && rst_n && last_rst_n && !$isunknown(vif.pi_code)) begin
           int moved;
           moved = wrap7(int'(vif.pi_code) - last_code);
           if (moved < 0) moved = -moved;
@@ -328,6 +342,17 @@ package tme_cdr_tb_pkg;
           end
         end
       end
+
+      if (rst_n && !last_rst_n && cycle > 0) begin
+        rst_n_releases++;
+        if (psel && penable) accesses_after_rst_n++;
+      end
+      if (presetn && !last_presetn && cycle > 0) begin
+        presetn_releases++;
+        if (psel && penable) accesses_after_presetn++;
+      end
+      last_rst_n = rst_n[0];
+      last_presetn = presetn[0];
 
       // watchdog
       if (cycle >= max_cycles) begin
@@ -604,8 +629,8 @@ package tme_cdr_tb_pkg;
       join_none
       rst_cycles = rng.range(2, 8);
       presetn_cycles = rng.range(2, 8);
-      $display("reset: rst_n low in cycles 0 to %0d, presetn low in cycles 0 to %0d", rst_cycles - 1,
-               presetn_cycles - 1);
+      $display("reset: rst_n low in cycles -1 to %0d, presetn low in cycles -1 to %0d", rst_cycles - 2,
+               presetn_cycles - 2);
       next_drive();
       for (int i = 1; i <= 8; i++) begin
         if (i == rst_cycles) vif.rst_n = 1'b1;
@@ -657,6 +682,8 @@ package tme_cdr_tb_pkg;
       $display("%s: model events: %0d locks, %0d losses, %0d escapes, %0d F limits, %0d windows, %0d loop words",
                name, locks, losses, escapes, limits, windows, active);
       $display("%s: largest code step %0d, %0d los cycles", name, sb.max_step_seen, words.los_cycles);
+      $display("%s: %0d rst_n and %0d presetn releases, %0d and %0d with an access in the first cycle after",
+               name, sb.rst_n_releases, sb.presetn_releases, sb.accesses_after_rst_n, sb.accesses_after_presetn);
       if (sb.compared_cycles == 0) sb.fail("no cycle was compared");
       if (sb.errors == 0) $display("%s: PASS", name);
       else $error("%s: FAIL, %0d errors", name, sb.errors);
