@@ -487,21 +487,10 @@ Where the specification leaves a choice, the model takes these readings:
 
 - ``pready`` is low in every cycle with ``presetn`` low, also in the cycle
   after a transfer was judged. ``pready`` and ``prdata`` are compared only
-  where the specification defines them.
-- ``THR_LOCK`` and ``THR_LOST`` are taken with ``LOCK_WIN`` when a window
-  starts, and a window starts in the cycle after the previous one ends, in
-  the first cycle with ``rst_n`` high, and at ``t_w + 2`` of a restart.
-- A window dropped by a restart changes nothing, ``WINDOW_ERROR`` included.
-- The escape count is cleared only by ``rst_n``, a restart and an escape. It
-  reaches ``ACQ_WINDOWS`` when the count of windows without lock is at least
-  ``ACQ_WINDOWS``.
+  where the specification defines them: ``pready`` in access cycles and
+  while ``presetn`` is low, ``prdata`` on read completions.
 - In a cycle with ``rst_n`` low no window ends and no event is raised.
-- ``STATUS`` bit 1 is ``ACQ`` with ``FD_EN`` set and the loop not held, and
-  bit 5 is ``|F| >= FMAX``. Bits 2 and 4 use ``los`` and ``rst_n`` of the
-  judging cycle.
-- A write of ``IRQ_STATUS`` clears only bits in strobed lanes, and any
-  accepted write of ``LOCK_LOST`` clears it, whatever its strobes. A loss in
-  the same cycle counts after the clear.
+- Any accepted write of ``LOCK_LOST`` clears it, whatever its strobes.
 - ``irq`` is cleared by ``presetn``.
 
 Known issues:

@@ -495,16 +495,16 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
         m->last_e = arriving->e;
     }
 
-    /* lock window */
-    if (m->window_fresh) {
-        m->window_words = 1 << r->lock_win;
-        m->window_thr_lock = (int)r->thr_lock;
-        m->window_thr_lost = (int)r->thr_lost;
-        m->window_count = 0;
-        m->window_sum = 0;
-        m->window_fresh = 0;
-    }
+    /* lock window, started and configured by its first word */
     if (have_early && !held) {
+        if (m->window_fresh) {
+            m->window_words = 1 << r->lock_win;
+            m->window_thr_lock = (int)r->thr_lock;
+            m->window_thr_lost = (int)r->thr_lost;
+            m->window_count = 0;
+            m->window_sum = 0;
+            m->window_fresh = 0;
+        }
         m->window_count++;
         m->window_sum += arriving->e;
         if (m->window_count >= m->window_words && !restart) {
@@ -516,6 +516,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
             if (!m->track) {
                 if (below) {
                     track_next = 1;
+                    m->escape_count = 0;
                     *events |= IRQ_LOCK;
                     m->locks++;
                 } else if (m->escape_count + 1 >= (int)r->acq_windows) {
@@ -528,6 +529,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
                 }
             } else if (!below) {
                 track_next = 0;
+                m->escape_count = 0;
                 *lost_count = 1;
                 *events |= IRQ_LOCK_LOST;
                 m->losses++;
@@ -667,7 +669,9 @@ void tme_cdr_model_cycle(int handle, int rst_n, int presetn, int early_valid, co
             m->r.lock_lost = 0;
         if (lost_count && m->r.lock_lost < 0xFFFFu)
             m->r.lock_lost++;
-        if (window_end)
+        if (!rst_n)
+            m->r.window_error = 0;
+        else if (window_end)
             m->r.window_error = window_sum > 0xFFFFFFFFLL ? 0xFFFFFFFFu : (uint32_t)window_sum;
         m->irq_line = enabled != 0;
         if (m->judged) {

@@ -413,10 +413,12 @@ static void test_lock_threshold(void)
     t = terms_now();
     check_value(t.e, 16, "lock: E of the level word");
 
+    check(state_now().escapes > 40, "lock: windows without lock are counted");
     t_w = transfer(1, REG_LOCK_CFG, LOCK_CFG(2, 7, 7), 0xF, NULL, NULL);
     for (int i = 0; i < 12 && !b.lock; i++)
         step(NULL);
     check(b.lock && b.now - 1 <= t_w + 9, "lock: THR_LOCK 7 locks within two windows");
+    check_value(state_now().escapes, 0, "lock: the state change clears the escape count");
     idle(2);
     check(b.irq, "lock: lock interrupt");
     check_value(read_reg(REG_IRQ_STATUS, NULL), 0x1, "lock: IRQ_STATUS lock bit");
@@ -448,6 +450,33 @@ static void test_lock_threshold(void)
     check(value == 1 && !err, "lock: LOCK_LOST read");
     write_reg(REG_LOCK_LOST, 0);
     check_value(read_reg(REG_LOCK_LOST, NULL), 0, "lock: a write clears LOCK_LOST");
+    check_value(read_reg(REG_WINDOW_ERROR, NULL), 64, "lock: WINDOW_ERROR before rst_n");
+    b.feed = NULL;
+    loop_reset(1);
+    check_value(read_reg(REG_WINDOW_ERROR, NULL), 0, "lock: rst_n clears WINDOW_ERROR");
+    check_value(read_reg(REG_LOCK_LOST, NULL), 0, "lock: rst_n keeps LOCK_LOST");
+}
+
+/* A window takes LOCK_WIN in the cycle of its first word, so a write made
+   after reset and before any word sets the first window. */
+static void test_window_start(void)
+{
+    long long w;
+    long long escapes, dummy;
+
+    bench_new();
+    reset_both(2);
+    idle(3);
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0));
+    write_reg(REG_ACQ_CFG, 1);
+    w = b.now;
+    for (int i = 0; i < 4; i++)
+        step(zero_word);
+    idle(4);
+    tme_cdr_model_events(b.model, &dummy, &dummy, &escapes, &dummy, &dummy, &dummy);
+    check_value(escapes, 1, "window start: four words end the first window");
+    check_value(state_now().ph, 1 << 23, "window start: escape at the end of the first window");
+    check(b.now == w + 8, "window start: timing");
 }
 
 /* A restart returns to ACQ at t_w + 2 and drops a window that ends at t_w + 1. */
@@ -620,6 +649,7 @@ int main(void)
     test_f_saturation();
     test_escape();
     test_lock_threshold();
+    test_window_start();
     test_restart();
     test_loop_reset();
     test_registers();
