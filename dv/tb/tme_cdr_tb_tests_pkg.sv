@@ -343,6 +343,27 @@ package tme_cdr_tb_tests_pkg;
       traffic(cycles_arg > 0 ? cycles_arg : 600, 1'b0);
       read_all();
 
+      // half-UI escapes: THR_LOCK 0 never locks
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+      env.write_ok(REG_LOCK_CFG, 2);
+      env.write_ok(REG_ACQ_CFG, 2);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+      env.cycles(120);
+      read_all();
+      env.read(REG_IRQ_STATUS, data);
+      env.write(REG_IRQ_STATUS, data);
+
+      // F at its limit: 200 ppm needs more than FMAX at MAX_STEP 1
+      set_offset(eye_offset(), 200.0);
+      env.write_ok(REG_SLEW, 1);
+      env.write_ok(REG_GAIN, GAIN_RESET & ~32'h1F_0000 | 32'd20 << 16);
+      env.cycles(1500);
+      read_all();
+      env.write_ok(REG_SLEW, 4);
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
+      env.cycles(300);
+      read_all();
+
       // writes that set and clear interrupt bits
       env.write_ok(REG_IRQ_ENABLE, 'hF);
       env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
@@ -437,6 +458,7 @@ package tme_cdr_tb_tests_pkg;
       signal.tau0 = 0.35;
       words.gap_percent = 4;
       words.decision_error_permille = 5;
+      words.los_permille = 2;
       env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4);
       loop_reset(1);
       expect_lock("nrz", 6000);
@@ -521,6 +543,7 @@ package tme_cdr_tb_tests_pkg;
       words.gap_max = 4;
       words.decided_drop_percent = 5;
       words.decision_error_permille = 10;
+      words.los_permille = 2;
       fast_acquisition();
       expect_lock("small word", 20000);
       watch(1'b1);
