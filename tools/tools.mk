@@ -15,7 +15,8 @@ export TME_SIM_UNIT := poppy sim --top {top} --seed 1 {sources}
 
 # ELABORATION CHECK
 # Chip rules refuse latches, combinational loops, undriven and multiply driven nets.
-ELAB = gatesyn lint --rules chip --no-latches --top tme_edc $(2) -F $(1)
+# $(1) file list, $(2) parameters, $(3) top when it is not the equalizer
+ELAB = gatesyn lint --rules chip --no-latches --top $(or $(3),tme_edc) $(2) -F $(1)
 
 # SYNTHESIS
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -38,6 +39,14 @@ SYNTH = gatesyn --top tme_edc $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIB
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/tme_edc.sdc --same-polarity \
   $(foreach unit,$(SYNTH_UNITS) $(4),--keep $(unit)) \
   --stat $(3)/cells.txt -o $(3)/tme_edc.v $(2) -F $(1) > $(3)/synth.log 2>&1
+# The clock-recovery block, its units kept as modules: $(1) file list, $(2) parameters,
+# $(3) output folder
+CDR_SYNTH_UNITS := tme_cdr_ted tme_cdr_freq tme_cdr_lock tme_cdr_loop tme_cdr_csr
+SYNTH_CDR = gatesyn --top tme_cdr $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib)) \
+  --threads $(SYNTH_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+  --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/tme_cdr.sdc --same-polarity \
+  $(foreach unit,$(CDR_SYNTH_UNITS),--keep $(unit)) \
+  --stat $(3)/cells.txt -o $(3)/tme_cdr.v $(2) -F $(1) > $(3)/synth.log 2>&1
 # One unit alone: $(1) top, $(2) file list from the project folder, $(3) parameters,
 # $(4) output folder, $(5) constraints, $(6) modules kept for the cell report
 SYNTH_UNIT = gatesyn --top $(1) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
