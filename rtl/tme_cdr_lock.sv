@@ -1,0 +1,127 @@
+// Lock detector on the slicer-error windows, loop state and half-UI escape.
+module tme_cdr_lock
+  import tme_cdr_pkg::*;
+#(
+    parameter int P = 100
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic los,
+
+    tme_cdr_cfg_if.sink     cfg,
+    tme_cdr_sums_if.sink    sums,
+    tme_cdr_state_if.source state,
+
+    output logic           lock_event,
+    output logic           lost_event,
+    output logic [S_W-1:0] window_error
+);
+
+  localparam int COUNT_W = LOCK_WIN_MAX;
+  localparam int THR_P_W = THR_W + $clog2(MAX_P);  // 255 * 128 < 2**15
+  localparam int K_W = THR_P_W + LVI_W;
+  localparam int LIMIT_W = K_W + LOCK_WIN_MAX;  // N * K
+  localparam int ERROR_W = S_W + THR_W;  // 256 * S
+  localparam int DIFF_W = ((ERROR_W > LIMIT_W) ? ERROR_W : LIMIT_W) + 2;
+
+  logic                            held;
+  logic                            word;
+  logic                            first;
+  logic                            last;
+  logic                            drop;
+  logic                            below;
+  logic                            escape;
+  logic        [        THR_W-1:0] thr;
+  logic        [          S_W-1:0] s_next;
+  logic        [      LIMIT_W-1:0] limit;
+  logic signed [       DIFF_W-1:0] diff;
+  logic        [ACQ_WINDOWS_W-1:0] misses_next;
+
+  logic                            acq_q;
+  logic        [      COUNT_W-1:0] count_q;
+  logic        [      COUNT_W-1:0] last_count_q;
+  logic        [        WIN_W-1:0] lock_win_q;
+  logic        [      THR_P_W-1:0] thr_p_q;
+  logic        [          K_W-1:0] k_q;
+  logic        [          S_W-1:0] s_q;
+  logic        [ACQ_WINDOWS_W-1:0] misses_q;
+  logic        [          S_W-1:0] window_error_q;
+
+  // HOLD AND WORDS
+  assign held  = cfg.freeze | cfg.override | los | ~cfg.enable;
+  assign word  = sums.early_valid & ~held;
+  assign first = word & (count_q == '0);
+  assign last  = word & (count_q == last_count_q);
+  assign drop  = cfg.restart;
+
+  // WINDOW SETTINGS
+  // LOCK_CFG is taken with the first word of a window, so the threshold and
+  // its product with P are constant over the window.
+  assign thr   = acq_q ? cfg.thr_lock : cfg.thr_lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_win_q <= WIN_W'(LOCK_WIN_MAX);
+      last_count_q <= '1;
+      thr_p_q <= '0;
+    end else if (first) begin
+      lock_win_q <= cfg.lock_win;
+      last_count_q <= COUNT_W'((1 << cfg.lock_win) - 1);
+      thr_p_q <= THR_P_W'(thr * P);
+    end
+  end
+
+  // The product takes LVI of the cycle before, a whole cycle for the multiply.
+  always_ff @(posedge clk) begin
+    k_q <= K_W'(thr_p_q * sums.lvi);
+  end
+
+  // WINDOW DECISION
+  // 256 * S < N * K is decided on the sign of one three-input sum.
+  assign s_next = s_q + S_W'(sums.e);
+  assign limit = LIMIT_W'(k_q) << lock_win_q;
+  assign diff = DIFF_W'({s_q, THR_W'(0)}) + DIFF_W'({sums.e, THR_W'(0)}) - DIFF_W'(limit);
+  assign below = diff[DIFF_W-1];
+
+  // EVENTS
+  assign misses_next = misses_q + ACQ_WINDOWS_W'(1);
+  assign lock_event = rst_n & last & ~drop & acq_q & below;
+  assign lost_event = rst_n & last & ~drop & ~acq_q & ~below;
+  assign escape = rst_n & last & ~drop & acq_q & ~below & (misses_next >= cfg.acq_windows);
+
+  // STATE AND WINDOW
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acq_q <= 1'b1;
+      count_q <= '0;
+      s_q <= '0;
+      misses_q <= '0;
+      window_error_q <= '0;
+    end else if (drop) begin
+      acq_q <= 1'b1;
+      count_q <= '0;
+      s_q <= '0;
+      misses_q <= '0;
+    end else if (last) begin
+      count_q <= '0;
+      s_q <= '0;
+      window_error_q <= s_next;
+      if (lock_event || lost_event) begin
+        acq_q <= ~acq_q;
+        misses_q <= '0;
+      end else if (acq_q) begin
+        misses_q <= escape ? '0 : misses_next;
+      end
+    end else if (word) begin
+      count_q <= count_q + COUNT_W'(1);
+      s_q <= s_next;
+    end
+  end
+
+  // OUTPUTS
+  assign state.acq = acq_q;
+  assign state.held = held;
+  assign state.escape = escape;
+  assign window_error = window_error_q;
+
+endmodule
