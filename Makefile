@@ -3,6 +3,7 @@
 BUILD_DIR ?= build
 DFE_LIST := rtl/tme_edc_dfe.f
 MLSE_LIST := rtl/tme_edc_mlse.f
+CDR_LIST ?= rtl/tme_cdr.f
 
 include tools/tools.mk
 -include dv/tests.mk
@@ -15,7 +16,8 @@ LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
 
-.PHONY: all ci tools-check lint elab formal synth mutants test-units clean lint-mlse-unit synth-mlse-unit
+.PHONY: all ci tools-check lint elab formal synth mutants test-units clean lint-mlse-unit synth-mlse-unit \
+  lint-cdr elab-cdr synth-cdr
 
 all: lint test elab
 
@@ -74,6 +76,11 @@ MLSE_LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8,BUILD=1,MLSE_BLOCK=4,MLSE_ACQ=16,MLSE_TB=16 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4,BUILD=1,MLSE_BLOCK=8,MLSE_ACQ=16,MLSE_TB=16
 
+# The clock-recovery block at the product, the smallest layout and T/2 with narrow samples
+CDR_LINT_CONFIGS := P=100,SPS=1,ADC_W=8 P=8,SPS=1,ADC_W=8 P=16,SPS=2,ADC_W=6
+CDR_CHECKERS := dv/checkers/tme_cdr_loop_checker.sv dv/checkers/tme_cdr_lock_checker.sv \
+  dv/checkers/tme_cdr_csr_checker.sv
+
 # LINT
 lint:
 	@unformatted=$$(for file in rtl/*.sv; do \
@@ -94,7 +101,20 @@ lint:
 	  echo "lint slang $$cfg"; \
 	  slang --top tme_edc -Werror $$args -F $(MLSE_LIST) > /dev/null; \
 	done
-	@echo "lint: $(words $(wildcard rtl/*.sv)) RTL files formatted, $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS)) configurations passed"
+	@$(MAKE) --no-print-directory lint-cdr
+	@echo "lint: $(words $(wildcard rtl/*.sv)) RTL files formatted, $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS) $(CDR_LINT_CONFIGS)) configurations passed"
+
+# The clock-recovery top is linted with its bound checkers.
+lint-cdr:
+	@set -e; for cfg in $(CDR_LINT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "lint verilator tme_cdr $$cfg"; \
+	  verilator --lint-only -Wall --top-module tme_cdr $$args dv/lint/tme_cdr.vlt \
+	    -F $(CDR_LIST) $(CDR_CHECKERS); \
+	  echo "lint slang tme_cdr $$cfg"; \
+	  slang --top tme_cdr -Werror $$args -F $(CDR_LIST) $(CDR_CHECKERS) > /dev/null; \
+	done
+	@echo "lint-cdr: $(words $(CDR_LINT_CONFIGS)) configurations passed"
 
 # ELABORATION
 elab:
@@ -109,7 +129,16 @@ elab:
 	  echo "elab $$cfg"; \
 	  $(call ELAB,$(MLSE_LIST),$$args); \
 	done
-	@echo "elab: $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS)) configurations passed"
+	@$(MAKE) --no-print-directory elab-cdr
+	@echo "elab: $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS) $(CDR_LINT_CONFIGS)) configurations passed"
+
+elab-cdr:
+	@set -e; for cfg in $(CDR_LINT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G /' | tr '\n' ' '); \
+	  echo "elab tme_cdr $$cfg"; \
+	  $(call ELAB,$(CDR_LIST),$$args,tme_cdr); \
+	done
+	@echo "elab-cdr: $(words $(CDR_LINT_CONFIGS)) configurations passed"
 
 # UNIT TESTS
 # The model self-test and the unit testbenches run before the top-level tests.
@@ -186,6 +215,15 @@ synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	$(call SYNTH,$(SYNTH_LIST_$*),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*,$(SYNTH_DECISION_$*))
 	@grep -h "FLOW-040" $(BUILD_DIR)/synth/$*/synth.log || (echo "synth-$*: no timing summary in the log"; exit 1)
+
+# CLOCK RECOVERY
+# The block alone at the product size, its units kept for the cell report.
+CDR_SYNTH_PARAMS := P=100 SPS=1 ADC_W=8
+
+synth-cdr:
+	@mkdir -p $(BUILD_DIR)/synth/cdr-p100
+	$(call SYNTH_CDR,$(CDR_LIST),$(foreach p,$(CDR_SYNTH_PARAMS),-G $(p)),$(BUILD_DIR)/synth/cdr-p100)
+	@grep -h "FLOW-040" $(BUILD_DIR)/synth/cdr-p100/synth.log || (echo "synth-cdr: no timing summary in the log"; exit 1)
 
 # MLSE DETECTOR ALONE
 # The detector has interface ports, so a flat shell is the top for lint and synthesis.
