@@ -343,12 +343,13 @@ Lock detection
 --------------
 
 The lock detector works on windows of ``N = 2^LOCK_WIN`` early words whose
-sums arrive (cycle c + 4) while the loop is not held. ``LOCK_WIN`` is taken
-when a window starts. ``S`` is the sum of ``E_w`` over a window.
+sums arrive (cycle c + 4) while the loop is not held. The first such word
+starts a window, and ``LOCK_WIN``, ``THR_LOCK`` and ``THR_LOST`` are taken in
+its cycle. ``S`` is the sum of ``E_w`` over a window.
 At the cycle c + 4 of the last word of a window, ``S`` is compared with:
 
-``K(c) = THR * P * LVI``, with ``THR`` and ``LVI`` as they were in cycle
-c - 1, so the product is registered,
+``K(c) = THR * P * LVI``, with the window's ``THR`` and with ``LVI`` as it
+was in cycle c - 1, so the product is registered,
 
 - in ``ACQ``: lock when ``256*S < N*K`` with ``THR = THR_LOCK``. The state
   becomes ``TRACK`` from the next cycle, and the lock interrupt is set.
@@ -358,14 +359,16 @@ c - 1, so the product is registered,
 
 ``THR/256`` is therefore a limit on the mean error magnitude relative to the
 level unit. A new window starts after each window ends and after a state
-change.
+change. ``WINDOW_ERROR`` takes the ``S`` of every window that ends, whatever
+the decision.
 
 Half-UI escape
 ~~~~~~~~~~~~~~
 
 In ``ACQ`` the windows that end without lock are counted. When the count
-reaches ``ACQ_WINDOWS``, ``ESC`` adds half a UI to ``PH`` in that cycle, the
-escape interrupt is set and the count starts again. The frequency register
+reaches ``ACQ_WINDOWS``, or passes it after a write of ``ACQ_CFG``, ``ESC``
+adds half a UI to ``PH`` in that cycle, the escape interrupt is set and the
+count starts again. Every state change clears the count. The frequency register
 is kept. The code then moves to the new phase at the slew limit.
 
 Resets
@@ -377,7 +380,8 @@ either.
 ``rst_n`` resets the loop. While it is low, no word is accepted, ``PH`` is
 ``(CODE_INIT - PHASE_OFFSET) << 17``, ``F`` is 0, ``pi_code`` is
 ``CODE_INIT``, the state is ``ACQ``, and the carries, ``LV``, the ``E``
-history, the pipeline, the lock window and the escape count are cleared.
+history, the pipeline, the lock window, ``WINDOW_ERROR`` and the escape count
+are cleared.
 The slew limit does not apply in a cycle with ``rst_n`` low, so the code jumps
 to ``CODE_INIT`` there. From the first cycle with ``rst_n`` high it applies
 again, and a word at that cycle is accepted. The interpolator accepts a jump
@@ -458,8 +462,9 @@ Register map
    * - 0x028
      - ``STATUS``
      - RO
-     - [0] lock, [1] frequency aid running, [2] held, [3] override,
-       [4] RESET (``rst_n`` low), [5] ``F`` at its limit
+     - [0] lock, [1] frequency aid running (``ACQ``, ``FD_EN`` set and the
+       loop not held), [2] held, [3] override, [4] RESET (``rst_n`` low),
+       [5] ``F`` at its limit (``|F| >= FMAX``)
    * - 0x02C
      - ``FREQ``
      - RO
@@ -492,8 +497,8 @@ Register map
 
 A write of ``CTRL.RESTART`` that completes at ``t_w`` makes the state
 ``ACQ`` from cycle ``t_w + 2`` and starts a new window and escape count there.
-A window that ends at ``t_w + 1`` is dropped, so the restart wins over a lock
-decided in that cycle. It does not clear ``PH`` or ``F``. A write of ``GAIN``, ``SLEW``, ``LOCK_CFG`` or ``ACQ_CFG`` with a
+A window that ends at ``t_w + 1`` is dropped with no event, escape or update
+of ``WINDOW_ERROR``, so the restart wins over a lock decided in that cycle. It does not clear ``PH`` or ``F``. A write of ``GAIN``, ``SLEW``, ``LOCK_CFG`` or ``ACQ_CFG`` with a
 field out of its range is refused. A write of ``LOCK_CFG`` in the middle of a
 window takes effect from the next window. ``STATUS``, ``FREQ``, ``PHASE``,
 ``LEVEL`` and ``WINDOW_ERROR`` are sampled in the first access cycle.
@@ -502,8 +507,10 @@ Interrupts
 ----------
 
 ``IRQ_STATUS`` bits are set at the end of the cycle of their event. A write
-of 1 clears a bit, and a set and a clear in the same cycle leave the bit set.
-The ``F`` bit is set in a cycle in which ``F`` reaches ``±FMAX`` from inside.
+of 1 clears a bit when byte lane 0 is strobed, and a set and a clear in the
+same cycle leave the bit set. The ``F`` bit is set in a cycle c in which
+``|F(c + 1)|`` equals ``FMAX(c)`` and ``|F(c)|`` is below it. A write of
+``LOCK_LOST`` and a loss in the same cycle leave the count at 1.
 ``irq`` is the registered OR of the enabled bits, one cycle after them.
 
 Bring-up
