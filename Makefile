@@ -172,7 +172,8 @@ mutants:
 # its own so that the proofs run side by side under make -j. A proof passes only
 # when its status file reads PASS, so a failed or undecided proof fails here.
 FORMAL_PROOFS := dfe_serial:tme_dfe_serial.sby:prove \
-  mlse_banks:tme_mlse_banks.sby:bmc
+  mlse_banks:tme_mlse_banks.sby:bmc \
+  cdr_loop:tme_cdr_loop.sby:prove
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 
 formal:

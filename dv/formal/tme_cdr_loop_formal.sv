@@ -1,0 +1,196 @@
+// Proof harness for the slew limit, the frequency saturation and the phase update of the loop.
+module tme_cdr_loop_formal
+  import tme_cdr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     z_valid,
+    input logic                     z_acq,
+    input logic signed [   Z_W-1:0] z,
+    input logic                     held,
+    input logic                     escape,
+    input logic signed [       1:0] fd_sign,
+    input logic        [GAIN_W-1:0] kp,
+    input logic        [GAIN_W-1:0] ki,
+    input logic        [GAIN_W-1:0] kp_acq,
+    input logic        [GAIN_W-1:0] ki_acq,
+
+    input logic [FD_SHIFT_W-1:0] fd_shift,
+    input logic [    STEP_W-1:0] max_step,
+    input logic                  override,
+    input logic [    CODE_W-1:0] override_code,
+    input logic [    CODE_W-1:0] phase_offset,
+    input logic [    CODE_W-1:0] code_init
+);
+
+  localparam int WIDE_W = 48;
+
+  // UNIT UNDER PROOF
+  tme_cdr_cfg_if cfg ();
+  tme_cdr_state_if state ();
+  tme_cdr_sums_if sums ();
+
+  logic        [CODE_W-1:0] pi_code;
+  logic        [  PH_W-1:0] phase;
+  logic signed [   F_W-1:0] freq;
+  logic                     f_limit_event;
+
+  always_comb begin
+    cfg.enable = 1'b1;
+    cfg.freeze = 1'b0;
+    cfg.override = override;
+    cfg.src_decided = 1'b0;
+    cfg.pam4 = 1'b1;
+    cfg.fd_en = 1'b1;
+    cfg.restart = 1'b0;
+    cfg.kp = kp;
+    cfg.ki = ki;
+    cfg.kp_acq = kp_acq;
+    cfg.ki_acq = ki_acq;
+    cfg.fd_shift = fd_shift;
+    cfg.max_step = max_step;
+    cfg.phase_offset = phase_offset;
+    cfg.override_code = override_code;
+    cfg.code_init = code_init;
+    cfg.lock_win = '0;
+    cfg.thr_lock = '0;
+    cfg.thr_lost = '0;
+    cfg.acq_windows = '0;
+    state.acq = z_acq;
+    state.held = held;
+    state.escape = escape;
+    sums.z_valid = z_valid;
+    sums.z_acq = z_acq;
+    sums.z = z;
+    sums.early_valid = 1'b0;
+    sums.e = '0;
+    sums.lvi = '0;
+  end
+
+  tme_cdr_loop u_loop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .state        (state),
+      .sums         (sums),
+      .fd_sign      (fd_sign),
+      .pi_code      (pi_code),
+      .phase        (phase),
+      .freq         (freq),
+      .f_limit_event(f_limit_event)
+  );
+
+  // START FROM RESET
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  // SETTINGS IN RANGE
+  // The register block refuses every other value.
+  always_comb begin
+    assume (max_step >= STEP_W'(1) && max_step <= STEP_W'(MAX_STEP_LIMIT));
+    assume (fd_shift <= FD_SHIFT_W'(FD_SHIFT_MAX));
+    assume (fd_sign != -2'sd2);
+    // The frequency aid gives a sign only with a word that entered in ACQ.
+    if (!z_valid || !z_acq || held) begin
+      assume (fd_sign == 2'sd0);
+    end
+  end
+
+  // NEXT VALUES BY THE ARITHMETIC OF THE SPECIFICATION
+  logic signed [WIDE_W-1:0] pt;
+  logic signed [WIDE_W-1:0] it;
+  logic signed [WIDE_W-1:0] ft;
+  logic signed [WIDE_W-1:0] fmax;
+  logic signed [WIDE_W-1:0] f_sum;
+  logic signed [WIDE_W-1:0] f_expected;
+  logic        [  PH_W-1:0] ph_expected;
+  logic        [CODE_W-1:0] target;
+  logic signed [  CODE_W:0] distance;
+  logic signed [  CODE_W:0] limit;
+  logic signed [  CODE_W:0] code_step;
+
+  always_comb begin
+    pt = '0;
+    it = '0;
+    ft = '0;
+    if (z_valid && !held) begin
+      pt = (WIDE_W'(z) <<< (z_acq ? kp_acq : kp)) >>> KP_FRAC;
+      it = (WIDE_W'(z) <<< (z_acq ? ki_acq : ki)) >>> KI_FRAC;
+      ft = WIDE_W'(fd_sign) <<< fd_shift;
+    end
+    fmax  = (WIDE_W'(max_step) <<< 25) - 1;
+    f_sum = WIDE_W'(freq) - it - ft;
+    if (f_sum > fmax) begin
+      f_expected = fmax;
+    end else if (f_sum < -fmax) begin
+      f_expected = -fmax;
+    end else begin
+      f_expected = f_sum;
+    end
+    ph_expected = phase + PH_W'(WIDE_W'(freq) >>> F_TO_PH) - PH_W'(pt)
+        + (escape ? PH_W'(1) << (PH_W - 1) : '0);
+    target = override ? override_code : phase[PH_W-1-:CODE_W] + phase_offset;
+    distance = (CODE_W + 1)'(signed'(target - pi_code));
+    limit = signed'((CODE_W + 1)'(max_step));
+    if (distance > limit) begin
+      code_step = limit;
+    end else if (distance < -limit) begin
+      code_step = -limit;
+    end else begin
+      code_step = distance;
+    end
+  end
+
+  logic                     checked = 1'b0;
+  logic signed [WIDE_W-1:0] f_expected_q;
+  logic signed [WIDE_W-1:0] fmax_q;
+  logic        [  PH_W-1:0] ph_expected_q;
+  logic        [CODE_W-1:0] code_q;
+  logic        [STEP_W-1:0] step_q;
+  logic signed [  CODE_W:0] code_step_q;
+  logic                     reach_q;
+  logic                     reach_expected_q;
+
+  always_ff @(posedge clk) begin
+    checked <= started && rst_n;
+    f_expected_q <= f_expected;
+    fmax_q <= fmax;
+    ph_expected_q <= ph_expected;
+    code_q <= pi_code;
+    step_q <= max_step;
+    code_step_q <= code_step;
+    reach_q <= f_limit_event;
+    reach_expected_q <= (f_expected == fmax || f_expected == -fmax)
+        && WIDE_W'(freq) < fmax && WIDE_W'(freq) > -fmax;
+  end
+
+  // PROPERTIES
+  logic signed [WIDE_W-1:0] freq_wide;
+  logic signed [  CODE_W:0] code_change;
+
+  assign freq_wide   = WIDE_W'(freq);
+  assign code_change = (CODE_W + 1)'(signed'(pi_code - code_q));
+
+  always_comb begin
+    if (checked) begin
+      assert (code_change <= signed'((CODE_W + 1)'(step_q)));
+      assert (code_change >= -signed'((CODE_W + 1)'(step_q)));
+      assert (code_change == code_step_q);
+      assert (freq_wide <= fmax_q && freq_wide >= -fmax_q);
+      assert (freq_wide == f_expected_q);
+      assert (phase == ph_expected_q);
+      assert (reach_q == reach_expected_q);
+    end
+  end
+
+endmodule
