@@ -16,18 +16,23 @@ module tme_cdr_slicer #(
 
   // THRESHOLD
   // A magnitude m is inner when m * P < LVI. The inner magnitudes form a run
-  // from zero, so their count is the smallest outer magnitude, and no divide
-  // is needed.
-  logic        [MAG_MAX:0] inner;
-  logic        [THR_W-1:0] threshold;
-  logic signed [CMP_W-1:0] upper;
-  logic signed [CMP_W-1:0] lower;
+  // from zero, and the smallest outer magnitude is read off the end of that
+  // run, so neither a divide nor a count is needed.
+  logic        [MAG_MAX+1:0] inner;
+  logic        [  THR_W-1:0] threshold;
+  logic signed [  CMP_W-1:0] upper;
+  logic signed [  CMP_W-1:0] lower;
 
   always_comb begin
+    inner[MAG_MAX+1] = 1'b0;
+    for (int m = 0; m <= MAG_MAX; m++) begin
+      inner[m] = PRODUCT_W'(m * P) < PRODUCT_W'(lvi);
+    end
     threshold = '0;
     for (int m = 0; m <= MAG_MAX; m++) begin
-      inner[m]  = PRODUCT_W'(m * P) < PRODUCT_W'(lvi);
-      threshold = threshold + THR_W'(inner[m]);
+      if (inner[m] && !inner[m+1]) begin
+        threshold = threshold | THR_W'(m + 1);
+      end
     end
   end
 

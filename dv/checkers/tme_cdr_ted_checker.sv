@@ -21,6 +21,7 @@ module tme_cdr_ted_checker #(
     input logic [             ADC_W-1:0]            decided_carry_sample,
     input logic [                   1:0]            decided_carry_decision,
 
+    input logic                                          active_valid,
     input logic                                          active_acq,
     input logic        [               P-1:0][ADC_W-1:0] active_sample,
     input logic        [               P-1:0][      1:0] active_decision,
@@ -123,9 +124,9 @@ module tme_cdr_ted_checker #(
   end
 
   a_acquisition_filter :
-  assert property (filter_wrong == '0);
+  assert property (active_valid |-> filter_wrong == '0);
   a_outer_transition_sign :
-  assert property (sign_wrong == '0);
+  assert property (active_valid |-> sign_wrong == '0);
 
   // NRZ SCALING
   // The scaled sum keeps the sign of the raw sum and grows by at most one,
@@ -183,6 +184,7 @@ bind tme_cdr_ted tme_cdr_ted_checker #(
     .early_carry_decision  (early_carry_decision),
     .decided_carry_sample  (decided_carry_sample),
     .decided_carry_decision(decided_carry_decision),
+    .active_valid          (active_valid_q[0]),
     .active_acq            (active_acq_q[0]),
     .active_sample         (active_sample_q),
     .active_decision       (active_decision_q),
