@@ -492,6 +492,9 @@ Where the specification leaves a choice, the model takes these readings:
 - In a cycle with ``rst_n`` low no window ends and no event is raised.
 - Any accepted write of ``LOCK_LOST`` clears it, whatever its strobes.
 - ``irq`` is cleared by ``presetn``.
+- ``WINDOW_ERROR`` is loop state, like ``PH`` and ``F``: ``rst_n`` clears
+  it and ``presetn`` keeps it, although ``presetn`` is said to reset every
+  register of the map.
 
 Known issues:
 

@@ -116,7 +116,6 @@ struct regs {
     uint32_t acq_windows;
     uint32_t lock_lost;
     uint32_t irq_status, irq_enable;
-    uint32_t window_error;
 };
 
 struct cdr {
@@ -155,6 +154,7 @@ struct cdr {
     int64_t window_sum;
     int window_thr_lock, window_thr_lost;
     int escape_count;
+    uint32_t window_error;  /* loop state: cleared by rst_n, kept by presetn */
 
     /* debug */
     int64_t last_z, last_e, last_pt, last_it, last_ft;
@@ -261,7 +261,7 @@ static int read_register(const struct cdr *m, int addr, int rst_n, int los, uint
     case REG_FREQ: *value = (uint32_t)(int32_t)m->f; break;
     case REG_PHASE: *value = (uint32_t)m->ph | (uint32_t)m->code << 24; break;
     case REG_LEVEL: *value = lvi & 0xFFFFu; break;
-    case REG_WINDOW_ERROR: *value = r->window_error; break;
+    case REG_WINDOW_ERROR: *value = m->window_error; break;
     case REG_LOCK_LOST: *value = r->lock_lost; break;
     case REG_IRQ_STATUS: *value = r->irq_status; break;
     case REG_IRQ_ENABLE: *value = r->irq_enable; break;
@@ -657,6 +657,11 @@ void tme_cdr_model_cycle(int handle, int rst_n, int presetn, int early_valid, co
     loop_cycle(m, rst_n, restart_now, early_valid, early_samples, obs_valid, obs_samples, obs_decisions, obs_pam4, los_now,
                &events, &lost_count, &window_end, &window_sum);
 
+    if (!rst_n)
+        m->window_error = 0;
+    else if (window_end)
+        m->window_error = window_sum > 0xFFFFFFFFLL ? 0xFFFFFFFFu : (uint32_t)window_sum;
+
     /* register updates at the end of the cycle */
     if (!presetn) {
         reset_registers(m);
@@ -669,10 +674,6 @@ void tme_cdr_model_cycle(int handle, int rst_n, int presetn, int early_valid, co
             m->r.lock_lost = 0;
         if (lost_count && m->r.lock_lost < 0xFFFFu)
             m->r.lock_lost++;
-        if (!rst_n)
-            m->r.window_error = 0;
-        else if (window_end)
-            m->r.window_error = window_sum > 0xFFFFFFFFLL ? 0xFFFFFFFFu : (uint32_t)window_sum;
         m->irq_line = enabled != 0;
         if (m->judged) {
             m->judged = 0;

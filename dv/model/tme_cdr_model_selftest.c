@@ -450,7 +450,10 @@ static void test_lock_threshold(void)
     check(value == 1 && !err, "lock: LOCK_LOST read");
     write_reg(REG_LOCK_LOST, 0);
     check_value(read_reg(REG_LOCK_LOST, NULL), 0, "lock: a write clears LOCK_LOST");
-    check_value(read_reg(REG_WINDOW_ERROR, NULL), 64, "lock: WINDOW_ERROR before rst_n");
+    b.presetn = 0;
+    idle(1);
+    b.presetn = 1;
+    check_value(read_reg(REG_WINDOW_ERROR, NULL), 64, "lock: presetn keeps WINDOW_ERROR");
     b.feed = NULL;
     loop_reset(1);
     check_value(read_reg(REG_WINDOW_ERROR, NULL), 0, "lock: rst_n clears WINDOW_ERROR");

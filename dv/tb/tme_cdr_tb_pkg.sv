@@ -227,6 +227,10 @@ package tme_cdr_tb_pkg;
     int last_code = -1;
     int max_step_seen;
 
+    // +show=FIRST:LAST prints the inputs and expected outputs of those cycles
+    longint show_first = -1;
+    longint show_last = -2;
+
     // first cycles after a reset ends
     bit last_rst_n;
     bit last_presetn;
@@ -236,8 +240,10 @@ package tme_cdr_tb_pkg;
     int accesses_after_presetn;
 
     function new(virtual tme_cdr_tb_if vif, cdr_params prm);
+      string range;
       this.vif = vif;
       this.prm = prm;
+      if ($value$plusargs("show=%s", range)) void'($sscanf(range, "%d:%d", show_first, show_last));
     endfunction
 
     // The cycle before the first edge is sampled too, as cycle -1, so that the
@@ -306,6 +312,16 @@ package tme_cdr_tb_pkg;
                           int'(vif.obs_pam4 === 1'b1), int'(vif.los === 1'b1), psel, penable, pwrite,
                           int'(vif.paddr), vif.pwdata, int'(vif.pstrb), e_code, e_lock, e_irq,
                           e_pready, e_prdata, e_pslverr);
+
+      if (cycle >= show_first && cycle <= show_last) begin
+        int ph, f, track, lvi, count, words_in, escapes;
+        longint sum;
+        tme_cdr_model_state(model, ph, f, track, lvi, count, words_in, sum, escapes);
+        $display("show %0d: rst_n %0d presetn %0d early %b decided %b los %b apb %0d%0d%0d 0x%03h 0x%08h %b | code %0d lock %0d irq %0d pready %0d prdata 0x%08h pslverr %0d | next: track %0d window %0d of %0d sum %0d",
+                 cycle, rst_n, presetn, vif.obs_early_valid, vif.obs_valid, vif.los, psel, penable, pwrite,
+                 vif.paddr, vif.pwdata, vif.pstrb, e_code, e_lock, e_irq, e_pready, e_prdata, e_pslverr, track,
+                 count, words_in, sum);
+      end
 
       // loop outputs
       if (known[0]) begin
