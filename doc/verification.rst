@@ -477,11 +477,11 @@ Slips, lock times and the distance from the eye centre are printed as notes,
 and fail only the tests run with ``+strict=1`` (``cdr_smoke`` and the two
 ``_strict`` tests), so that a loop figure never hides a comparison. The tests
 at ±200 ppm write ``FD_SHIFT`` 19 and windows of 128 words before they
-start. At the reset settings (``FD_SHIFT`` 16, windows of 32 words) the model
-locked at +200 ppm after about 2,600 cycles while the phase still slipped,
-then slipped on in ``TRACK``. The small-word tests raise the gains by 3 and
-by 2 steps (``+gain``), because Z grows with P and with the square of the
-sample amplitude.
+start. In trials at the reset settings (``FD_SHIFT`` 16, windows of 32 words)
+the loop declared lock at +200 ppm while the phase still slipped, and slipped
+on in ``TRACK``. The small-word tests raise the gains by 3 and by 2 steps
+(``+gain``), because Z grows with P and with the square of the sample
+amplitude.
 
 Where the specification leaves a choice, the model takes these readings:
 
@@ -498,13 +498,14 @@ Where the specification leaves a choice, the model takes these readings:
 
 Known issues:
 
-- ``cdr_acquire_strict``: from +0.10 UI at -200 ppm the model locked after
-  671 cycles and was 0.39 UI from the eye centre 300 cycles later. The same
-  phase and offset ended 0.02 UI from the centre on the seed of
-  ``cdr_acquire``, so acquisition at 200 ppm depends on the noise. The figure
-  was measured on the model behind the top's ports.
-- At P = 16 with 6-bit samples the loop slipped about once every 900 cycles
-  at 200 ppm even with the raised gains, so ``cdr_p16_sps2`` prints slips as
+- ``cdr_acquire_strict``: from +0.10 UI at -200 ppm the loop locked after
+  671 cycles and was 0.39 UI from the eye centre 300 cycles later, with the
+  design equal to the model in every cycle (``make test``). The same phase
+  and offset ended 0.02 UI from the centre on the seed of ``cdr_acquire``, so
+  acquisition at 200 ppm depends on the noise.
+- At 200 ppm with the raised gains the loop still slipped 9 times in
+  ``cdr_p16_sps2`` (P = 16, 6-bit samples) and 5 times in ``cdr_p8``, over
+  about 10,000 cycles each (``make test``), so these tests print slips as
   notes.
 
 Formal
