@@ -169,15 +169,21 @@ module tme_cdr_ted #(
   assign level_three = level_one + level_two;
 
   for (genvar k = 0; k < P; k++) begin : g_term
-    logic        [ ADC_W-1:0] previous_sample;
-    logic        [       1:0] previous_decision;
-    logic signed [TERM_W-1:0] timing;
-    logic                     counted;
-    logic signed [DIFF_W-1:0] scaled;
-    logic signed [DIFF_W-1:0] target_magnitude;
-    logic signed [DIFF_W-1:0] target;
-    logic signed [DIFF_W-1:0] above;
-    logic signed [DIFF_W-1:0] below;
+    logic        [    ADC_W-1:0] previous_sample;
+    logic        [          1:0] previous_decision;
+    logic signed [PRODUCT_W-1:0] leading;  // x(k) L(d(k-1))
+    logic signed [PRODUCT_W-1:0] trailing;  // x(k-1) L(d(k))
+    logic signed [   TERM_W-1:0] timing;
+    logic                        previous_outer;
+    logic                        current_outer;
+    logic                        counted;
+    logic                        early_outer;
+    logic signed [   DIFF_W-1:0] scaled;
+    logic signed [   DIFF_W-1:0] target_magnitude;
+    logic signed [   DIFF_W-1:0] target;
+    logic signed [   DIFF_W-1:0] above;
+    logic signed [   DIFF_W-1:0] below;
+    logic signed [    ADC_W-1:0] early_value;
 
     // Timing term against the symbol before
     if (k == 0) begin : g_carry
@@ -188,26 +194,23 @@ module tme_cdr_ted #(
       assign previous_decision = active_decision_q[k-1];
     end
 
-    assign timing = TERM_W'(times_level(
-        active_sample_q[k], previous_decision
-    )) - TERM_W'(times_level(
-        previous_sample, active_decision_q[k]
-    ));
+    assign leading = times_level(active_sample_q[k], previous_decision);
+    assign trailing = times_level(previous_sample, active_decision_q[k]);
+    assign timing = TERM_W'(leading) - TERM_W'(trailing);
 
     // Acquisition counts transitions between the two outer levels only
-    assign counted = !active_acq_q[0] || (outer_level(
-        previous_decision
-    ) && outer_level(
-        active_decision_q[k]
-    ) && previous_decision[1] != active_decision_q[k][1]);
+    assign previous_outer = outer_level(previous_decision);
+    assign current_outer = outer_level(active_decision_q[k]);
+    assign counted = !active_acq_q[0]
+        || (previous_outer && current_outer && previous_decision[1] != active_decision_q[k][1]);
 
     assign timing_term[k] = counted ? timing : '0;
 
     // Slicer error against the target T(d) * LVI, both scaled by 2P
-    assign scaled = DIFF_W'(signed'(early_sample_q[k])) * SAMPLE_SCALE;
-    assign target_magnitude = !early_pam4_q ? level_two : outer_level(
-        early_decision_q[k]
-    ) ? level_three : level_one;
+    assign early_value = signed'(early_sample_q[k]);
+    assign early_outer = outer_level(early_decision_q[k]);
+    assign scaled = DIFF_W'(early_value) * SAMPLE_SCALE;
+    assign target_magnitude = !early_pam4_q ? level_two : early_outer ? level_three : level_one;
     assign target = early_decision_q[k][1] ? target_magnitude : -target_magnitude;
     assign above = scaled - target;
     assign below = target - scaled;
@@ -215,8 +218,7 @@ module tme_cdr_ted #(
     assign error_term[k] = ERROR_TERM_W'(above[DIFF_W-1] ? below : above);
 
     // Sample magnitude for the level sum
-    assign magnitude_term[k] = early_sample_q[k][ADC_W-1] ? ADC_W'(-signed'(early_sample_q[k]))
-        : early_sample_q[k];
+    assign magnitude_term[k] = ADC_W'(early_value < 0 ? -early_value : early_value);
   end
 
   logic [P-1:0][      TERM_W-1:0] timing_term_q;
