@@ -148,7 +148,7 @@ module tme_cdr_ted_checker #(
   a_level_bound :
   assert property (int'(level_q) <= LEVEL_MAX);
   a_level_published :
-  assert property (sums_lvi == level_q >> LV_FRAC);
+  assert property (sums_lvi == LVI_W'(level_q >> LV_FRAC));
 
   // CARRIES
   a_early_carry_held :
