@@ -78,7 +78,8 @@ MLSE_LINT_CONFIGS := \
 
 # The clock-recovery block at the product, the smallest layout and T/2 with narrow samples
 CDR_LINT_CONFIGS := P=100,SPS=1,ADC_W=8 P=8,SPS=1,ADC_W=8 P=16,SPS=2,ADC_W=6
-CDR_CHECKERS := dv/checkers/tme_cdr_loop_checker.sv dv/checkers/tme_cdr_lock_checker.sv \
+CDR_CHECKERS := dv/checkers/tme_cdr_ted_checker.sv dv/checkers/tme_cdr_freq_checker.sv \
+  dv/checkers/tme_cdr_loop_checker.sv dv/checkers/tme_cdr_lock_checker.sv \
   dv/checkers/tme_cdr_csr_checker.sv
 
 # LINT
