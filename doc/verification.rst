@@ -297,6 +297,133 @@ The records at 34 dB (``pmd_g05_d0`` to ``pmd_g05_d1_b``) are kept as stress
 cases. At one symbol of delay their link is far below its operating point, so
 decided feedback cannot follow the ideal-feedback Wiener figure there.
 
+Waveform records
+----------------
+
+The clock-recovery tests need the received waveform, not codes at one phase,
+so ``tme_channel.py`` also makes waveform records (``kind = "waveform"`` in
+``records.toml``, files ending in ``.wfm``). The channel model, its filters,
+the ASE and the AGC are those of the code records. The waveform is the signal
+just before the ADC at 32 points per UI, in LSB of the case's ``ADC_W`` and
+before rounding, so the interpolator and ADC model of the testbench does the
+sampling and the quantization. The AGC gain and offset are taken at the
+noiseless eye centre exactly as for a code record.
+
+Every filter is applied over the whole record as one period of a periodic
+symbol sequence, so a record played in a loop has no seam at its wrap. Each
+record holds 2^16 symbols (8 MB at 32 points per UI), and a test longer than
+that plays it again from the start. The symbols are those of the case's PRBS
+(``prbs_taps``, ``prbs_state``), and they are stored with the waveform.
+
+A file holds a text header of ``# key value`` lines ending with ``# end``,
+then the symbols as one byte each and the waveform as little-endian 32-bit
+floats. Point i of the waveform lies i/32 UI after the record's reference, and
+sampling at phase p (in 1/128 UI) takes symbol n at n + p/128 UI. The header
+gives, with every case parameter:
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - meaning
+   * - ``centre_phase``
+     - phase of the noiseless eye centre, the peak of the pulse response, in
+       1/128 UI (not rounded)
+   * - ``best_phase``
+     - the phase with the lowest Wiener MMSE, in whole 1/128 UI
+   * - ``best_mmse``, ``best_wiener_ber``
+     - the Wiener MMSE and ideal-feedback bit error ratio at that phase
+   * - ``centre_mmse``, ``centre_wiener_ber``
+     - the same at the centre phase rounded to a step
+   * - ``sweep_phases``, ``sweep_mmse``
+     - every phase tried and its MMSE
+   * - ``operating_point``, ``operating_point_db``, ``osnr_margin_db``
+     - the operating-point case, its OSNR by the record rule, and the margin
+       added to give ``osnr_db``
+   * - ``interpolation_error_lsb``
+     - the largest difference between cubic interpolation and exact
+       band-limited resampling over the record, at the centre and half a UI
+       later
+
+The Wiener figures come from the same path as the operating point. The
+record is sampled at a fixed phase by the interpolation of the testbench
+model, rounded and saturated to ``ADC_W`` bits, and played word by word
+through the model at its reset settings, with the 31-tap FFE and one
+ideal-feedback tap. The search tries phases 8 steps apart over 32 steps on
+either side of the rounded centre, then every step within 6 of the best of
+those, and a tie goes to the phase nearer the centre.
+
+A case with ``operating_point`` names the code-record case whose OSNR is found
+by the rule above (the Wiener receiver at 2.4e-4), and the record is made
+``osnr_margin_db`` above it with its own seed and PRBS state. The generator
+checks that both cases have the same channel. It reads the operating point
+from that case's record when one is already in the output folder, and makes
+the record otherwise (about 40 s). ``op_nrz_g05_d0`` was added to give the NRZ
+operating point. The dispersion record uses the channel of ``cd_mlse_pam4``,
+the record that the DFE build plays.
+
+The records at the product's ``SPS`` = 1 and ``ADC_W`` = 8 (``make records``,
+which also makes the code records):
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - channel
+     - operating point
+     - OSNR
+     - centre phase
+     - best phase
+     - Wiener BER at best
+     - noiseless eye at unity taps
+   * - ``wf_g05_d0``
+     - PAM4, γ = 0.5, DGD 0
+     - 33.8 dB
+     - 34.8 dB
+     - 120.66
+     - 121
+     - 2.6e-5
+     - 56.3 LSB
+   * - ``wf_g05_d05``
+     - PAM4, γ = 0.5, DGD 0.5 symbol
+     - 34.9 dB
+     - 35.9 dB
+     - 118.58
+     - 119
+     - 4.4e-5
+     - 27.3 LSB
+   * - ``wf_cd_pam4``
+     - PAM4, 60 ps/nm at 1550 nm
+     - 36.65 dB
+     - 37.65 dB
+     - 119.95
+     - 122
+     - 7.8e-5
+     - closed (-16.0 LSB)
+   * - ``wf_nrz_d0``
+     - NRZ, γ = 0.5, DGD 0
+     - 23.55 dB
+     - 24.55 dB
+     - 120.67
+     - 121
+     - 7.0e-5
+     - 184 LSB
+   * - ``wf_clean_pam4``
+     - PAM4, γ = 0.5, DGD 0
+     -
+     - 45 dB
+     - 120.66
+     - 121
+     - 0
+     - 56.3 LSB
+
+The MMSE changes little near the centre, because the 31-tap FFE absorbs a
+small phase error. On ``wf_cd_pam4`` the MMSE at 122 is 0.01% below that at
+120. With ``SPS`` = 2 the MMSE is flatter still, and the best phase of
+``wf_clean_pam4`` made at ``SPS`` = 2 lies 26 steps after the centre. The
+interpolation error is at most 0.0032 LSB (``wf_nrz_d0``).
+Each record takes 10 to 15 s to make once its operating point is known.
+
 MLSE build
 ----------
 

@@ -5,6 +5,7 @@ TEST_BUILD ?= build/tests
 TEST_JOBS ?= $(CORES)
 TEST_RUNNER = python3 dv/scripts/run_tests.py --build $(TEST_BUILD) -j $(TEST_JOBS)
 RECORD_CASES = short_pam4 clean_pam4 clean_nrz pmd_g05_d0 pmd_g05_d05 pmd_g05_d1 asym_pam4 asym_nrz pmd_g05_d075 pmd_g05_d1_b asym_pam4_long_a asym_pam4_long_b asym_pam4_long_c
+WAVEFORM_CASES = wf_clean_pam4 wf_g05_d0 wf_g05_d05 wf_cd_pam4 wf_nrz_d0
 
 .PHONY: test test-long test-verilator records
 
@@ -18,7 +19,7 @@ test-long:
 # Records at the product's SPS and ADC_W. The runner makes the others it needs.
 records:
 	python3 dv/scripts/tme_channel.py --out $(TEST_BUILD)/records/sps1_adc8 \
-	  $(addprefix --case ,$(RECORD_CASES))
+	  $(addprefix --case ,$(RECORD_CASES) $(WAVEFORM_CASES))
 
 # VERILATOR BUILD
 # The same testbench built once per configuration, for the tests marked verilator.

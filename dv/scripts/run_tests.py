@@ -120,21 +120,31 @@ def filelist_of(key):
 
 
 # RECORDS
-def record_path(build, test):
+# A test names a record of ADC codes (record) or of the received waveform, played
+# by the interpolator model (waveform). Both are made in the same folder, where
+# a waveform record also finds the record of its operating point.
+RECORD_KINDS = {"record": ".rec", "waveform": ".wfm"}
+
+
+def record_path(build, test, kind="record"):
     params = test["params"]
     folder = build / "records" / f"sps{params.get('SPS', 1)}_adc{params.get('ADC_W', 8)}"
-    return folder / f"{test['record']}.rec"
+    return folder / f"{test[kind]}{RECORD_KINDS[kind]}"
 
 
-def make_record(path, test):
+def records_of(build, test):
+    return [(kind, record_path(build, test, kind)) for kind in RECORD_KINDS if kind in test]
+
+
+def make_record(path, test, kind="record"):
     if path.exists():
         return None
     params = test["params"]
-    command = [sys.executable, str(CHANNEL), "--out", str(path.parent), "--case", test["record"],
+    command = [sys.executable, str(CHANNEL), "--out", str(path.parent), "--case", test[kind],
                "--sps", str(params.get("SPS", 1)), "--adc-w", str(params.get("ADC_W", 8))]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0 or not path.exists():
-        return f"record {test['record']} not made: {result.stderr.strip()[-300:]}"
+        return f"{kind} {test[kind]} not made: {result.stderr.strip()[-300:]}"
     return None
 
 
@@ -148,8 +158,8 @@ def template(name):
 
 def plusargs(test, build):
     args = [f"+test={test['test']}", f"+seed={test['seed']}"] + list(test["plusargs"])
-    if "record" in test:
-        args.append(f"+record={record_path(build, test)}")
+    for kind, path in records_of(build, test):
+        args.append(f"+{kind}={path}")
     return args
 
 
@@ -362,11 +372,11 @@ def main():
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = {builders.submit(SLOTS.run, build_one, key, build, sources): key
                   for key in configs if args.mode == "build"}
-        records = {record_path(build, test): test for test in tests if "record" in test}
+        records = {path: (test, kind) for test in tests for kind, path in records_of(build, test)}
         problems = dict(zip(records, pool.map(
-            lambda item: SLOTS.run(make_record, *item), records.items())))
+            lambda item: SLOTS.run(make_record, item[0], *item[1]), records.items())))
         for test in tests:
-            problem = problems.get(record_path(build, test)) if "record" in test else None
+            problem = next((problems[path] for _, path in records_of(build, test) if problems[path]), None)
             if problem:
                 broken[test["name"]] = problem
         if builds:

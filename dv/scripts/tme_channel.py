@@ -28,8 +28,8 @@ REQUIRED_KEYS = {
     "clip_offset",
 }
 DISPERSION_KEYS = {"cd_ps_nm", "beta2l_ps2"}
-NOISE_KEYS = {"osnr_db", "target_ber"}
-OPTIONAL_KEYS = {"description"}
+NOISE_KEYS = {"osnr_db", "target_ber", "operating_point"}
+OPTIONAL_KEYS = {"description", "kind", "osnr_margin_db"}
 
 # OPERATING POINT
 # The Wiener receiver of the product build (31 taps, reset cursor) over the whole record.
@@ -41,6 +41,15 @@ START_UP_SYMBOLS = 1 << 13
 OSNR_LOW_DB = 16.0
 OSNR_HIGH_DB = 46.0
 OSNR_STEP_DB = 0.05
+
+# WAVEFORM RECORDS
+PHASE_STEPS = 128                  # interpolator steps per UI
+WAVEFORM_MIN_OVERSAMPLE = 32
+SWEEP_COARSE = (32, 8)             # span and step of the first MMSE sweep, in steps
+SWEEP_FINE = (6, 1)
+# Channel keys that a waveform case must share with the case that gives its operating point
+OWN_KEYS = {"description", "kind", "symbols", "seed", "prbs_state", "oversample", "osnr_db", "target_ber",
+            "operating_point", "osnr_margin_db", "sps", "adc_w"}
 
 
 # PARAMETERS
@@ -75,6 +84,18 @@ def check_params(name, params):
         raise ValueError(f"case {name}: gamma must lie in [0, 1]")
     if params["afe_filter"] not in ("bessel", "gaussian"):
         raise ValueError(f"case {name}: afe_filter must be bessel or gaussian")
+    if ("operating_point" in keys) != ("osnr_margin_db" in keys):
+        raise ValueError(f"case {name}: operating_point and osnr_margin_db go together")
+    if params.get("kind", "record") not in ("record", "waveform"):
+        raise ValueError(f"case {name}: kind must be record or waveform")
+    if params.get("kind") == "waveform":
+        count = params["symbols"]
+        if count & (count - 1) or count < 1024:
+            raise ValueError(f"case {name}: a waveform record holds a power of two of symbols")
+        if params["oversample"] < WAVEFORM_MIN_OVERSAMPLE:
+            raise ValueError(f"case {name}: a waveform record needs oversample {WAVEFORM_MIN_OVERSAMPLE} or more")
+    elif "operating_point" in keys:
+        raise ValueError(f"case {name}: operating_point is for waveform records")
 
 
 def beta2_length(params):
@@ -258,16 +279,10 @@ def sample(intensity_spectrum, length, oversample, offset):
 
 # RECORD
 
-def make_record(params, symbols_count=None, adc_w=None, sps=None):
-    params = dict(params)
-    if symbols_count is not None:
-        params["symbols"] = symbols_count
-    if adc_w is not None:
-        params["adc_w"] = adc_w
-    if sps is not None:
-        params["sps"] = sps
+def receive(params):
+    """Transmitted symbols and the received intensity spectra after the front end, with the
+    noiseless eye centre in symbols."""
     check_params("override", params)
-
     count = params["symbols"]
     oversample = params["oversample"]
     length = count * oversample
@@ -290,14 +305,13 @@ def make_record(params, symbols_count=None, adc_w=None, sps=None):
     afe = afe_response(rfreq, params)
     clean_spectrum = np.fft.rfft(clean) * afe
     noisy_spectrum = np.fft.rfft(noisy) * afe
-
-    # fixed sampling phase
     centre = eye_centre(clean_spectrum, levels, oversample)
-    offset = centre + params["phase_offset"]
-    clean_centre, _ = sample(clean_spectrum, length, oversample, offset)
-    noisy_centre, noisy_half = sample(noisy_spectrum, length, oversample, offset)
+    return symbols, clean_spectrum, noisy_spectrum, mean_power, centre
 
-    # AGC on the outer symbol means, AC coupled
+
+def agc(params, symbols, clean_centre, noisy_centre):
+    """ADC scaling in LSB from the samples at the record's phase, and whether the peak cap
+    limited it."""
     top = 2 ** (params["adc_w"] - 1)
     outer = params["outer_fraction"] * top
     mean_low = noisy_centre[symbols == 0].mean()
@@ -315,15 +329,50 @@ def make_record(params, symbols_count=None, adc_w=None, sps=None):
     def to_lsb(values):
         scaled = (values - middle) * gain + params["afe_offset"] * 2 ** (params["adc_w"] - 1)
         return scaled * params["clip_gain"] + params["clip_offset"]
+    return to_lsb, gain, limited
+
+
+def quantize(values, adc_w):
+    top = 2 ** (adc_w - 1)
+    return np.clip(np.rint(values), -top, top - 1).astype(np.int64)
+
+
+def eye_figures(params, symbols, clean_lsb):
+    used = [0, 1, 2, 3] if params["pam4"] else [0, 3]
+    eye = [float(clean_lsb[symbols == upper].min() - clean_lsb[symbols == lower].max())
+           for lower, upper in zip(used[:-1], used[1:])]
+    return {
+        "noiseless_level_lsb": [round(float(clean_lsb[symbols == s].mean()), 2) for s in used],
+        "noiseless_eye_lsb": [round(value, 2) for value in eye],
+    }
+
+
+def override(params, symbols_count=None, adc_w=None, sps=None):
+    params = dict(params)
+    if symbols_count is not None:
+        params["symbols"] = symbols_count
+    if adc_w is not None:
+        params["adc_w"] = adc_w
+    if sps is not None:
+        params["sps"] = sps
+    return params
+
+
+def make_record(params, symbols_count=None, adc_w=None, sps=None):
+    params = override(params, symbols_count, adc_w, sps)
+    symbols, clean_spectrum, noisy_spectrum, mean_power, centre = receive(params)
+    length = params["symbols"] * params["oversample"]
+
+    # fixed sampling phase
+    offset = centre + params["phase_offset"]
+    clean_centre, _ = sample(clean_spectrum, length, params["oversample"], offset)
+    noisy_centre, noisy_half = sample(noisy_spectrum, length, params["oversample"], offset)
+    to_lsb, gain, limited = agc(params, symbols, clean_centre, noisy_centre)
 
     # ADC
     columns = [noisy_centre] if params["sps"] == 1 else [noisy_centre, noisy_half]
-    codes = [np.clip(np.rint(to_lsb(column)), -top, top - 1).astype(np.int64) for column in columns]
+    codes = [quantize(to_lsb(column), params["adc_w"]) for column in columns]
 
-    clean_lsb = to_lsb(clean_centre)
-    used = [0, 1, 2, 3] if pam4 else [0, 3]
-    eye = [float(clean_lsb[symbols == upper].min() - clean_lsb[symbols == lower].max())
-           for lower, upper in zip(used[:-1], used[1:])]
     derived = {
         "beta2l_ps2_used": round(beta2_length(params), 4) + 0.0,
         "mean_power": round(mean_power, 6),
@@ -331,9 +380,8 @@ def make_record(params, symbols_count=None, adc_w=None, sps=None):
         "centre_symbols": round(float(centre), 5),
         "agc_gain_lsb": round(float(gain * params["clip_gain"]), 4),
         "agc_peak_limited": int(limited),
-        "noiseless_level_lsb": [round(float(clean_lsb[symbols == s].mean()), 2) for s in used],
-        "noiseless_eye_lsb": [round(value, 2) for value in eye],
     }
+    derived.update(eye_figures(params, symbols, to_lsb(clean_centre)))
     return params, symbols, codes, derived
 
 
@@ -463,6 +511,172 @@ def make_case(params, symbols_count=None, adc_w=None, sps=None, log=None):
         return make_record(params, symbols_count, adc_w, sps)
     with tempfile.TemporaryDirectory() as folder:
         return choose_osnr(params, WienerReceiver(folder), symbols_count, adc_w, sps, log)
+
+
+# WAVEFORM RECORD
+# The received waveform before the ADC, in LSB of the case's ADC_W, at OS points
+# per UI. Point i lies at i/OS UI from the record's reference, the record repeats
+# with a period of its symbols, and the sampling phase of symbol n at phase p
+# (in 1/128 UI) is n + p/128 UI.
+
+def cubic(wave, oversample, times):
+    """Four-point Lagrange interpolation of a circular waveform at times in UI."""
+    length = len(wave)
+    position = np.asarray(times, dtype=np.float64) * oversample
+    base = np.floor(position)
+    u = position - base
+    index = base.astype(np.int64)
+    x0, x1, x2, x3 = (wave[(index + shift) % length].astype(np.float64) for shift in (-1, 0, 1, 2))
+    return (-u * (u - 1) * (u - 2) / 6 * x0 + (u + 1) * (u - 1) * (u - 2) / 2 * x1
+            - (u + 1) * u * (u - 2) / 2 * x2 + (u + 1) * u * (u - 1) / 6 * x3)
+
+
+def waveform_codes(wave, oversample, phase, sps, adc_w):
+    """ADC codes of every symbol at a fixed phase in 1/128 UI, on time then half a UI later."""
+    count = len(wave) // oversample
+    times = np.arange(count) + phase / PHASE_STEPS
+    return [quantize(cubic(wave, oversample, times + 0.5 * column), adc_w) for column in range(sps)]
+
+
+def operating_point(name, cases, folder, adc_w, sps, log=None):
+    """OSNR of an operating-point case by the record rule. A record of that case already
+    made in the same folder is read instead of searching again."""
+    path = Path(folder) / f"{name}.rec"
+    if path.exists():
+        header = read_header(path)
+        if "osnr_db" in header and header.get("target_ber"):
+            return float(header["osnr_db"])
+    params, symbols, codes, derived = make_case(cases[name], adc_w=adc_w, sps=sps, log=log)
+    temporary = path.with_suffix(".rec.part")
+    write_record(temporary, name, params, symbols, codes, derived)
+    temporary.replace(path)
+    return float(params["osnr_db"])
+
+
+def waveform(params):
+    """The noisy waveform in LSB, scaled as the symbol-rate records are, at the noiseless
+    eye centre."""
+    symbols, clean_spectrum, noisy_spectrum, mean_power, centre = receive(params)
+    length = params["symbols"] * params["oversample"]
+    clean_centre, _ = sample(clean_spectrum, length, params["oversample"], centre)
+    noisy_centre, noisy_half = sample(noisy_spectrum, length, params["oversample"], centre)
+    to_lsb, gain, limited = agc(params, symbols, clean_centre, noisy_centre)
+    wave = to_lsb(np.fft.irfft(noisy_spectrum, length)).astype(np.float32)
+    return {"symbols": symbols, "wave": wave, "centre": centre, "to_lsb": to_lsb, "gain": gain,
+            "limited": limited, "mean_power": mean_power, "clean_centre": clean_centre,
+            "noisy_centre": noisy_centre, "noisy_half": noisy_half}
+
+
+def make_waveform(name, cases, folder, symbols_count=None, adc_w=None, sps=None, log=None):
+    params = override(cases[name], symbols_count, adc_w, sps)
+    derived = {}
+    if "operating_point" in params:
+        reference = cases[params["operating_point"]]
+        differ = sorted(key for key in set(params) | set(reference) - OWN_KEYS
+                        if key not in OWN_KEYS and params.get(key) != reference.get(key))
+        if differ:
+            raise ValueError(f"case {name}: channel differs from {params['operating_point']} in {differ}")
+        point = operating_point(params["operating_point"], cases, folder, params["adc_w"], params["sps"], log)
+        derived["operating_point"] = params.pop("operating_point")
+        derived["operating_point_db"] = point
+        derived["osnr_margin_db"] = params.pop("osnr_margin_db")
+        params["osnr_db"] = round(point + derived["osnr_margin_db"], 2)
+    check_params(name, params)
+
+    made = waveform(params)
+    symbols, wave, centre, to_lsb = made["symbols"], made["wave"], made["centre"], made["to_lsb"]
+    oversample = params["oversample"]
+
+    # interpolation error against exact band-limited resampling
+    exact = to_lsb(np.concatenate([made["noisy_centre"], made["noisy_half"]]))
+    times = np.arange(params["symbols"]) + centre
+    interpolated = np.concatenate([cubic(wave, oversample, times), cubic(wave, oversample, times + 0.5)])
+    interpolation_error = float(np.abs(interpolated - exact).max())
+
+    # Wiener MMSE at fixed phases around the eye centre
+    centre_phase = PHASE_STEPS * centre
+    sweep = {}
+    with tempfile.TemporaryDirectory() as scratch:
+        receiver = WienerReceiver(scratch)
+
+        def measure(phase):
+            if phase not in sweep:
+                codes = waveform_codes(wave, oversample, phase, params["sps"], params["adc_w"])
+                sweep[phase] = receiver.measure(symbols, codes, params["adc_w"])
+            return sweep[phase]["mmse"]
+
+        start = int(round(centre_phase))
+        best = start
+        for span, step in (SWEEP_COARSE, SWEEP_FINE):
+            best = min(range(best - span, best + span + 1, step), key=lambda phase: (measure(phase), abs(phase - start)))
+    if log:
+        log("  phase " + ", ".join(f"{phase - start:+d}:{sweep[phase]['mmse']:.1f}" for phase in sorted(sweep)))
+
+    phases = sorted(sweep)
+    derived.update({
+        "beta2l_ps2_used": round(beta2_length(params), 4) + 0.0,
+        "mean_power": round(made["mean_power"], 6),
+        "ase_sigma": ase_sigma(made["mean_power"], params),
+        "centre_symbols": round(float(centre), 5),
+        "centre_phase": round(float(centre_phase), 3),
+        "best_phase": best,
+        "best_mmse": round(sweep[best]["mmse"], 3),
+        "best_wiener_ber": sweep[best]["ber"],
+        "centre_mmse": round(sweep[start]["mmse"], 3),
+        "centre_wiener_ber": sweep[start]["ber"],
+        "sweep_phases": phases,
+        "sweep_mmse": [round(sweep[phase]["mmse"], 3) for phase in phases],
+        "interpolation": "cubic",
+        "interpolation_error_lsb": round(interpolation_error, 5),
+        "agc_gain_lsb": round(float(made["gain"] * params["clip_gain"]), 4),
+        "agc_peak_limited": int(made["limited"]),
+    })
+    derived.update(eye_figures(params, symbols, to_lsb(made["clean_centre"])))
+    return params, symbols, wave, derived
+
+
+def write_waveform(path, name, params, symbols, wave, derived):
+    header = ["# tme waveform record", f"# name {name}"]
+    for key in ("pam4", "sps", "adc_w", "symbols", "oversample"):
+        header.append(f"# {key} {format_value(params[key])}")
+    for key in sorted(params):
+        if key not in ("pam4", "sps", "adc_w", "symbols", "oversample", "description", "kind"):
+            header.append(f"# {key} {format_value(params[key])}")
+    for key, value in derived.items():
+        header.append(f"# {key} {format_value(value)}")
+    header.append("# end")
+    with open(path, "wb") as handle:
+        handle.write(("\n".join(header) + "\n").encode())
+        handle.write(symbols.astype(np.int8).tobytes())
+        handle.write(wave.astype("<f4").tobytes())
+
+
+def read_header(path):
+    header = {}
+    with open(path, "rb") as handle:
+        for raw in handle:
+            line = raw.decode(errors="replace").strip()
+            if not line.startswith("#"):
+                break
+            if line == "# end":
+                break
+            parts = line[1:].split(None, 1)
+            if len(parts) == 2:
+                header[parts[0]] = parts[1]
+    return header
+
+
+def read_waveform(path):
+    """Header, symbols and waveform of a waveform record."""
+    with open(path, "rb") as handle:
+        data = handle.read()
+    end = data.index(b"\n# end\n") + len(b"\n# end\n")
+    header = read_header(path)
+    count = int(header["symbols"])
+    oversample = int(header["oversample"])
+    symbols = np.frombuffer(data, dtype=np.int8, count=count, offset=end).astype(np.int64)
+    wave = np.frombuffer(data, dtype="<f4", count=count * oversample, offset=end + count)
+    return header, symbols, wave
 
 
 def format_value(value):
@@ -652,6 +866,31 @@ def self_test(cases):
     correlation = [np.dot(np.roll(centred, lag), codes[0]) for lag in lags]
     check(int(np.argmax(correlation)) == 3, "cd record peak correlation at lag 0")
 
+    # waveform records: the symbol-rate record's codes at the centre, with no seam at the wrap
+    wave_case = {key: value for key, value in cases["wf_g05_d0"].items()
+                 if key not in ("kind", "operating_point", "osnr_margin_db")}
+    wave_case.update(osnr_db=30.0, symbols=4096, phase_offset=0.0)
+    made = waveform(wave_case)
+    _, symbols, codes, _ = make_record(wave_case)
+    played = waveform_codes(made["wave"], wave_case["oversample"], PHASE_STEPS * made["centre"], 1,
+                            wave_case["adc_w"])[0]
+    difference = np.abs(played - codes[0])
+    check(np.array_equal(symbols, made["symbols"]) and difference.max() <= 1 and np.mean(difference > 0) < 1e-3,
+          f"waveform at the centre gives the record's codes ({np.count_nonzero(difference)} of {len(played)} "
+          f"differ by one)")
+    wave, oversample = made["wave"], wave_case["oversample"]
+    count = wave_case["symbols"]
+    spectrum = np.fft.rfft(wave.astype(np.float64))
+    errors = []
+    for start in (count - 3.0, count / 2):
+        times = start + np.arange(6 * oversample) / (oversample * 1.37)
+        exact = np.array([np.fft.irfft(spectrum * np.exp(2j * math.pi * np.fft.rfftfreq(len(wave), 1 / oversample)
+                                                         * (time - count / 2)), len(wave))[len(wave) // 2]
+                          for time in times[::16]])
+        errors.append(np.abs(cubic(wave, oversample, times[::16]) - exact).max())
+    check(errors[0] < 0.01 and errors[1] < 0.01,
+          f"cubic interpolation across the wrap {errors[0]:.1e} LSB, in the middle {errors[1]:.1e} LSB")
+
     print(f"{len(failures)} failure(s)")
     return 1 if failures else 0
 
@@ -684,6 +923,17 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     for name in names:
         start = time.perf_counter()
+        if cases[name].get("kind") == "waveform":
+            params, symbols, wave, derived = make_waveform(name, cases, args.out, args.symbols, args.adc_w,
+                                                           args.sps, log=print)
+            path = args.out / f"{name}.wfm"
+            temporary = path.with_suffix(".wfm.part")
+            write_waveform(temporary, name, params, symbols, wave, derived)
+            temporary.replace(path)
+            print(f"{path}  {params['symbols']} symbols at {params['oversample']} points per UI, "
+                  f"OSNR {params['osnr_db']} dB, eye centre {derived['centre_phase']}, "
+                  f"best phase {derived['best_phase']}  {time.perf_counter() - start:.2f} s")
+            continue
         params, symbols, codes, derived = make_case(cases[name], args.symbols, args.adc_w, args.sps, log=print)
         path = args.out / f"{name}.rec"
         write_record(path, name, params, symbols, codes, derived)
