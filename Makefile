@@ -120,6 +120,16 @@ test-units:
 	cc -O2 -std=c11 -Wall -Werror dv/model/tme_model.c dv/model/tme_wiener.c \
 	  dv/model/tme_model_selftest.c -lm -o $(BUILD_DIR)/units/model_selftest
 	$(BUILD_DIR)/units/model_selftest
+	cc -O2 -std=c11 -Wall -Werror dv/model/tme_pi_adc.c dv/model/tme_pi_adc_selftest.c -lm \
+	  -o $(BUILD_DIR)/units/pi_adc_selftest
+	$(BUILD_DIR)/units/pi_adc_selftest $(BUILD_DIR)/units
+	python3 dv/scripts/tme_channel.py --out $(BUILD_DIR)/units --case wf_clean_pam4 --sps 2 \
+	  > $(BUILD_DIR)/units/pi_adc_record.log 2>&1 || { tail -5 $(BUILD_DIR)/units/pi_adc_record.log; exit 1; }
+	$(call SIM_UNIT,tb_tme_pi_adc,dv/tb/tme_tb_pi_adc.sv dv/tb/tb_tme_pi_adc.sv dv/model/tme_pi_adc.c \
+	  +record=$(BUILD_DIR)/units/wf_clean_pam4.wfm) > $(BUILD_DIR)/units/pi_adc.log 2>&1 \
+	  || { tail -20 $(BUILD_DIR)/units/pi_adc.log; exit 1; }
+	@grep -q "^tb_tme_pi_adc: PASS" $(BUILD_DIR)/units/pi_adc.log || { tail -5 $(BUILD_DIR)/units/pi_adc.log; exit 1; }
+	@grep "^tb_tme_pi_adc: [0-9]" $(BUILD_DIR)/units/pi_adc.log
 	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \
 	  > $(BUILD_DIR)/units/dfe_prefix.log 2>&1 || { tail -20 $(BUILD_DIR)/units/dfe_prefix.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/dfe_prefix.log

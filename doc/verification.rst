@@ -424,6 +424,129 @@ small phase error. On ``wf_cd_pam4`` the MMSE at 122 is 0.01% below that at
 interpolation error is at most 0.0032 LSB (``wf_nrz_d0``).
 Each record takes 10 to 15 s to make once its operating point is known.
 
+Interpolator and ADC model
+--------------------------
+
+The clock-recovery loop is closed through a testbench model of the phase
+interpolator and the ADC (``dv/model/tme_pi_adc.c``, called over DPI from the
+module ``tme_tb_pi_adc`` in ``dv/tb/tme_tb_pi_adc.sv``). It plays a waveform
+record into ``adc_data`` and ``adc_valid`` of ``tme_edc`` and takes its phase
+from ``pi_code`` of ``tme_cdr``. The DSP clock is divided from the recovered
+ADC clock, so every cycle carries exactly P symbols at any frequency offset.
+
+Word w is the word made for cycle w after the record is opened. A word is
+made in every cycle, in reset and in a valid gap too, and a dropped word loses
+its symbols. Symbol k of word w is symbol n = w·P + k, and it is sampled at
+
+    t(n) = n + n·δ + φ0 − Θ(w)/128 + A·sin(2π·f·n/P + φj)
+
+in UI from the record's reference, where δ is the frequency offset (ppm·1e-6),
+φ0 a static start phase in UI, Θ(w) the unwrapped code in force for word w,
+and the last term a sinusoidal jitter of amplitude A in UI at f cycles^-1 (a
+frequency in Hz divided by 531.25 MHz). A larger code therefore samples
+earlier. With ``SPS`` = 2 the samples of symbol k are lanes 2k (at t) and
+2k + 1 (at t + 0.5 UI).
+
+The code and the delay follow these rules:
+
+- At every rising clock edge the wrapper samples ``pi_code``, ``rst_n`` and
+  ``drop`` and drives the word of the next cycle, with ``adc_valid`` low when
+  ``drop`` was high.
+- The code in force for word w is the code sampled at the edge that ends
+  cycle w − ``PI_DELAY`` (1 to 64, default 4). Until then it is the initial
+  code (``set_initial_code``, 0 by default).
+- Each sampled code c is unwrapped against the one before it: the change
+  ((c − c_prev) mod 128), taken in −64..63, is added to Θ, so Θ always equals
+  the code modulo 128.
+- Outside reset a change beyond ±4 steps is counted and reported with
+  ``$error``. While ``rst_n`` is low any change is accepted, and the code is
+  loaded as it is by the same shortest change, so the phase stays continuous
+  modulo one UI.
+
+The record is interpolated with four-point Lagrange (cubic) interpolation
+between its 32 points per UI, over the record as one period. On the records
+the interpolation error is at most 0.0032 LSB, and on the self-test's
+band-limited tone 6e-5 LSB. The ADC rounds to the nearest code, ties to even,
+and saturates at −2^(ADC_W−1) and 2^(ADC_W−1) − 1. The record is already in
+LSB with the scaling of the code records, so the model adds no gain.
+
+With every word the model returns what the lane testbench needs to judge the
+loop. For each symbol it finds the record symbol m whose noiseless eye centre,
+m + ``centre_phase``/128, lies nearest to t(n), and returns that transmitted
+symbol. For the first symbol of the word it returns m, unwrapped and not
+reduced modulo the record, and the offset t(n) − (m + ``centre_phase``/128),
+in −0.5 to 0.5 UI. The difference m − n changes by one whenever the sampling
+walks half a UI past the eye centre, so a change of it between two words is a
+cycle slip, while decisions that differ from the returned symbols are errors.
+
+``tme_tb_pi_adc`` has the parameters P, ``SPS``, ``ADC_W`` and ``PI_DELAY``
+and these ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - the lane's clock and datapath reset
+   * - ``pi_code``
+     - in
+     - 7
+     - interpolator code from ``tme_cdr``
+   * - ``drop``
+     - in
+     - 1
+     - no ``adc_valid`` for the next word
+   * - ``adc_data``, ``adc_valid``
+     - out
+     - ``P*SPS*ADC_W``, 1
+     - to ``tme_edc``
+   * - ``tx_symbols``
+     - out
+     - ``2*P``
+     - transmitted symbol of each lane (0 to 3), symbol k in bits ``[2k +: 2]``
+   * - ``offset``
+     - out
+     - real
+     - offset of the first symbol from the eye centre in UI
+   * - ``first_symbol``
+     - out
+     - longint
+     - unwrapped record index m of the first symbol
+   * - ``word``
+     - out
+     - longint
+     - the word number w
+   * - ``slew_errors``
+     - out
+     - longint
+     - changes beyond the slew limit outside reset
+
+The module's functions set the model up before or during a run:
+``open(path)`` (restarts the model with every setting at its default),
+``set_offset_ppm(ppm)``, ``set_jitter(amplitude, frequency, phase)`` with the
+frequency in cycles^-1, ``set_jitter_hz(amplitude, hz, phase)``,
+``set_start_phase(ui)``, ``set_initial_code(code)``, ``header(key)`` for a
+number of the record header, and ``theta()``. The C entry points are declared
+in ``dv/model/tme_pi_adc.h``.
+
+``make test`` runs the model's self-test (``tme_pi_adc_selftest.c``, 23
+checks) before the unit testbenches. It checks the unwrapping across the wrap
+and in reset, the slew errors, the delay at ``PI_DELAY`` 1, 4 and 7, a
+frequency ramp of +200 ppm over 300,000 symbols, the jitter, a code ramp
+combined with offset, jitter and start phase, the interpolation error, the
+rounding and saturation, the lane order at ``SPS`` = 2, the returned symbols
+and offsets on both sides of the half-UI point, and the reading of a record
+file. ``tb_tme_pi_adc`` then plays ``wf_clean_pam4`` through the module at
+P = 8 and ``SPS`` = 2. At the centre code the ADC levels of the four symbols
+must not overlap, the offset must stay within half a step and the symbol lag
+constant. A code ramp of 3 steps a cycle must move the offset by 3/128 UI a
+word after the delay with no slew error, and ``drop`` must remove one word.
+
 MLSE build
 ----------
 
