@@ -547,6 +547,156 @@ must not overlap, the offset must stay within half a step and the symbol lag
 constant. A code ramp of 3 steps a cycle must move the offset by 3/128 UI a
 word after the delay with no slew error, and ``drop`` must remove one word.
 
+Loop model
+----------
+
+The expected jitter transfer of the clock-recovery loop comes from a
+double-precision linear model, ``dv/scripts/tme_loop_model.py``, that shares
+nothing with the RTL or the bit-exact model but the loop arithmetic of the
+specification. Let e be the sampling error of a word in UI, positive when
+late. The detector gives ``Z = -Kd·e`` on average, and the loop subtracts its
+terms. So a word moves the phase by gp·e and the frequency by gi·e per
+cycle, with
+
+    gp = Kd·2^(KP − 30),    gi = Kd·2^(KI − 36)
+
+(``PT`` in units of 2^-24 UI after a shift of 6, ``IT`` in units of 2^-32 UI
+per cycle after a shift of 4). Both terms act D cycles after the word was
+sampled, and the frequency adds to the phase in every later cycle, so the
+open loop is
+
+    G(z) = z^-D · (gp + gi·z^-1/(1 − z^-1)) / (1 − z^-1)
+
+and the jitter transfer is H = G/(1 + G), the code's phase over a sinusoidal
+jitter of the sampling instant (the jitter of the interpolator model). The
+model ignores the code's quantization to 1/128 UI, the slew limit and the
+detector noise. It gives |H| at any frequency (by default 0.1, 0.3, 1, 3 and
+10 times f_b), the peaking (the largest |H| on a logarithmic grid from 1e-7
+to 0.5 per cycle), the bandwidth f_b (where |H| first falls to -3 dB above
+the peak) and the stability from the closed-loop poles.
+
+D is the early port's latency, 6 cycles in ``tme_cdr`` and ``PI_DELAY``. The
+model takes 4 cycles for the early port, so D = 14 by default, and the
+equalizer specification does not yet state that latency. For the decided
+port D is its latency plus 10 and is given with ``--delay``.
+
+Kd is measured on a waveform record. The routine plays the record through the
+interpolator model at fixed sampling offsets from -6 to +6 steps around the
+eye centre, 2000 words of P = 100 each, forms ``Z`` of every word by the
+detector of the specification, and fits a line to the mean ``Z`` against the
+offset. Kd is minus its slope, and its zero is the detector's own lock point.
+The early source uses the block's slicer with its level register, and the
+decided source uses the transmitted symbols in place of the equalizer's
+decisions. Acquisition counts outer transitions only.
+
+``make loop-model`` measured, at the reset gains (KP 9 and KI 7 in
+tracking, KP_ACQ 11 and KI_ACQ 9 in acquisition) and D = 14:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - state, source
+     - Kd (Z per word per UI)
+     - detector zero (steps from centre)
+     - f_b
+     - peaking
+   * - ``wf_g05_d0``
+     - acquisition, early
+     - 1,713
+     - -0.63
+     - 0.558 MHz
+     - 4.08 dB
+   * - ``wf_g05_d0``
+     - tracking, early
+     - 7,570
+     - -0.47
+     - 0.597 MHz
+     - 3.85 dB
+   * - ``wf_g05_d0``
+     - tracking, decided
+     - 7,596
+     - -0.48
+     - 0.598 MHz
+     - 3.84 dB
+   * - ``wf_g05_d05``
+     - acquisition, early
+     - 4,143
+     - +0.81
+     - 1.080 MHz
+     - 2.36 dB
+   * - ``wf_g05_d05``
+     - tracking, early
+     - 18,554
+     - +0.90
+     - 1.191 MHz
+     - 2.20 dB
+   * - ``wf_g05_d05``
+     - tracking, decided
+     - 19,046
+     - +0.91
+     - 1.219 MHz
+     - 2.16 dB
+   * - ``wf_cd_pam4``
+     - acquisition, early
+     - 4,286
+     - -0.72
+     - 1.112 MHz
+     - 2.31 dB
+   * - ``wf_cd_pam4``
+     - tracking, early
+     - 23,284
+     - -0.52
+     - 1.470 MHz
+     - 1.89 dB
+   * - ``wf_cd_pam4``
+     - tracking, decided
+     - 31,723
+     - -0.51
+     - 2.028 MHz
+     - 1.54 dB
+   * - ``wf_nrz_d0``
+     - acquisition, early
+     - 3,519
+     - -0.55
+     - 0.943 MHz
+     - 2.63 dB
+   * - ``wf_nrz_d0``
+     - tracking, early
+     - 7,039
+     - -0.54
+     - 0.568 MHz
+     - 4.02 dB
+   * - ``wf_nrz_d0``
+     - tracking, decided
+     - 7,086
+     - -0.56
+     - 0.571 MHz
+     - 4.00 dB
+
+The detector's zero lies within one step of the eye centre on every record.
+The NRZ scaling holds in tracking (7,039 against 7,570 in PAM4), but in
+acquisition NRZ counts every transition and PAM4 only the outer ones, so the
+NRZ acquisition gain is about twice that of PAM4. Kd also grows two to four
+times from ``wf_g05_d0`` to the records with more intersymbol interference, and
+with it the bandwidth. On ``wf_cd_pam4`` the own slicer at unity taps makes
+errors, because the noiseless eye there is closed, and its Kd is 27% below
+that of the decided source.
+
+At the reset gains the peaking is above the 2 dB limit of the jitter
+transfer on ``wf_g05_d0`` and ``wf_nrz_d0`` in both states. With the Kd of
+``wf_g05_d0`` (``tme_loop_model.py --kd 7596 --kp 9 --ki 5 --delay 14``), KI 5
+instead of 7 gives 1.38 dB at D = 14 and 2.09 dB at D = 115 (the MLSE build's
+decided port), and KI 6 gives 2.34 dB at D = 14.
+
+``make test`` runs the model's self-test (``--self-test``, 19 checks). It
+compares H with the difference equations of the loop simulated cycle by
+cycle under sinusoidal jitter (within 2e-3 of the complex ratio at three gain
+sets and three frequencies), checks |H| = 1 at low frequency and -3 dB at f_b, the
+bandwidth gp/2π of a first-order loop without delay, the stability from the
+poles against a diverging time response, the gain units, and ``Z`` of known
+PAM4, acquisition and NRZ words.
+
 MLSE build
 ----------
 

@@ -7,7 +7,7 @@ TEST_RUNNER = python3 dv/scripts/run_tests.py --build $(TEST_BUILD) -j $(TEST_JO
 RECORD_CASES = short_pam4 clean_pam4 clean_nrz pmd_g05_d0 pmd_g05_d05 pmd_g05_d1 asym_pam4 asym_nrz pmd_g05_d075 pmd_g05_d1_b asym_pam4_long_a asym_pam4_long_b asym_pam4_long_c
 WAVEFORM_CASES = wf_clean_pam4 wf_g05_d0 wf_g05_d05 wf_cd_pam4 wf_nrz_d0
 
-.PHONY: test test-long test-verilator records
+.PHONY: test test-long test-verilator records loop-model
 
 # ONLY="name ..." runs the named tests instead of the suite.
 test:
@@ -20,6 +20,19 @@ test-long:
 records:
 	python3 dv/scripts/tme_channel.py --out $(TEST_BUILD)/records/sps1_adc8 \
 	  $(addprefix --case ,$(RECORD_CASES) $(WAVEFORM_CASES))
+
+# LOOP MODEL
+# Detector gain on each waveform record and the linear jitter transfer at the
+# reset gains. Records already in the folder are used as they are.
+LOOP_RECORDS = wf_g05_d0 wf_g05_d05 wf_cd_pam4 wf_nrz_d0
+LOOP_FOLDER = $(TEST_BUILD)/records/sps1_adc8
+
+loop-model:
+	@mkdir -p $(LOOP_FOLDER)
+	@set -e; for record in $(LOOP_RECORDS); do \
+	  [ -f $(LOOP_FOLDER)/$$record.wfm ] || python3 dv/scripts/tme_channel.py --out $(LOOP_FOLDER) --case $$record; \
+	  python3 dv/scripts/tme_loop_model.py --record $(LOOP_FOLDER)/$$record.wfm; \
+	done
 
 # VERILATOR BUILD
 # The same testbench built once per configuration, for the tests marked verilator.
