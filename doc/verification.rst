@@ -458,10 +458,13 @@ The code and the delay follow these rules:
 - Each sampled code c is unwrapped against the one before it: the change
   ((c − c_prev) mod 128), taken in −64..63, is added to Θ, so Θ always equals
   the code modulo 128.
-- Outside reset a change beyond ±4 steps is counted and reported with
-  ``$error``. While ``rst_n`` is low any change is accepted, and the code is
-  loaded as it is by the same shortest change, so the phase stays continuous
-  modulo one UI.
+- A change beyond ±4 steps is counted and reported with ``$error``, except
+  when ``rst_n`` was low at the previous edge. The code register takes its
+  reset value at an edge where ``rst_n`` is low, so the jump shows one sample
+  later, and every change into and during reset is accepted. The change into
+  the first code after ``open`` is not checked either.
+- An accepted jump loads the code as it is by the same shortest change, so
+  the phase stays continuous modulo one UI.
 
 The record is interpolated with four-point Lagrange (cubic) interpolation
 between its 32 points per UI, over the record as one period. On the records
@@ -534,9 +537,9 @@ frequency in cycles^-1, ``set_jitter_hz(amplitude, hz, phase)``,
 number of the record header, and ``theta()``. The C entry points are declared
 in ``dv/model/tme_pi_adc.h``.
 
-``make test`` runs the model's self-test (``tme_pi_adc_selftest.c``, 23
+``make test`` runs the model's self-test (``tme_pi_adc_selftest.c``, 26
 checks) before the unit testbenches. It checks the unwrapping across the wrap
-and in reset, the slew errors, the delay at ``PI_DELAY`` 1, 4 and 7, a
+and in reset, the slew errors on either side of a reset edge, the delay at ``PI_DELAY`` 1, 4 and 7, a
 frequency ramp of +200 ppm over 300,000 symbols, the jitter, a code ramp
 combined with offset, jitter and start phase, the interpolation error, the
 rounding and saturation, the lane order at ``SPS`` = 2, the returned symbols

@@ -29,6 +29,7 @@ static struct {
 
     /* code path */
     int last_code;
+    int last_rst_n;  /* rst_n sampled with the last code */
     long long theta_seen;
     long long history[TME_PI_MAX_DELAY];
     long long words;
@@ -50,6 +51,7 @@ static void restart(void)
     pi.start_phase = 0.0;
     pi.initial_code = 0;
     pi.last_code = 0;
+    pi.last_rst_n = 0;
     pi.theta_seen = 0;
     pi.words = 0;
     pi.slew_errors = 0;
@@ -275,16 +277,20 @@ int tme_pi_adc_word(int code, int rst_n, int *samples, int *symbols, double *off
     }
 
     /* unwrap the code seen */
+    /* The code register resets at the edge where rst_n is seen low, so the jump to
+       the reset code shows with the next sample. A change is therefore exempt when
+       rst_n was low at the previous edge, not at this one. */
     code &= TME_PI_STEPS - 1;
     change = (code - pi.last_code) & (TME_PI_STEPS - 1);
     if (change >= TME_PI_STEPS / 2)
         change -= TME_PI_STEPS;
-    if (rst_n && abs(change) > TME_PI_MAX_STEP) {
+    if (pi.last_rst_n && abs(change) > TME_PI_MAX_STEP) {
         slew = 1;
         pi.slew_errors++;
     }
     pi.theta_seen += change;
     pi.last_code = code;
+    pi.last_rst_n = rst_n != 0;
     pi.history[w % TME_PI_MAX_DELAY] = pi.theta_seen;
 
     /* code in force for this word */

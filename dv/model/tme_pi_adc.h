@@ -25,7 +25,8 @@ void tme_pi_adc_set_start_phase(double phase);
 void tme_pi_adc_set_initial_code(int code);
 /* One call per clock cycle, reset and gap cycles included. code and rst_n are the
    values sampled at the edge that ends the cycle before the word. Returns 1 when this
-   code broke the slew limit, -1 when no record is open, else 0. samples[256] and symbols[128] in the port order,
+   code broke the slew limit, -1 when no record is open, else 0. A change is not
+   checked when rst_n was low at the previous call, nor at the first call. samples[256] and symbols[128] in the port order,
    offset in UI from the eye centre and the unwrapped record index of the word's
    first symbol. */
 int tme_pi_adc_word(int code, int rst_n, int *samples, int *symbols, double *offset, long long *first_symbol);

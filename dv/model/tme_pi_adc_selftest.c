@@ -67,14 +67,21 @@ static void test_unwrap(void)
     check(theta_ok, "codes across the wrap unwrap to 124, 126, 128, 132, 127, 125, 130, 135, 131");
     check(slew_ok && tme_pi_adc_slew_errors() == 3, "changes of 5, 5 and 5 steps break the slew limit, 4 does not");
 
-    /* in reset the code loads with the shortest change */
-    word(3 + 70, 0);
-    snprintf(label, sizeof label, "a jump of 70 in reset moves the phase by -58 with no error (%lld)", tme_pi_adc_theta());
-    check(tme_pi_adc_theta() == 131 - 58 && tme_pi_adc_slew_errors() == 3, label);
-    word(73 + 64, 0);
-    check(tme_pi_adc_theta() == 73 - 64, "a jump of 64 in reset counts as -64");
-    check(word(9 + 5, 0) == 0 && word(14 + 5, 1) == 1 && tme_pi_adc_slew_errors() == 4,
-          "the first change of 5 after reset is an error");
+    /* The reset acts on the code register at the edge where rst_n is low, so the
+       jump shows at the next sample. */
+    check(word(3, 0) == 0 && word(3 + 70, 1) == 0 && tme_pi_adc_slew_errors() == 3,
+          "the jump of 70 after an edge with rst_n low is no error");
+    snprintf(label, sizeof label, "that jump moves the phase by -58 (%lld)", tme_pi_adc_theta());
+    check(tme_pi_adc_theta() == 131 - 58, label);
+    check(word(73 + 5, 0) == 1 && tme_pi_adc_slew_errors() == 4,
+          "a change of 5 made before the reset edge is an error");
+    word(78 + 64, 0);
+    check(tme_pi_adc_theta() == 78 - 64 && tme_pi_adc_slew_errors() == 4, "a jump of 64 in reset counts as -64");
+    check(word(14 + 5, 1) == 0 && word(19 + 5, 1) == 1 && tme_pi_adc_slew_errors() == 5,
+          "the change of 5 leaving reset is no error, the next one is");
+
+    load(8, 1, 1, 0.0);
+    check(word(100, 1) == 0 && word(105, 1) == 1, "the first code is not checked, the second is");
 }
 
 /* DELAY */

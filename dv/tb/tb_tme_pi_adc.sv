@@ -70,14 +70,14 @@ module tb_tme_pi_adc #(
     u_pi_adc.set_initial_code(centre_code);
     pi_code = 7'(centre_code);
 
-    // reset, with a jump that only reset allows
-    repeat (3) @(posedge clk);
+    // reset, with jumps that only reset allows
+    repeat (3) @(negedge clk);
     pi_code = 7'(centre_code + 40);
-    @(posedge clk);
+    @(negedge clk);
     pi_code = 7'(centre_code);
-    repeat (2) @(posedge clk);
+    repeat (2) @(negedge clk);
     rst_n = 1'b1;
-    repeat (PI_DELAY + 2) @(posedge clk);
+    repeat (PI_DELAY + 2) @(negedge clk);
 
     // levels at the eye centre sort by the symbols they carry
     foreach (lowest[s]) begin
