@@ -590,7 +590,13 @@ detector of the specification, and fits a line to the mean ``Z`` against the
 offset. Kd is minus its slope, and its zero is the detector's own lock point.
 The early source uses the block's slicer with its level register, and the
 decided source uses the transmitted symbols in place of the equalizer's
-decisions. Acquisition counts outer transitions only.
+decisions. Acquisition counts outer transitions only. Because the loop
+subtracts its terms, it is stable only if ``Z`` falls as the sampling moves
+later. ``make loop-model`` fails unless the mean ``Z`` falls at every step of
+the sweep, on every record and for both sources, so the direction of the sign
+chain is taken from the interpolator model and not from the RTL. It held on
+all four records: the mean ``Z`` on ``wf_g05_d0`` in tracking goes from +326
+at 6 steps early to -387 at 6 steps late.
 
 ``make loop-model`` measured, at the reset gains (KP 9 and KI 7 in
 tracking, KP_ACQ 11 and KI_ACQ 9 in acquisition) and D = 14:

@@ -354,6 +354,11 @@ def main():
             print(f"{args.record.name}, {source} source, {state}: Kd {kd:.1f} Z per word per UI, "
                   f"detector zero {lock * tme_channel.PHASE_STEPS:+.2f} steps from the eye centre")
             print("  mean Z from -6 to +6 steps late: " + ", ".join(f"{value:.0f}" for value in means))
+            # The loop subtracts its terms, which closes a negative loop only if Z falls as the
+            # sampling moves later.
+            if kd <= 0 or not np.all(np.diff(means) < 0):
+                print(f"error: Z does not fall with late sampling on {args.record.name}, {source} source, {state}")
+                return 1
         print_transfer(f"{state}, {source} source", kp, ki, kd, args.delay, frequencies)
     return 0
 
