@@ -312,8 +312,12 @@ noiseless eye centre exactly as for a code record.
 Every filter is applied over the whole record as one period of a periodic
 symbol sequence, so a record played in a loop has no seam at its wrap. Each
 record holds 2^16 symbols (8 MB at 32 points per UI), and a test longer than
-that plays it again from the start. The symbols are those of the case's PRBS
-(``prbs_taps``, ``prbs_state``), and they are stored with the waveform.
+that plays it again from the start. The symbols are the first 2^16 of the
+case's PRBS (``prbs_taps``, ``prbs_state``), and they are stored with the
+waveform. The waveform has no seam at the wrap, but the PRBS does, because
+2^16 is no multiple of its period. A PRBS checker in the equalizer therefore
+sees a break once per pass, and the lane tests count errors against the
+symbols that the interpolator model returns.
 
 A file holds a text header of ``# key value`` lines ending with ``# end``,
 then the symbols as one byte each and the waveform as little-endian 32-bit

@@ -20,7 +20,7 @@ FILELISTS = {"DFE": "dv/tb/tb.f", "MLSE": "dv/tb/tb_mlse.f"}
 BUILDS = {"DFE": 0, "MLSE": 1}
 TOP = "tb_tme_edc"
 DUT = "tme_edc"
-MODEL_SOURCES = ("dv/model/tme_model.c", "dv/model/tme_wiener.c")
+MODEL_SOURCES = ("dv/model/tme_model.c", "dv/model/tme_wiener.c", "dv/model/tme_pi_adc.c")
 MODEL_INCLUDED = ("dv/model/tme_model_mlse.c", "dv/model/tme_model_mlse.h")  # compiled with tme_model.c
 PARAM_ORDER = ("P", "NTAPS", "ADC_W", "COEF_W", "SPS", "MAX_POS", "BUILD", "MLSE_BLOCK", "MLSE_ACQ",
                "MLSE_TB")

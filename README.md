@@ -114,6 +114,8 @@ Other targets, outside `make ci`:
 | `make test ONLY="smoke mlse_accept"` | chosen top-level tests |
 | `make test-long` | the 2^18-symbol convergence runs |
 | `make test-verilator` | the tests marked for Verilator |
+| `make records` | the code and waveform records at the product's SPS and ADC_W |
+| `make loop-model` | the clock-recovery loop's detector gain on each waveform record and its linear jitter transfer at the reset gains |
 | `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`) |
 | `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each unit alone at P = 8, then the layout report (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
 | `make gls` | the P = 8 netlists of both builds in the simulator: two top-level tests on each netlist and on the RTL, and reset from X |
