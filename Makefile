@@ -130,7 +130,8 @@ test-units:
 	  || { tail -20 $(BUILD_DIR)/units/pi_adc.log; exit 1; }
 	@grep -q "^tb_tme_pi_adc: PASS" $(BUILD_DIR)/units/pi_adc.log || { tail -5 $(BUILD_DIR)/units/pi_adc.log; exit 1; }
 	@grep "^tb_tme_pi_adc: [0-9]" $(BUILD_DIR)/units/pi_adc.log
-	python3 dv/scripts/tme_loop_model.py --self-test > $(BUILD_DIR)/units/loop_model.log 2>&1 \
+	python3 dv/scripts/tme_loop_model.py --self-test --record $(BUILD_DIR)/units/wf_clean_pam4.wfm \
+	  > $(BUILD_DIR)/units/loop_model.log 2>&1 \
 	  || { tail -20 $(BUILD_DIR)/units/loop_model.log; exit 1; }
 	@echo "loop model self-test: $$(grep -c '^ok' $(BUILD_DIR)/units/loop_model.log) checks passed"
 	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \

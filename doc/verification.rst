@@ -702,13 +702,67 @@ transfer on ``wf_g05_d0`` and ``wf_nrz_d0`` in both states. With the Kd of
 instead of 7 gives 1.38 dB at D = 14 and 2.09 dB at D = 115 (the MLSE build's
 decided port), and KI 6 gives 2.34 dB at D = 14.
 
-``make test`` runs the model's self-test (``--self-test``, 19 checks). It
+To see how far the linear model can be trusted, the script also closes the
+loop behaviourally (``--closed-loop AMPLITUDE``). It runs the loop arithmetic
+of the specification in tracking (``PH``, ``F``, ``PT``, ``IT``, the code
+with the slew limit of 4 and the saturation of ``F``) with the own slicer on
+the early port, through the interpolator model with sinusoidal jitter, and
+takes |H| from the unwrapped code over at least 2^15 words of whole periods.
+This loop is no reference for the RTL, whose bit-exact model is separate. At
+the reset gains, ``make loop-model`` (0.05 UI of jitter) gave these
+differences from the linear model, at 0.1, 0.3, 1, 3 and 10 times f_b:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - 0.1 f_b
+     - 0.3 f_b
+     - f_b
+     - 3 f_b
+     - 10 f_b
+   * - ``wf_g05_d0``
+     - +0.00 dB
+     - +0.02 dB
+     - -0.02 dB
+     - -0.24 dB
+     - -1.59 dB
+   * - ``wf_g05_d05``
+     - -0.00 dB
+     - -0.02 dB
+     - -0.02 dB
+     - +0.28 dB
+     - +2.96 dB
+   * - ``wf_cd_pam4``
+     - -0.02 dB
+     - -0.07 dB
+     - -0.18 dB
+     - -0.13 dB
+     - +2.35 dB
+   * - ``wf_nrz_d0``
+     - +0.00 dB
+     - +0.02 dB
+     - +0.10 dB
+     - +0.00 dB
+     - +0.18 dB
+
+Up to 3 f_b the two agree within 0.3 dB. At 10 f_b |H| is about -21 to
+-27 dB, so the code moves by less than one step and its quantization
+decides the figure, and the difference reaches 3 dB. A jitter transfer
+compared with the linear model within 1 dB therefore needs its frequencies at
+or below about 3 f_b. With 0.1 UI of jitter ``wf_g05_d0`` is 0.47 dB above
+the linear model at f_b, and ``wf_cd_pam4`` 3.6 dB below it, where the own
+slicer on the closed eye loses gain as the phase error grows.
+
+``make test`` runs the model's self-test (``--self-test``, 21 checks). It
 compares H with the difference equations of the loop simulated cycle by
 cycle under sinusoidal jitter (within 2e-3 of the complex ratio at three gain
 sets and three frequencies), checks |H| = 1 at low frequency and -3 dB at f_b, the
 bandwidth gp/2π of a first-order loop without delay, the stability from the
 poles against a diverging time response, the gain units, and ``Z`` of known
-PAM4, acquisition and NRZ words.
+PAM4, acquisition and NRZ words. On ``wf_clean_pam4`` at ``SPS`` = 2 it also
+checks that ``Z`` falls with late sampling and that the behavioural loop is
+within 0.5 dB of the linear model at 0.3 f_b.
 
 MLSE build
 ----------

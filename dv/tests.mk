@@ -22,16 +22,18 @@ records:
 	  $(addprefix --case ,$(RECORD_CASES) $(WAVEFORM_CASES))
 
 # LOOP MODEL
-# Detector gain on each waveform record and the linear jitter transfer at the
-# reset gains. Records already in the folder are used as they are.
+# Detector gain on each waveform record, the linear jitter transfer at the reset
+# gains, and the behavioural closed loop with LOOP_JITTER UI of jitter. Records
+# already in the folder are used as they are.
 LOOP_RECORDS = wf_g05_d0 wf_g05_d05 wf_cd_pam4 wf_nrz_d0
 LOOP_FOLDER = $(TEST_BUILD)/records/sps1_adc8
+LOOP_JITTER ?= 0.05
 
 loop-model:
 	@mkdir -p $(LOOP_FOLDER)
 	@set -e; for record in $(LOOP_RECORDS); do \
 	  [ -f $(LOOP_FOLDER)/$$record.wfm ] || python3 dv/scripts/tme_channel.py --out $(LOOP_FOLDER) --case $$record; \
-	  python3 dv/scripts/tme_loop_model.py --record $(LOOP_FOLDER)/$$record.wfm; \
+	  python3 dv/scripts/tme_loop_model.py --record $(LOOP_FOLDER)/$$record.wfm --closed-loop $(LOOP_JITTER); \
 	done
 
 # VERILATOR BUILD

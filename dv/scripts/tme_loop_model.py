@@ -139,6 +139,8 @@ class Interpolator:
         lib.tme_pi_adc_word.argtypes = [ctypes.c_int, ctypes.c_int, int_array, int_array,
                                         ctypes.POINTER(ctypes.c_double), ctypes.POINTER(ctypes.c_longlong)]
         lib.tme_pi_adc_word.restype = ctypes.c_int
+        lib.tme_pi_adc_set_jitter.argtypes = [ctypes.c_double] * 3
+        lib.tme_pi_adc_theta.restype = ctypes.c_longlong
         self.lib = lib
 
     def play(self, path, p, sps, adc_w, late, words):
@@ -234,6 +236,89 @@ def measure_kd(path, p=100, source="early", state="tracking", span=6, words=2000
     return -slope, -intercept / slope, means
 
 
+# BEHAVIOURAL CLOSED LOOP
+# The loop arithmetic of the specification in tracking, with the own slicer on
+# the early port, closed through the interpolator model. It checks that the
+# linear model predicts the loop with its code steps, slew limit and detector
+# noise. It is no reference for the RTL, whose bit-exact model is separate.
+
+def closed_loop(path, kp, ki, amplitude, frequency, periods=6, settle_periods=3, p=100,
+                early_latency=EARLY_LATENCY, pi_delay=PI_DELAY, max_step=4, least_words=1 << 15):
+    """Measured jitter transfer (complex) of the code against sinusoidal sampling jitter, over
+    whole periods and at least least_words words after settling."""
+    header = tme_channel.read_header(path)
+    pam4 = bool(int(header["pam4"]))
+    sps, adc_w = int(header["sps"]), int(header["adc_w"])
+    period = 1.0 / frequency
+    periods = max(periods, int(math.ceil(least_words / period)))
+    words = int(math.ceil((periods + settle_periods) * period))
+    pipeline = early_latency + 4
+
+    with tempfile.TemporaryDirectory() as folder:
+        lib = Interpolator(folder).lib
+        if lib.tme_pi_adc_open(str(path).encode(), p, sps, adc_w, pi_delay) <= 0:
+            raise RuntimeError(f"interpolator model cannot play {path}")
+        centre = lib.tme_pi_adc_header(b"centre_phase")
+        code = -int(round(centre)) % tme_channel.PHASE_STEPS
+        lib.tme_pi_adc_set_initial_code(code)
+        lib.tme_pi_adc_set_jitter(amplitude, frequency, 0.0)
+
+        phase = code << 17
+        rate = 0
+        rate_limit = max_step * 2 ** 25 - 1
+        level = 0
+        sums = [0] * 4
+        carry_x, carry_d = 0, 0
+        ready = [None] * pipeline
+        theta = np.empty(words)
+        samples = np.zeros(256, dtype=np.int32)
+        symbols = np.zeros(128, dtype=np.int32)
+        offset = ctypes.c_double()
+        first = ctypes.c_longlong()
+        for word in range(words):
+            z = ready.pop(0)
+            proportional = (z << kp) >> KP_SHIFT if z is not None else 0
+            integral = (z << ki) >> KI_SHIFT if z is not None else 0
+            target = phase >> 17
+            step = (target - code + 64) % 128 - 64
+            step = max(-max_step, min(max_step, step))
+            phase = (phase + (rate >> 8) - proportional) % 2 ** PHASE_BITS
+            rate = max(-rate_limit, min(rate_limit, rate - integral))
+
+            # the word made at this edge, sampled with the code of this cycle
+            lib.tme_pi_adc_word(code, 1, samples, symbols, ctypes.byref(offset), ctypes.byref(first))
+            theta[word] = lib.tme_pi_adc_theta() / tme_channel.PHASE_STEPS
+            code = (code + step) % 128
+
+            # own slicer and detector on the early word
+            x = samples[0:p * sps:sps].astype(np.int64)
+            threshold = level >> 4
+            magnitude = np.abs(x)
+            outer = p * magnitude >= threshold
+            if pam4:
+                decided = np.where(x >= 0, np.where(outer, 3, 2), np.where(outer, 0, 1))
+            else:
+                decided = np.where(x >= 0, 3, 0)
+            previous_x = np.concatenate([[carry_x], x[:-1]])
+            previous_d = np.concatenate([[carry_d], decided[:-1]])
+            total = int(np.sum(x * (2 * previous_d - 3) - previous_x * (2 * decided - 3)))
+            if not pam4:
+                total = (total >> 1) + (total >> 4)
+            carry_x, carry_d = int(x[-1]), int(decided[-1])
+            sums.append(int(magnitude.sum()))
+            level += ((sums.pop(0) << 4) - level) >> 3
+            ready.append(total if word >= 8 else None)
+
+    # The code of word w answers the jitter of the same word.
+    first_word = int(math.ceil(settle_periods * period))
+    count = int(periods * period)
+    times = np.arange(first_word, first_word + count)
+    jitter = amplitude * np.sin(2 * math.pi * frequency * times)
+    unwrapped = theta[times] - theta[times].mean()
+    reference = np.exp(-2j * math.pi * frequency * times)
+    return np.dot(unwrapped, reference) / np.dot(jitter, reference)
+
+
 # COMMAND LINE
 def transfer_table(kp, ki, kd, delay, frequencies=None):
     """Transfer at the given frequencies in cycles^-1, by default at RELATIVE times f_b."""
@@ -260,7 +345,7 @@ def print_transfer(label, kp, ki, kd, delay, frequencies):
     return result
 
 
-def self_test():
+def self_test(record=None):
     failures = []
 
     def check(condition, label):
@@ -312,6 +397,17 @@ def self_test():
     z0 = (40 * -3) + (-40 * 3 - 40 * -3) + (40 * -3 - (-40) * 3)
     check(int(nrz) == (z0 >> 1) + (z0 >> 4), "NRZ Z scaled by 9/16")
 
+    # on a record: the detector's direction, and the behavioural loop near the peak
+    if record is not None:
+        kd, lock, means = measure_kd(record, state="tracking")
+        check(kd > 0 and np.all(np.diff(means) < 0) and abs(lock) < 2 / tme_channel.PHASE_STEPS,
+              f"Z falls with late sampling on {record.name} (Kd {kd:.0f}, zero {lock * 128:+.2f} steps)")
+        gp, gi = gains(9, 7, kd)
+        frequency = 0.3 * bandwidth(gp, gi, loop_delay())
+        linear = 20 * math.log10(abs(jitter_transfer(frequency, gp, gi, loop_delay())))
+        measured = 20 * math.log10(abs(closed_loop(record, 9, 7, 0.05, frequency)))
+        check(abs(measured - linear) < 0.5, f"closed loop {measured:.2f} dB against {linear:.2f} dB at 0.3 f_b")
+
     print(f"{len(failures)} failure(s)")
     return 1 if failures else 0
 
@@ -327,13 +423,16 @@ def main():
     parser.add_argument("--kp", type=int)
     parser.add_argument("--ki", type=int)
     parser.add_argument("--delay", type=int, default=loop_delay(), help="loop delay D in cycles")
+    parser.add_argument("--closed-loop", type=float, metavar="AMPLITUDE",
+                        help="also measure the transfer of the behavioural closed loop in tracking with "
+                             "jitter of this amplitude in UI")
     parser.add_argument("--freq", type=float, action="append", default=[],
                         help="frequency in cycles^-1 for |H|, repeatable; by default 0.1, 0.3, 1, 3 and 10 "
                              "times f_b")
     args = parser.parse_args()
 
     if args.self_test:
-        return self_test()
+        return self_test(args.record)
     frequencies = np.array(args.freq)
 
     if (args.kp is None) != (args.ki is None):
@@ -359,7 +458,13 @@ def main():
             if kd <= 0 or not np.all(np.diff(means) < 0):
                 print(f"error: Z does not fall with late sampling on {args.record.name}, {source} source, {state}")
                 return 1
-        print_transfer(f"{state}, {source} source", kp, ki, kd, args.delay, frequencies)
+        result = print_transfer(f"{state}, {source} source", kp, ki, kd, args.delay, frequencies)
+        if args.closed_loop and args.record and state == "tracking" and source == "early":
+            for frequency, linear in zip(result["frequencies"], result["transfer_db"]):
+                measured = 20 * math.log10(abs(closed_loop(args.record, kp, ki, args.closed_loop, frequency,
+                                                           pi_delay=args.delay - EARLY_LATENCY - CDR_LATENCY)))
+                print(f"  closed loop at {frequency:.3e} per cycle, {args.closed_loop} UI: |H| {measured:7.2f} dB, "
+                      f"{measured - linear:+.2f} dB from the linear model")
     return 0
 
 
