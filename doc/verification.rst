@@ -314,10 +314,10 @@ symbol sequence, so a record played in a loop has no seam at its wrap. Each
 record holds 2^16 symbols (8 MB at 32 points per UI), and a test longer than
 that plays it again from the start. The symbols are the first 2^16 of the
 case's PRBS (``prbs_taps``, ``prbs_state``), and they are stored with the
-waveform. The waveform has no seam at the wrap, but the PRBS does, because
-2^16 is no multiple of its period. A PRBS checker in the equalizer therefore
-sees a break once per pass, and the lane tests count errors against the
-symbols that the interpolator model returns.
+waveform. The symbol sequence itself breaks at the wrap, because 2^16 is no
+multiple of the PRBS period. A PRBS checker in the equalizer therefore sees a
+break once per pass, and the lane tests count errors against the symbols that
+the interpolator model returns.
 
 A file holds a text header of ``# key value`` lines ending with ``# end``,
 then the symbols as one byte each and the waveform as little-endian 32-bit
@@ -448,14 +448,16 @@ in UI from the record's reference, where δ is the frequency offset (ppm·1e-6),
 φ0 a static start phase in UI, Θ(w) the unwrapped code in force for word w,
 and the last term a sinusoidal jitter of amplitude A in UI at f cycles^-1 (a
 frequency in Hz divided by 531.25 MHz). A larger code therefore samples
-earlier. With ``SPS`` = 2 the samples of symbol k are lanes 2k (at t) and
-2k + 1 (at t + 0.5 UI).
+earlier, and with no offset, jitter or start phase the code
+(−round(``centre_phase``)) mod 128 samples at the eye centre. With ``SPS`` = 2
+the samples of symbol k are lanes 2k (at t) and 2k + 1 (at t + 0.5 UI).
 
 The code and the delay follow these rules:
 
 - At every rising clock edge the wrapper samples ``pi_code``, ``rst_n`` and
   ``drop`` and drives the word of the next cycle, with ``adc_valid`` low when
-  ``drop`` was high.
+  ``drop`` was high. The testbench must therefore change ``rst_n`` and
+  ``drop`` from registers or at the falling edge.
 - The code in force for word w is the code sampled at the edge that ends
   cycle w − ``PI_DELAY`` (1 to 64, default 4). Until then it is the initial
   code (``set_initial_code``, 0 by default).
@@ -577,9 +579,9 @@ open loop is
 and the jitter transfer is H = G/(1 + G), the code's phase over a sinusoidal
 jitter of the sampling instant (the jitter of the interpolator model). The
 model ignores the code's quantization to 1/128 UI, the slew limit and the
-detector noise. It gives |H| at any frequency (by default 0.1, 0.3, 1, 3 and
-10 times f_b), the peaking (the largest |H| on a logarithmic grid from 1e-7
-to 0.5 per cycle), the bandwidth f_b (where |H| first falls to -3 dB above
+detector noise. It gives ``|H|`` at any frequency (by default 0.1, 0.3, 1, 3 and
+10 times f_b), the peaking (the largest ``|H|`` on a logarithmic grid from 1e-7
+to 0.5 per cycle), the bandwidth f_b (where ``|H|`` first falls to -3 dB above
 the peak) and the stability from the closed-loop poles.
 
 D is the early port's latency, 6 cycles in ``tme_cdr`` and ``PI_DELAY``. The
@@ -707,7 +709,7 @@ loop behaviourally (``--closed-loop AMPLITUDE``). It runs the loop arithmetic
 of the specification in tracking (``PH``, ``F``, ``PT``, ``IT``, the code
 with the slew limit of 4 and the saturation of ``F``) with the own slicer on
 the early port, through the interpolator model with sinusoidal jitter, and
-takes |H| from the unwrapped code over at least 2^15 words of whole periods.
+takes ``|H|`` from the unwrapped code over at least 2^15 words of whole periods.
 This loop is no reference for the RTL, whose bit-exact model is separate. At
 the reset gains, ``make loop-model`` (0.05 UI of jitter) gave these
 differences from the linear model, at 0.1, 0.3, 1, 3 and 10 times f_b:
@@ -746,7 +748,7 @@ differences from the linear model, at 0.1, 0.3, 1, 3 and 10 times f_b:
      - +0.00 dB
      - +0.18 dB
 
-Up to 3 f_b the two agree within 0.3 dB. At 10 f_b |H| is about -21 to
+Up to 3 f_b the two agree within 0.3 dB. At 10 f_b ``|H|`` is about -21 to
 -27 dB, so the code moves by less than one step and its quantization
 decides the figure, and the difference reaches 3 dB. A jitter transfer
 compared with the linear model within 1 dB therefore needs its frequencies at
@@ -757,7 +759,7 @@ slicer on the closed eye loses gain as the phase error grows.
 ``make test`` runs the model's self-test (``--self-test``, 21 checks). It
 compares H with the difference equations of the loop simulated cycle by
 cycle under sinusoidal jitter (within 2e-3 of the complex ratio at three gain
-sets and three frequencies), checks |H| = 1 at low frequency and -3 dB at f_b, the
+sets and three frequencies), checks ``|H|`` = 1 at low frequency and -3 dB at f_b, the
 bandwidth gp/2π of a first-order loop without delay, the stability from the
 poles against a diverging time response, the gain units, and ``Z`` of known
 PAM4, acquisition and NRZ words. On ``wf_clean_pam4`` at ``SPS`` = 2 it also
