@@ -315,6 +315,475 @@ The records at 34 dB (``pmd_g05_d0`` to ``pmd_g05_d1_b``) are kept as stress
 cases. At one symbol of delay their link is far below its operating point, so
 decided feedback cannot follow the ideal-feedback Wiener figure there.
 
+Waveform records
+----------------
+
+The clock-recovery tests need the received waveform, not codes at one phase,
+so ``tme_channel.py`` also makes waveform records (``kind = "waveform"`` in
+``records.toml``, files ending in ``.wfm``). The channel model, its filters,
+the ASE and the AGC are those of the code records. The waveform is the signal
+just before the ADC at 32 points per UI, in LSB of the case's ``ADC_W`` and
+before rounding, so the interpolator and ADC model of the testbench does the
+sampling and the quantization. The AGC gain and offset are taken at the
+noiseless eye centre exactly as for a code record.
+
+Every filter is applied over the whole record as one period of a periodic
+symbol sequence, so a record played in a loop has no seam at its wrap. Each
+record holds 2^16 symbols (8 MB at 32 points per UI), and a test longer than
+that plays it again from the start. The symbols are the first 2^16 of the
+case's PRBS (``prbs_taps``, ``prbs_state``), and they are stored with the
+waveform. The symbol sequence itself breaks at the wrap, because 2^16 is no
+multiple of the PRBS period. A PRBS checker in the equalizer therefore sees a
+break once per pass, and the lane tests count errors against the symbols that
+the interpolator model returns.
+
+A file holds a text header of ``# key value`` lines ending with ``# end``,
+then the symbols as one byte each and the waveform as little-endian 32-bit
+floats. Point i of the waveform lies i/32 UI after the record's reference, and
+sampling at phase p (in 1/128 UI) takes symbol n at n + p/128 UI. The header
+gives, with every case parameter:
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - meaning
+   * - ``centre_phase``
+     - phase of the noiseless eye centre, the peak of the pulse response, in
+       1/128 UI (not rounded)
+   * - ``best_phase``
+     - the phase with the lowest Wiener MMSE, in whole 1/128 UI
+   * - ``best_mmse``, ``best_wiener_ber``
+     - the Wiener MMSE and ideal-feedback bit error ratio at that phase
+   * - ``centre_mmse``, ``centre_wiener_ber``
+     - the same at the centre phase rounded to a step
+   * - ``sweep_phases``, ``sweep_mmse``
+     - every phase tried and its MMSE
+   * - ``operating_point``, ``operating_point_db``, ``osnr_margin_db``
+     - the operating-point case, its OSNR by the record rule, and the margin
+       added to give ``osnr_db``
+   * - ``interpolation_error_lsb``
+     - the largest difference between cubic interpolation and exact
+       band-limited resampling over the record, at the centre and half a UI
+       later
+
+The Wiener figures come from the same path as the operating point. The
+record is sampled at a fixed phase by the interpolation of the testbench
+model, rounded and saturated to ``ADC_W`` bits, and played word by word
+through the model at its reset settings, with the 31-tap FFE and one
+ideal-feedback tap. The search tries phases 8 steps apart over 32 steps on
+either side of the rounded centre, then every step within 6 of the best of
+those, and a tie goes to the phase nearer the centre.
+
+A case with ``operating_point`` names the code-record case whose OSNR is found
+by the rule above (the Wiener receiver at 2.4e-4), and the record is made
+``osnr_margin_db`` above it with its own seed and PRBS state. The generator
+checks that both cases have the same channel. It reads the operating point
+from that case's record when one is already in the output folder, and makes
+the record otherwise (about 40 s). ``op_nrz_g05_d0`` was added to give the NRZ
+operating point. The dispersion record uses the channel of ``cd_mlse_pam4``,
+the record that the DFE build plays.
+
+The records at the product's ``SPS`` = 1 and ``ADC_W`` = 8 (``make records``,
+which also makes the code records):
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - channel
+     - operating point
+     - OSNR
+     - centre phase
+     - best phase
+     - Wiener BER at best
+     - noiseless eye at unity taps
+   * - ``wf_g05_d0``
+     - PAM4, γ = 0.5, DGD 0
+     - 33.8 dB
+     - 34.8 dB
+     - 120.66
+     - 121
+     - 2.6e-5
+     - 56.3 LSB
+   * - ``wf_g05_d05``
+     - PAM4, γ = 0.5, DGD 0.5 symbol
+     - 34.9 dB
+     - 35.9 dB
+     - 118.58
+     - 119
+     - 4.4e-5
+     - 27.3 LSB
+   * - ``wf_cd_pam4``
+     - PAM4, 60 ps/nm at 1550 nm
+     - 36.65 dB
+     - 37.65 dB
+     - 119.95
+     - 122
+     - 7.8e-5
+     - closed (-16.0 LSB)
+   * - ``wf_nrz_d0``
+     - NRZ, γ = 0.5, DGD 0
+     - 23.55 dB
+     - 24.55 dB
+     - 120.67
+     - 121
+     - 7.0e-5
+     - 184 LSB
+   * - ``wf_clean_pam4``
+     - PAM4, γ = 0.5, DGD 0
+     -
+     - 45 dB
+     - 120.66
+     - 121
+     - 0
+     - 56.3 LSB
+
+The MMSE changes little near the centre, because the 31-tap FFE absorbs a
+small phase error. On ``wf_cd_pam4`` the MMSE at 122 is 0.01% below that at
+120. With ``SPS`` = 2 the MMSE is flatter still, and the best phase of
+``wf_clean_pam4`` made at ``SPS`` = 2 lies 26 steps after the centre. The
+interpolation error is at most 0.0032 LSB (``wf_nrz_d0``).
+Each record takes 10 to 15 s to make once its operating point is known.
+
+Interpolator and ADC model
+--------------------------
+
+The clock-recovery loop is closed through a testbench model of the phase
+interpolator and the ADC (``dv/model/tme_pi_adc.c``, called over DPI from the
+module ``tme_tb_pi_adc`` in ``dv/tb/tme_tb_pi_adc.sv``). It plays a waveform
+record into ``adc_data`` and ``adc_valid`` of ``tme_edc`` and takes its phase
+from ``pi_code`` of ``tme_cdr``. The DSP clock is divided from the recovered
+ADC clock, so every cycle carries exactly P symbols at any frequency offset.
+
+Word w is the word made for cycle w after the record is opened. A word is
+made in every cycle, in reset and in a valid gap too, and a dropped word loses
+its symbols. Symbol k of word w is symbol n = w·P + k, and it is sampled at
+
+    t(n) = n + n·δ + φ0 − Θ(w)/128 + A·sin(2π·f·n/P + φj)
+
+in UI from the record's reference, where δ is the frequency offset (ppm·1e-6),
+φ0 a static start phase in UI, Θ(w) the unwrapped code in force for word w,
+and the last term a sinusoidal jitter of amplitude A in UI at f cycles^-1 (a
+frequency in Hz divided by 531.25 MHz). A larger code therefore samples
+earlier, and with no offset, jitter or start phase the code
+(−round(``centre_phase``)) mod 128 samples at the eye centre. With ``SPS`` = 2
+the samples of symbol k are lanes 2k (at t) and 2k + 1 (at t + 0.5 UI).
+
+The code and the delay follow these rules:
+
+- At every rising clock edge the wrapper samples ``pi_code``, ``rst_n`` and
+  ``drop`` and drives the word of the next cycle, with ``adc_valid`` low when
+  ``drop`` was high. The testbench must therefore change ``rst_n`` and
+  ``drop`` from registers or at the falling edge.
+- The code in force for word w is the code sampled at the edge that ends
+  cycle w − ``PI_DELAY`` (1 to 64, default 4). Until then it is the initial
+  code (``set_initial_code``, 0 by default).
+- Each sampled code c is unwrapped against the one before it: the change
+  ((c − c_prev) mod 128), taken in −64..63, is added to Θ, so Θ always equals
+  the code modulo 128.
+- A change beyond ±4 steps is counted and reported with ``$error``, except
+  when ``rst_n`` was low at the previous edge. The code register takes its
+  reset value at an edge where ``rst_n`` is low, so the jump shows one sample
+  later, and every change into and during reset is accepted. The change into
+  the first code after ``open`` is not checked either.
+- An accepted jump loads the code as it is by the same shortest change, so
+  the phase stays continuous modulo one UI.
+
+The record is interpolated with four-point Lagrange (cubic) interpolation
+between its 32 points per UI, over the record as one period. On the records
+the interpolation error is at most 0.0032 LSB, and on the self-test's
+band-limited tone 6e-5 LSB. The ADC rounds to the nearest code, ties to even,
+and saturates at −2^(ADC_W−1) and 2^(ADC_W−1) − 1. The record is already in
+LSB with the scaling of the code records, so the model adds no gain.
+
+With every word the model returns what the lane testbench needs to judge the
+loop. For each symbol it finds the record symbol m whose noiseless eye centre,
+m + ``centre_phase``/128, lies nearest to t(n), and returns that transmitted
+symbol. For the first symbol of the word it returns m, unwrapped and not
+reduced modulo the record, and the offset t(n) − (m + ``centre_phase``/128),
+in −0.5 to 0.5 UI. The difference m − n changes by one whenever the sampling
+walks half a UI past the eye centre, so a change of it between two words is a
+cycle slip, while decisions that differ from the returned symbols are errors.
+
+``tme_tb_pi_adc`` has the parameters P, ``SPS``, ``ADC_W`` and ``PI_DELAY``
+and these ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - the lane's clock and datapath reset
+   * - ``pi_code``
+     - in
+     - 7
+     - interpolator code from ``tme_cdr``
+   * - ``drop``
+     - in
+     - 1
+     - no ``adc_valid`` for the next word
+   * - ``adc_data``, ``adc_valid``
+     - out
+     - ``P*SPS*ADC_W``, 1
+     - to ``tme_edc``
+   * - ``tx_symbols``
+     - out
+     - ``2*P``
+     - transmitted symbol of each lane (0 to 3), symbol k in bits ``[2k +: 2]``
+   * - ``offset``
+     - out
+     - real
+     - offset of the first symbol from the eye centre in UI
+   * - ``first_symbol``
+     - out
+     - longint
+     - unwrapped record index m of the first symbol
+   * - ``word``
+     - out
+     - longint
+     - the word number w
+   * - ``slew_errors``
+     - out
+     - longint
+     - changes beyond the slew limit outside reset
+
+The module's functions set the model up before or during a run:
+``open(path)`` (restarts the model with every setting at its default),
+``set_offset_ppm(ppm)``, ``set_jitter(amplitude, frequency, phase)`` with the
+frequency in cycles^-1, ``set_jitter_hz(amplitude, hz, phase)``,
+``set_start_phase(ui)``, ``set_initial_code(code)``, ``header(key)`` for a
+number of the record header, and ``theta()``. The C entry points are declared
+in ``dv/model/tme_pi_adc.h``.
+
+``make test`` runs the model's self-test (``tme_pi_adc_selftest.c``, 26
+checks) before the unit testbenches. It checks the unwrapping across the wrap
+and in reset, the slew errors on either side of a reset edge, the delay at ``PI_DELAY`` 1, 4 and 7, a
+frequency ramp of +200 ppm over 300,000 symbols, the jitter, a code ramp
+combined with offset, jitter and start phase, the interpolation error, the
+rounding and saturation, the lane order at ``SPS`` = 2, the returned symbols
+and offsets on both sides of the half-UI point, and the reading of a record
+file. ``tb_tme_pi_adc`` then plays ``wf_clean_pam4`` through the module at
+P = 8 and ``SPS`` = 2. At the centre code the ADC levels of the four symbols
+must not overlap, the offset must stay within half a step and the symbol lag
+constant. A code ramp of 3 steps a cycle must move the offset by 3/128 UI a
+word after the delay with no slew error, and ``drop`` must remove one word.
+
+Loop model
+----------
+
+The expected jitter transfer of the clock-recovery loop comes from a
+double-precision linear model, ``dv/scripts/tme_loop_model.py``, that shares
+nothing with the RTL or the bit-exact model but the loop arithmetic of the
+specification. Let e be the sampling error of a word in UI, positive when
+late. The detector gives ``Z = -Kd·e`` on average, and the loop subtracts its
+terms. So a word moves the phase by gp·e and the frequency by gi·e per
+cycle, with
+
+    gp = Kd·2^(KP − 30),    gi = Kd·2^(KI − 36)
+
+(``PT`` in units of 2^-24 UI after a shift of 6, ``IT`` in units of 2^-32 UI
+per cycle after a shift of 4). Both terms act D cycles after the word was
+sampled, and the frequency adds to the phase in every later cycle, so the
+open loop is
+
+    G(z) = z^-D · (gp + gi·z^-1/(1 − z^-1)) / (1 − z^-1)
+
+and the jitter transfer is H = G/(1 + G), the code's phase over a sinusoidal
+jitter of the sampling instant (the jitter of the interpolator model). The
+model ignores the code's quantization to 1/128 UI, the slew limit and the
+detector noise. It gives ``|H|`` at any frequency (by default 0.1, 0.3, 1, 3 and
+10 times f_b), the peaking (the largest ``|H|`` on a logarithmic grid from 1e-7
+to 0.5 per cycle), the bandwidth f_b (where ``|H|`` first falls to -3 dB above
+the peak) and the stability from the closed-loop poles.
+
+D is the early port's latency, 6 cycles in ``tme_cdr`` and ``PI_DELAY``. The
+model takes 4 cycles for the early port, so D = 14 by default, and the
+equalizer specification does not yet state that latency. For the decided
+port D is its latency plus 10 and is given with ``--delay``.
+
+Kd is measured on a waveform record. The routine plays the record through the
+interpolator model at fixed sampling offsets from -6 to +6 steps around the
+eye centre, 2000 words of P = 100 each, forms ``Z`` of every word by the
+detector of the specification, and fits a line to the mean ``Z`` against the
+offset. Kd is minus its slope, and its zero is the detector's own lock point.
+The early source uses the block's slicer with its level register, and the
+decided source uses the transmitted symbols in place of the equalizer's
+decisions. Acquisition counts outer transitions only. Because the loop
+subtracts its terms, it is stable only if ``Z`` falls as the sampling moves
+later. ``make loop-model`` fails unless the mean ``Z`` falls at every step of
+the sweep, on every record and for both sources, so the direction of the sign
+chain is taken from the interpolator model and not from the RTL. It held on
+all four records: the mean ``Z`` on ``wf_g05_d0`` in tracking goes from +326
+at 6 steps early to -387 at 6 steps late.
+
+``make loop-model`` measured, at the reset gains (KP 9 and KI 7 in
+tracking, KP_ACQ 11 and KI_ACQ 9 in acquisition) and D = 14:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - state, source
+     - Kd (Z per word per UI)
+     - detector zero (steps from centre)
+     - f_b
+     - peaking
+   * - ``wf_g05_d0``
+     - acquisition, early
+     - 1,713
+     - -0.63
+     - 0.558 MHz
+     - 4.08 dB
+   * - ``wf_g05_d0``
+     - tracking, early
+     - 7,570
+     - -0.47
+     - 0.597 MHz
+     - 3.85 dB
+   * - ``wf_g05_d0``
+     - tracking, decided
+     - 7,596
+     - -0.48
+     - 0.598 MHz
+     - 3.84 dB
+   * - ``wf_g05_d05``
+     - acquisition, early
+     - 4,143
+     - +0.81
+     - 1.080 MHz
+     - 2.36 dB
+   * - ``wf_g05_d05``
+     - tracking, early
+     - 18,554
+     - +0.90
+     - 1.191 MHz
+     - 2.20 dB
+   * - ``wf_g05_d05``
+     - tracking, decided
+     - 19,046
+     - +0.91
+     - 1.219 MHz
+     - 2.16 dB
+   * - ``wf_cd_pam4``
+     - acquisition, early
+     - 4,286
+     - -0.72
+     - 1.112 MHz
+     - 2.31 dB
+   * - ``wf_cd_pam4``
+     - tracking, early
+     - 23,284
+     - -0.52
+     - 1.470 MHz
+     - 1.89 dB
+   * - ``wf_cd_pam4``
+     - tracking, decided
+     - 31,723
+     - -0.51
+     - 2.028 MHz
+     - 1.54 dB
+   * - ``wf_nrz_d0``
+     - acquisition, early
+     - 3,519
+     - -0.55
+     - 0.943 MHz
+     - 2.63 dB
+   * - ``wf_nrz_d0``
+     - tracking, early
+     - 7,039
+     - -0.54
+     - 0.568 MHz
+     - 4.02 dB
+   * - ``wf_nrz_d0``
+     - tracking, decided
+     - 7,086
+     - -0.56
+     - 0.571 MHz
+     - 4.00 dB
+
+The detector's zero lies within one step of the eye centre on every record.
+The NRZ scaling holds in tracking (7,039 against 7,570 in PAM4), but in
+acquisition NRZ counts every transition and PAM4 only the outer ones, so the
+NRZ acquisition gain is about twice that of PAM4. Kd also grows two to four
+times from ``wf_g05_d0`` to the records with more intersymbol interference, and
+with it the bandwidth. On ``wf_cd_pam4`` the own slicer at unity taps makes
+errors, because the noiseless eye there is closed, and its Kd is 27% below
+that of the decided source.
+
+At the reset gains the peaking is above the 2 dB limit of the jitter
+transfer on ``wf_g05_d0`` and ``wf_nrz_d0`` in both states. With the Kd of
+``wf_g05_d0`` (``tme_loop_model.py --kd 7596 --kp 9 --ki 5 --delay 14``), KI 5
+instead of 7 gives 1.38 dB at D = 14 and 2.09 dB at D = 115 (the MLSE build's
+decided port), and KI 6 gives 2.34 dB at D = 14.
+
+To see how far the linear model can be trusted, the script also closes the
+loop behaviourally (``--closed-loop AMPLITUDE``). It runs the loop arithmetic
+of the specification in tracking (``PH``, ``F``, ``PT``, ``IT``, the code
+with the slew limit of 4 and the saturation of ``F``) with the own slicer on
+the early port, through the interpolator model with sinusoidal jitter, and
+takes ``|H|`` from the unwrapped code over at least 2^15 words of whole periods.
+This loop is no reference for the RTL, whose bit-exact model is separate. At
+the reset gains, ``make loop-model`` (0.05 UI of jitter) gave these
+differences from the linear model, at 0.1, 0.3, 1, 3 and 10 times f_b:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - 0.1 f_b
+     - 0.3 f_b
+     - f_b
+     - 3 f_b
+     - 10 f_b
+   * - ``wf_g05_d0``
+     - +0.00 dB
+     - +0.02 dB
+     - -0.02 dB
+     - -0.24 dB
+     - -1.59 dB
+   * - ``wf_g05_d05``
+     - -0.00 dB
+     - -0.02 dB
+     - -0.02 dB
+     - +0.28 dB
+     - +2.96 dB
+   * - ``wf_cd_pam4``
+     - -0.02 dB
+     - -0.07 dB
+     - -0.18 dB
+     - -0.13 dB
+     - +2.35 dB
+   * - ``wf_nrz_d0``
+     - +0.00 dB
+     - +0.02 dB
+     - +0.10 dB
+     - +0.00 dB
+     - +0.18 dB
+
+Up to 3 f_b the two agree within 0.3 dB. At 10 f_b ``|H|`` is about -21 to
+-27 dB, so the code moves by less than one step and its quantization
+decides the figure, and the difference reaches 3 dB. A jitter transfer
+compared with the linear model within 1 dB therefore needs its frequencies at
+or below about 3 f_b. With 0.1 UI of jitter ``wf_g05_d0`` is 0.47 dB above
+the linear model at f_b, and ``wf_cd_pam4`` 3.6 dB below it, where the own
+slicer on the closed eye loses gain as the phase error grows.
+
+``make test`` runs the model's self-test (``--self-test``, 21 checks). It
+compares H with the difference equations of the loop simulated cycle by
+cycle under sinusoidal jitter (within 2e-3 of the complex ratio at three gain
+sets and three frequencies), checks ``|H|`` = 1 at low frequency and -3 dB at f_b, the
+bandwidth gp/2π of a first-order loop without delay, the stability from the
+poles against a diverging time response, the gain units, and ``Z`` of known
+PAM4, acquisition and NRZ words. On ``wf_clean_pam4`` at ``SPS`` = 2 it also
+checks that ``Z`` falls with late sampling and that the behavioural loop is
+within 0.5 dB of the linear model at 0.3 f_b.
+
 MLSE build
 ----------
 
