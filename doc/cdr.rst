@@ -432,7 +432,7 @@ Register map
    * - 0x00C
      - ``GAIN``
      - RW
-     - [3:0] KP, reset 9. [7:4] KI, reset 7. [11:8] KP_ACQ, reset 11.
+     - [3:0] KP, reset 9. [7:4] KI, reset 5. [11:8] KP_ACQ, reset 11.
        [15:12] KI_ACQ, reset 9. [20:16] FD_SHIFT, 0 to 24, reset 16
    * - 0x010
      - ``SLEW``

@@ -40,7 +40,7 @@ package tme_cdr_pkg;
   // REGISTER DEFAULTS
   localparam int ID_VALUE = 32'h544D_4302;
   localparam int KP_RESET = 9;
-  localparam int KI_RESET = 7;
+  localparam int KI_RESET = 5;
   localparam int KP_ACQ_RESET = 11;
   localparam int KI_ACQ_RESET = 9;
   localparam int FD_SHIFT_RESET = 16;
