@@ -175,7 +175,7 @@ static void reset_registers(struct cdr *m)
     memset(&m->r, 0, sizeof m->r);
     m->r.ctrl = CTRL_ENABLE | CTRL_PAM4 | CTRL_FD_EN;
     m->r.kp = 9;
-    m->r.ki = 7;
+    m->r.ki = 5;
     m->r.kp_acq = 11;
     m->r.ki_acq = 9;
     m->r.fd_shift = 16;

@@ -26,7 +26,7 @@
 #define REG_IRQ_STATUS 0x040
 #define REG_IRQ_ENABLE 0x044
 
-#define GAIN_RESET 0x00109B79u
+#define GAIN_RESET 0x00109B59u
 #define LOCK_CFG(win, lock, lost) ((unsigned)(win) | (unsigned)(lock) << 8 | (unsigned)(lost) << 16)
 
 static int passed, failed;
@@ -433,7 +433,7 @@ static void test_lock_threshold(void)
     t = terms_now();
     check_value(t.z, -252, "lock: decided word in TRACK counts every term");
     check_value(t.pt, -2016, "lock: PT = (Z * 2^9) >>> 6");
-    check_value(t.it, -2016, "lock: IT = (Z * 2^7) >>> 4");
+    check_value(t.it, -504, "lock: IT = (Z * 2^5) >>> 4");
     check_value(t.ft, 0, "lock: no frequency aid in TRACK");
 
     /* THR_LOST 6 loses lock */

@@ -47,7 +47,7 @@ package tme_cdr_tb_pkg;
   localparam int unsigned CTRL_FD_EN = 'h20;
   localparam int unsigned CTRL_RESTART = 'h100;
   localparam int unsigned CTRL_RESET = 'h31;
-  localparam int unsigned GAIN_RESET = 'h0010_9B79;
+  localparam int unsigned GAIN_RESET = 'h0010_9B59;
   localparam int unsigned LOCK_CFG_RESET = 'h0070_5805;
 
   function automatic int wrap7(int value);
