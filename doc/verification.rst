@@ -967,11 +967,12 @@ Where the specification leaves a choice, the model takes these readings:
 
 Known issues:
 
-- ``cdr_acquire_strict``: from +0.10 UI at -200 ppm the loop locked after
-  671 cycles and was 0.39 UI from the eye centre 300 cycles later, with the
-  design equal to the model in every cycle (``make test``). The same phase
-  and offset ended 0.02 UI from the centre on the seed of ``cdr_acquire``, so
-  acquisition at 200 ppm depends on the noise.
+- ``cdr_acquire_strict``: 300 cycles after lock the sampling was 0.187 UI
+  from the eye centre from +0.30 UI at +100 ppm, and 0.154 UI from -0.20 UI
+  at +200 ppm, against the test's limit of 0.15 UI, with the design equal to
+  the model in every cycle (``make test``, at the tracking integral gain of
+  2^5). On the seed of ``cdr_acquire`` the same starts ended within the
+  limit, so the distance after lock depends on the noise.
 - At 200 ppm with the raised gains the loop still slipped 9 times in
   ``cdr_p16_sps2`` (P = 16, 6-bit samples) and 5 times in ``cdr_p8``, over
   about 10,000 cycles each (``make test``), so these tests print slips as
