@@ -388,8 +388,11 @@ again, and a word at that cycle is accepted. The interpolator accepts a jump
 only while the lane is in reset. Registers, ``LOCK_LOST`` and the interrupt
 registers are kept. A read of ``STATUS`` shows ``RESET``.
 
-``presetn`` resets the APB slave and every register of the map. The loop runs
-on with the new register values from the first cycle after the reset. While
+``presetn`` resets the APB slave, the ``irq`` output and every read-write
+and write-one-to-clear register of the map. The read-only registers show loop
+state, which ``presetn`` keeps, so ``WINDOW_ERROR`` still holds the last
+window after it. The loop runs on with the new register values from the first
+cycle after the reset. While
 ``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing is
 judged or written. A transfer in progress is judged in its first access
 cycle after reset ends and completes normally in the next.
@@ -498,7 +501,8 @@ Register map
 A write of ``CTRL.RESTART`` that completes at ``t_w`` makes the state
 ``ACQ`` from cycle ``t_w + 2`` and starts a new window and escape count there.
 A window that ends at ``t_w + 1`` is dropped with no event, escape or update
-of ``WINDOW_ERROR``, so the restart wins over a lock decided in that cycle. It does not clear ``PH`` or ``F``. A write of ``GAIN``, ``SLEW``, ``LOCK_CFG`` or ``ACQ_CFG`` with a
+of ``WINDOW_ERROR``, so the restart wins over a lock decided in that cycle.
+It does not clear ``PH`` or ``F``. A write of ``GAIN``, ``SLEW``, ``LOCK_CFG`` or ``ACQ_CFG`` with a
 field out of its range is refused. A write of ``LOCK_CFG`` in the middle of a
 window takes effect from the next window. ``STATUS``, ``FREQ``, ``PHASE``,
 ``LEVEL`` and ``WINDOW_ERROR`` are sampled in the first access cycle.
