@@ -252,6 +252,14 @@
 #define TME_EDC_PE_MARGIN_OFFSET         0x084u
 #define TME_EDC_PE_MARGIN_M_MASK         0x0000FFFFu
 #define TME_EDC_PE_MARGIN_M_SHIFT        0
+
+/* Ingress level monitor settings, not a shadow register: a write takes effect at once */
+#define TME_EDC_LEVEL_MON_CFG_OFFSET     0x090u
+#define TME_EDC_LEVEL_MON_CFG_EN_MASK    0x00000001u
+#define TME_EDC_LEVEL_MON_CFG_EN_SHIFT   0
+#define TME_EDC_LEVEL_MON_CFG_WIN_MASK   0x00000F00u  /* log2 words */
+#define TME_EDC_LEVEL_MON_CFG_WIN_SHIFT  8
+#define TME_EDC_LEVEL_WIN_MAX            12u
 /* START-POINT SEARCH */
 #define TME_EDC_SEARCH_OFFSET            0x078u
 #define TME_EDC_SEARCH_EN_MASK           0x00000001u
@@ -320,6 +328,13 @@
      348,  384,  419,  454,  487,  520,  552,  584, \
      614,  644,  674,  703,  731,  759,  787,  813, \
      840,  866,  891,  916,  941,  965,  989, 1012 }
+
+/* Mean of the sum of |u| over a word's P on-time samples, in y units */
+#define TME_EDC_LEVEL_MON_OFFSET         0x31Cu
+#define TME_EDC_LEVEL_MON_MEAN_MASK      0x0001FFFFu
+#define TME_EDC_LEVEL_MON_MEAN_SHIFT     0
+#define TME_EDC_LEVEL_MON_VALID_MASK     0x80000000u
+#define TME_EDC_LEVEL_MON_VALID_SHIFT    31
 
 /* Saturating 32-bit counts, cleared by rst_n and CTRL.CNT_CLEAR, loaded by a write */
 #define TME_EDC_PE_ERRORS_OFFSET         0x320u

@@ -65,6 +65,8 @@ package tme_csr_pkg;
   localparam logic [ADDR_W-1:0] SNR_ERROR_OFFSET = 12'h318;
   localparam logic [ADDR_W-1:0] PE_ERRORS_OFFSET = 12'h320;
   localparam logic [ADDR_W-1:0] PE_BITS_OFFSET = 12'h324;
+  localparam logic [ADDR_W-1:0] LEVEL_MON_CFG_OFFSET = 12'h090;
+  localparam logic [ADDR_W-1:0] LEVEL_MON_OFFSET = 12'h31C;
   localparam logic [ADDR_W-1:0] HIST_BASE = 12'h800;  // bins up to 0xFFC
   // MLSE BUILD REGISTERS
   localparam logic [ADDR_W-1:0] MLSE_CFG_OFFSET = 12'h0A0;
@@ -228,6 +230,14 @@ package tme_csr_pkg;
   localparam int COUNT_PRBS_BITS = 1;
   localparam int COUNT_PE_ERRORS = 2;
   localparam int COUNT_PE_BITS = 3;
+  localparam int LEVEL_EN_BIT = 0;
+  localparam int LEVEL_WIN_LSB = 8;
+  localparam int LEVEL_WIN_W = 4;
+  localparam int LEVEL_WIN_MAX = 12;
+  localparam int LEVEL_WIN_RESET = 6;
+  localparam int LEVEL_MEAN_LSB = 0;
+  localparam int LEVEL_MEAN_W = 17;  // P * 2**(ADC_W+1) at P = 128, ADC_W = 8
+  localparam int LEVEL_VALID_BIT = 31;
   // START-POINT SEARCH FIELDS
   localparam int SEARCH_EN_BIT = 0;
   localparam int SEARCH_POINTS_LSB = 8;

@@ -70,7 +70,13 @@ module tme_csr_regs
     output logic                    hist_hold,
     input  logic                    hist_held,
     input  logic [      DATA_W-1:0] hist_data,
-    input  logic [16*(ADC_W+4)-1:0] snap_table
+    input  logic [16*(ADC_W+4)-1:0] snap_table,
+
+    output logic                    level_en,
+    output logic [ LEVEL_WIN_W-1:0] level_win,
+    output logic                    level_restart,  // the level monitor restarts at this edge
+    input  logic                    level_valid,
+    input  logic [LEVEL_MEAN_W-1:0] level_mean
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -219,6 +225,25 @@ module tme_csr_regs
     assign table_init_hit = 1'b0;
     assign table_rb_hit   = 1'b0;
   end
+
+  // LEVEL MONITOR SETTINGS
+  // Every accepted write restarts the monitor, even one that keeps both fields.
+  logic                   level_en_q;
+  logic [LEVEL_WIN_W-1:0] level_win_q;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      level_en_q  <= 1'b1;
+      level_win_q <= LEVEL_WIN_W'(LEVEL_WIN_RESET);
+    end else if (write_accept && (address == LEVEL_MON_CFG_OFFSET)) begin
+      level_en_q  <= merged[LEVEL_EN_BIT];
+      level_win_q <= merged[LEVEL_WIN_LSB+:LEVEL_WIN_W];
+    end
+  end
+
+  assign level_en = level_en_q;
+  assign level_win = level_win_q;
+  assign level_restart = !presetn || (write_accept && (address == LEVEL_MON_CFG_OFFSET));
 
   // READ VALUES AND ACCESS CLASS
   always_comb begin
@@ -435,6 +460,15 @@ module tme_csr_regs
       end
       PE_ERRORS_OFFSET: register_value = pe_errors;
       PE_BITS_OFFSET: register_value = pe_bits;
+      LEVEL_MON_CFG_OFFSET: begin
+        register_value[LEVEL_EN_BIT] = level_en_q;
+        register_value[LEVEL_WIN_LSB+:LEVEL_WIN_W] = level_win_q;
+      end
+      LEVEL_MON_OFFSET: begin
+        register_value[LEVEL_MEAN_LSB+:LEVEL_MEAN_W] = level_mean;
+        register_value[LEVEL_VALID_BIT] = level_valid;
+        read_only = 1'b1;
+      end
       SEARCH_OFFSET: begin
         register_value[SEARCH_EN_BIT] = shadow_q.search_en;
         register_value[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] = shadow_q.search_points;
@@ -583,6 +617,7 @@ module tme_csr_regs
             hold_covers(shadow_q.search_hold, merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]);
       end
       SNR_CFG_OFFSET: legal = (int'(merged[SNR_WIN_LSB+:SNR_WIN_W]) <= SNR_WIN_MAX);
+      LEVEL_MON_CFG_OFFSET: legal = (int'(merged[LEVEL_WIN_LSB+:LEVEL_WIN_W]) <= LEVEL_WIN_MAX);
       PE_MARGIN_OFFSET: legal = (int'(merged[FIELD_LOW_LSB+:FIELD_W]) <= ETH_MAX);
       PRBS_POLY_OFFSET: legal = (merged[PRBS_POLY_LSB+:PRBS_POLY_W] != '0);
       RELOCK_OFFSET: legal = (merged[RELOCK_WIN_LSB+:RELOCK_WIN_W] != '0);

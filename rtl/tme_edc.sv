@@ -141,7 +141,8 @@ module tme_edc #(
       .train    (train_status),
       .err      (error_word),
       .mon      (monitor),
-      .hist     (histogram)
+      .hist     (histogram),
+      .samples  (sample_word)
   );
 
   // INGRESS

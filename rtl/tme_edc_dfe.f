@@ -13,6 +13,7 @@ tme_mon_if.sv
 tme_hist_if.sv
 tme_ram_1r1w.sv
 tme_ingress.sv
+tme_ingress_level.sv
 tme_ffe_tree.sv
 tme_ffe.sv
 tme_dfe_prefix.sv

@@ -43,7 +43,8 @@ module tme_mon_csr
     tme_train_if.sink train,
     tme_error_if.sink err,
     tme_mon_if.sink mon,
-    tme_hist_if.monitor hist
+    tme_hist_if.monitor hist,
+    tme_word_if.sink samples
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -88,6 +89,12 @@ module tme_mon_csr
   logic          [        COUNTERS-1:0] count_full_q;
   logic          [        COUNTERS-1:0] count_loaded_q;
   logic                                 counter_event;
+
+  logic                                 level_en;
+  logic          [     LEVEL_WIN_W-1:0] level_win;
+  logic                                 level_restart;
+  logic                                 level_valid;
+  logic          [    LEVEL_MEAN_W-1:0] level_mean;
 
   // APB SLAVE
   tme_csr_apb u_apb (
@@ -169,7 +176,12 @@ module tme_mon_csr
       .hist_hold        (hist.hold),
       .hist_held        (hist.held),
       .hist_data        (hist.data),
-      .snap_table       (snap_table)
+      .snap_table       (snap_table),
+      .level_en         (level_en),
+      .level_win        (level_win),
+      .level_restart    (level_restart),
+      .level_valid      (level_valid),
+      .level_mean       (level_mean)
   );
 
   assign mon.count_load = count_load;
@@ -266,6 +278,25 @@ module tme_mon_csr
       .snr_db      (snr_db),
       .signal_sum  (snr_signal),
       .error_sum   (snr_error)
+  );
+
+  // INGRESS LEVEL
+  tme_ingress_level #(
+      .P      (P),
+      .ADC_W  (ADC_W),
+      .SPS    (SPS),
+      .WIN_W  (LEVEL_WIN_W),
+      .WIN_MAX(LEVEL_WIN_MAX),
+      .MEAN_W (LEVEL_MEAN_W)
+  ) u_level (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .in     (samples),
+      .enable (level_en),
+      .win    (level_win),
+      .restart(level_restart),
+      .valid  (level_valid),
+      .mean   (level_mean)
   );
 
   // COUNTER SATURATION

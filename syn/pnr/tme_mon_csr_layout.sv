@@ -84,7 +84,11 @@ module tme_mon_csr_layout #(
     output logic        hist_hold,
     output logic [ 8:0] hist_addr,
     input  logic        hist_held,
-    input  logic [31:0] hist_data
+    input  logic [31:0] hist_data,
+
+    input logic                           samples_valid,
+    input tme_pkg::tag_t                  samples_tag,
+    input logic          [P*SPS*ADC_W-1:0] samples_data
 );
 
   tme_cfg_if cfg ();
@@ -102,6 +106,10 @@ module tme_mon_csr_layout #(
   ) error_word ();
   tme_mon_if monitor ();
   tme_hist_if histogram ();
+  tme_word_if #(
+      .LANES (P * SPS),
+      .LANE_W(ADC_W)
+  ) sample_word ();
 
   // INPUTS
   assign coef_publish.valid = coef_valid;
@@ -139,6 +147,9 @@ module tme_mon_csr_layout #(
   assign monitor.pe_bits = mon_pe_bits;
   assign histogram.held = hist_held;
   assign histogram.data = hist_data;
+  assign sample_word.valid = samples_valid;
+  assign sample_word.tag = samples_tag;
+  assign sample_word.data = samples_data;
 
   tme_mon_csr #(
       .P         (P),
@@ -176,7 +187,8 @@ module tme_mon_csr_layout #(
       .train    (train_status),
       .err      (error_word),
       .mon      (monitor),
-      .hist     (histogram)
+      .hist     (histogram),
+      .samples  (sample_word)
   );
 
   // OUTPUTS
