@@ -615,6 +615,7 @@ static void build_reset_image(void)
     }
     img[reg_index(TME_EDC_SNR_CFG_OFFSET)] = PLACE(10, TME_EDC_SNR_CFG_WIN);
     img[reg_index(TME_EDC_PE_MARGIN_OFFSET)] = PLACE(scaled(32), TME_EDC_PE_MARGIN_M);
+    img[reg_index(TME_EDC_LEVEL_MON_CFG_OFFSET)] = PLACE(1, TME_EDC_LEVEL_MON_CFG_EN) | PLACE(6, TME_EDC_LEVEL_MON_CFG_WIN);
     mlse_reset_registers(img);
 }
 
@@ -696,7 +697,7 @@ static void decode_config(const uint32_t *img, struct config *cfg)
 
 /* ADDRESS MAP */
 enum kind { UNMAPPED, READ_ONLY, CTRL, COMMIT, IRQ_STATUS, IRQ_ENABLE, SHADOW, SNAP, READBACK, COUNTER, HIST_CTRL,
-            MONITOR };
+            MONITOR, LEVEL_CFG };
 
 static enum kind classify(unsigned addr)
 {
@@ -752,7 +753,10 @@ static enum kind classify(unsigned addr)
     case TME_EDC_SNR_DB_OFFSET:
     case TME_EDC_SNR_SIGNAL_OFFSET:
     case TME_EDC_SNR_ERROR_OFFSET:
+    case TME_EDC_LEVEL_MON_OFFSET:
         return MONITOR;
+    case TME_EDC_LEVEL_MON_CFG_OFFSET:
+        return LEVEL_CFG;
     case TME_EDC_SNAP_OFFSET:
         return SNAP;
     case TME_EDC_TAP_RB_OFFSET:
@@ -1203,6 +1207,7 @@ static void finish_cycle(void)
     int irq_next = (m.cur.reg[reg_index(TME_EDC_IRQ_STATUS_OFFSET)] &
                     m.cur.reg[reg_index(TME_EDC_IRQ_ENABLE_OFFSET)] & TME_EDC_IRQ_ALL_MASK) != 0;
     uint32_t *status = &m.cur.reg[reg_index(TME_EDC_IRQ_STATUS_OFFSET)];
+    int level_restart;
 
     m.view = m.cur;
 
@@ -1228,7 +1233,11 @@ static void finish_cycle(void)
         m.take_cycle = t;
     }
     *status |= m.events;
-    monitor_finish_cycle(t, status);
+    level_restart = !m.presetn;
+    for (int i = 0; i < m.staged_count; i++)
+        if (m.staged[i].index == reg_index(TME_EDC_LEVEL_MON_CFG_OFFSET))
+            level_restart = 1;
+    monitor_finish_cycle(t, status, level_restart);
     if (m.snap_at == t) {
         m.cur.snap = m.latest;
         memcpy(m.cur.snap_thr, m.slicer_thr, sizeof m.cur.snap_thr);
@@ -2463,6 +2472,7 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
             acc += (int64_t)m.consumer.coef[j] * sample_at(base - j);
         w->y[p] = saturate(floor_shift(acc + (1 << (m.cf - 3)), m.cf - 2), m.y_w);
     }
+    monitor_ingress_word(t, u_word);
     tme_wiener_word(u_word, symbols);
     m.nrz_second = !cfg->pam4 && block_start;
     m.words++;
@@ -2530,6 +2540,13 @@ static int apb_write(unsigned addr, uint32_t wdata, int strb)
         return 0;
     case IRQ_STATUS:
         m.staged_clear |= wdata & mask & TME_EDC_IRQ_ALL_MASK;
+        return 0;
+    case LEVEL_CFG:
+        old = m.cur.reg[reg_index(addr)];
+        merged = ((old & ~mask) | (wdata & mask)) & (TME_EDC_LEVEL_MON_CFG_EN_MASK | TME_EDC_LEVEL_MON_CFG_WIN_MASK);
+        if (FIELD(merged, TME_EDC_LEVEL_MON_CFG_WIN) > TME_EDC_LEVEL_WIN_MAX)
+            return 1;
+        stage_write(addr, merged);
         return 0;
     case COMMIT:
         if (m.view.rst_low)
@@ -2639,6 +2656,9 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         return 0;
     case TME_EDC_SNR_ERROR_OFFSET:
         *rdata = mon.view.snr_error;
+        return 0;
+    case TME_EDC_LEVEL_MON_OFFSET:
+        *rdata = PLACE(mon.view.level_mean, TME_EDC_LEVEL_MON_MEAN) | PLACE(mon.view.level_valid, TME_EDC_LEVEL_MON_VALID);
         return 0;
 
     case TME_EDC_SNAP_OFFSET:

@@ -22,6 +22,8 @@ int tme_model_block_training(long long cycle, int *uses_ref, int *lock, int *res
 /* 1 while the last word at the slicer opened an NRZ block that has not come out */
 int tme_model_block_open(void);
 int tme_model_los(long long cycle);
+/* Level monitor windows closed since tme_model_init */
+long long tme_model_level_windows(void);
 int tme_model_irq(long long cycle);
 void tme_model_stats(long long from_symbol, double *mse, long long *symbol_errors,
                      long long *count);
