@@ -65,6 +65,11 @@ package tme_tb_regs_pkg;
   localparam int REG_SNR_ERROR    = 'h318;
   localparam int REG_PE_ERRORS    = 'h320;
   localparam int REG_PE_BITS      = 'h324;
+  localparam int REG_LEVEL_MON_CFG = 'h090;  // takes effect at once, not a shadow register
+  localparam int REG_LEVEL_MON    = 'h31C;
+  localparam int unsigned LEVEL_MON_VALID = 32'h8000_0000;
+  localparam int unsigned LEVEL_MON_MEAN  = 32'h0001_FFFF;
+  localparam int LEVEL_WIN_MAX    = 12;
   localparam int HIST_WORDS       = 512;
 
   // FIELDS
@@ -72,7 +77,8 @@ package tme_tb_regs_pkg;
   localparam int unsigned COMMIT_RELOAD_FFE = 32'h2;
   localparam int unsigned COMMIT_RELOAD_LVL = 32'h4;
   localparam int BRING_UP_POST = 64;  // post-cursor of the bring-up, 1/256 of the levels
-  localparam int ESTIMATE_SYMBOLS = 8192;  // record symbols of the received level estimate
+  localparam int ESTIMATE_SYMBOLS = 8192;  // record symbols of the label estimate printed for comparison
+  localparam int BRING_UP_LEVEL_WIN = 6;  // LEVEL_MON_CFG.WIN of the bring-up, 64 words
 
   localparam int unsigned STATUS_PENDING    = 32'h01;
   localparam int unsigned STATUS_IN_FLIGHT  = 32'h02;
@@ -188,6 +194,10 @@ package tme_tb_regs_pkg;
     return int'(enable) | (window << 8);
   endfunction
 
+  function automatic int unsigned level_cfg_value(bit enable, int window);
+    return int'(enable) | (window << 8);
+  endfunction
+
   // Two signed 16-bit fields, as in LEVEL01 and THR01.
   function automatic int unsigned pair_value(int low, int high);
     return (low & 'hFFFF) | ((high & 'hFFFF) << 16);
@@ -276,6 +286,8 @@ package tme_tb_regs_pkg;
       REG_SNR_ERROR:    return 0;
       REG_PE_ERRORS:    return 0;
       REG_PE_BITS:      return 0;
+      REG_LEVEL_MON_CFG: return level_cfg_value(1, 6);
+      REG_LEVEL_MON:    return 0;
       default: begin
         known = 1'b0;
         return 0;
@@ -289,7 +301,7 @@ package tme_tb_regs_pkg;
                     REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0, REG_POS1,
                     REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2, REG_TAP_INIT, REG_DC,
                     REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT, REG_LOS_DEASSERT, REG_ATC, REG_TRAIN,
-                    REG_PRBS_POLY, REG_RELOCK, REG_SNR_CFG, REG_PE_MARGIN};
+                    REG_PRBS_POLY, REG_RELOCK, REG_SNR_CFG, REG_PE_MARGIN, REG_LEVEL_MON_CFG};
     list.delete();
     foreach (fixed[i]) list.push_back(fixed[i]);
     for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -314,6 +326,7 @@ package tme_tb_regs_pkg;
     list.push_back(REG_SNR_ERROR);
     list.push_back(REG_PE_ERRORS);
     list.push_back(REG_PE_BITS);
+    list.push_back(REG_LEVEL_MON);
     list.push_back(REG_HIST + 4 * 384);
   endfunction
 

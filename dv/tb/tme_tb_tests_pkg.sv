@@ -3,6 +3,7 @@ package tme_tb_tests_pkg;
   import tme_tb_regs_pkg::*;
   import tme_tb_pkg::*;
 
+  import "DPI-C" function longint tme_model_level_windows();
   import "DPI-C" function real tme_model_wiener_ber(input longint skip, output real thresholds[3],
                                                     output longint bit_errors, output longint bits);
 
@@ -101,6 +102,7 @@ package tme_tb_tests_pkg;
         "mlse_table": mlse_table();
         "mlse_commit": mlse_commit();
         "mlse_vs_dfe": mlse_vs_dfe();
+        "level_monitor": level_monitor();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -1497,6 +1499,7 @@ package tme_tb_tests_pkg;
         REG_PRBS_POLY: return rng.range(1, 'h7FFF_FFFF);
         REG_RELOCK: return relock_value(rng.range(1, 65535), rng.range(0, 65535));
         REG_SNR_CFG: return snr_cfg_value(rng.range(0, 1), rng.range(0, 16));
+        REG_LEVEL_MON_CFG: return level_cfg_value(rng.range(0, 1), rng.range(0, LEVEL_WIN_MAX));
         REG_PE_MARGIN: return rng.range(0, half - 1);
         REG_SEARCH: return search_value(rng.range(0, 1), rng.range(1, 8), rng.range(hold_min(255, prm.p), 65535));
         default: begin
@@ -1515,7 +1518,7 @@ package tme_tb_tests_pkg;
                       REG_POS1, REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2,
                       REG_TAP_INIT, REG_DC, REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT,
                       REG_LOS_DEASSERT, REG_ATC, REG_TRAIN, REG_PRBS_POLY, REG_RELOCK,
-                      REG_SNR_CFG, REG_PE_MARGIN};
+                      REG_SNR_CFG, REG_PE_MARGIN, REG_LEVEL_MON_CFG};
       list.delete();
       foreach (fixed[i]) list.push_back(fixed[i]);
       for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -1612,6 +1615,9 @@ package tme_tb_tests_pkg;
       illegal(REG_SNR_DB, 1);
       illegal(REG_SNR_SIGNAL, 1);
       illegal(REG_SNR_ERROR, 1);
+      illegal(REG_LEVEL_MON_CFG, level_cfg_value(1, LEVEL_WIN_MAX + 1));
+      illegal(REG_LEVEL_MON_CFG, level_cfg_value(0, 15));
+      illegal(REG_LEVEL_MON, 1);
       illegal(REG_HIST, 1);
       illegal(REG_HIST + 4 * (HIST_WORDS - 1), 1);
 
@@ -1646,7 +1652,7 @@ package tme_tb_tests_pkg;
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h21C, 'h27C, 'h4FC, 'h7F0, 'h1FC, 'h7FC, 'h088, 'h31C,
+      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h21C, 'h27C, 'h4FC, 'h7F0, 'h1FC, 'h7FC, 'h088, 'h094,
                'h328, 'h802, 'hFFE};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
@@ -3748,6 +3754,155 @@ package tme_tb_tests_pkg;
       if (reloads == 0 || modulation_changes == 0) sb.fail("no reload or no modulation change was taken");
     endtask
 
+    // INGRESS LEVEL MONITOR
+    // The scoreboard checks every LEVEL_MON read against the model. The routine
+    // adds the checks that hold without the model: the all-zero and full-scale
+    // means, the valid bit across both resets, and that windows did close.
+
+    // Reads LEVEL_MON at random times until the model has closed count more
+    // windows, then once more after the last result has landed.
+    task level_windows(int count, output int unsigned data);
+      longint target;
+      longint limit;
+      target = tme_model_level_windows() + count;
+      limit = sb.cycle + 64 * (longint'(1) << LEVEL_WIN_MAX) + 4000;
+      while (tme_model_level_windows() < target && sb.cycle < limit) begin
+        env.read(REG_LEVEL_MON, data);
+        env.cycles(rng.range(0, 12));
+      end
+      if (tme_model_level_windows() < target) begin
+        sb.fail($sformatf("the model closed %0d of %0d level windows", count - (target - tme_model_level_windows()),
+                          count));
+      end
+      env.cycles(8);
+      env.read(REG_LEVEL_MON, data);
+      if ((data & LEVEL_MON_VALID) == 0) sb.fail($sformatf("LEVEL_MON 0x%08h is not valid after a window", data));
+    endtask
+
+    // Lets a few words of the next window in, so that a change lands in mid-window.
+    task level_mid_window();
+      wait_words(sb.words + rng.range(1, 5));
+      env.cycles(rng.range(0, 3));
+    endtask
+
+    task level_monitor();
+      int unsigned data;
+      int unsigned mean;
+      longint closed;
+      bit largest;
+      largest = $test$plusargs("level_win_max");
+      env.words.source.use_pattern("zero");
+      fork
+        env.words.drive_words(-1);
+        begin
+          env.read(REG_LEVEL_MON, data);
+          if (data != 0) sb.fail($sformatf("LEVEL_MON 0x%08h before any window", data));
+
+          // all-zero input from reset, windows of one word
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, 0));
+          level_windows(4, data);
+          if (data != LEVEL_MON_VALID) sb.fail($sformatf("LEVEL_MON 0x%08h on all-zero input", data));
+
+          // the signal, with gaps and a long pause inside a window
+          use_source("pam4");
+          level_windows(12, data);
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, 3));
+          level_mid_window();
+          env.words.paused = 1'b1;
+          env.cycles(rng.range(20, 60));
+          env.words.paused = 1'b0;
+          level_windows(2, data);
+          mean = data & LEVEL_MON_MEAN;
+          $display("%s: mean sum of |u| over a word %0d y units, %.2f a sample", name, mean,
+                   real'(mean) / prm.p);
+          if (mean == 0) sb.fail("LEVEL_MON reads zero on the signal");
+
+          // a change of exponent and of the enable in mid-window, each clearing LEVEL_MON
+          level_mid_window();
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, 5));
+          env.read(REG_LEVEL_MON, data);
+          if (data != 0) sb.fail($sformatf("LEVEL_MON 0x%08h just after a LEVEL_MON_CFG write", data));
+          level_windows(1, data);
+          level_mid_window();
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, 2));
+          level_mid_window();
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, 2));
+          level_windows(2, data);
+          level_mid_window();
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(0, 2));
+          env.cycles(8);
+          closed = tme_model_level_windows();
+          wait_words(sb.words + 12);
+          env.read(REG_LEVEL_MON, data);
+          if (tme_model_level_windows() != closed) sb.fail("a level window closed with LEVEL_MON_CFG.EN clear");
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, 2));
+          level_windows(2, data);
+
+          // presetn in mid-window restarts the monitor at the reset exponent
+          level_mid_window();
+          env.register_reset(rng.range(1, 3));
+          env.read(REG_LEVEL_MON_CFG, data);
+          if (data != level_cfg_value(1, 6)) sb.fail($sformatf("LEVEL_MON_CFG 0x%08h after presetn", data));
+          env.read(REG_LEVEL_MON, data);
+          if (data != 0) sb.fail($sformatf("LEVEL_MON 0x%08h just after presetn", data));
+          level_windows(1, data);
+
+          // rst_n in mid-window drops the window and the result
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, 4));
+          level_windows(1, data);
+          level_mid_window();
+          env.datapath_reset(rng.range(1, 3));
+          env.read(REG_LEVEL_MON, data);
+          if (data != 0) sb.fail($sformatf("LEVEL_MON 0x%08h just after rst_n", data));
+          env.read(REG_LEVEL_MON_CFG, data);
+          if (data != level_cfg_value(1, 4)) sb.fail($sformatf("rst_n changed LEVEL_MON_CFG to 0x%08h", data));
+          level_windows(2, data);
+
+          // the largest window
+          if (largest) begin
+            env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, LEVEL_WIN_MAX));
+            level_windows(1, data);
+            $display("%s: window of 2^%0d words read 0x%08h", name, LEVEL_WIN_MAX, data);
+          end
+
+          // full scale with DC removal off, where every on-time |u| is 127 or 128 codes
+          env.words.source.use_pattern("fullscale");
+          env.write_ok(REG_DC, dc_value(0, 12));
+          commit_running();
+          env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, 2));
+          level_windows(3, data);
+          mean = data & LEVEL_MON_MEAN;
+          $display("%s: full scale reads %0d, %.2f y units a sample", name, mean, real'(mean) / prm.p);
+          if (mean < 4 * prm.p * prm.code_max() || mean > -4 * prm.p * prm.code_min()) begin
+            sb.fail($sformatf("LEVEL_MON mean %0d on full-scale input, expected %0d to %0d", mean,
+                              4 * prm.p * prm.code_max(), -4 * prm.p * prm.code_min()));
+          end
+          env.words.stop();
+        end
+      join
+      env.flush();
+      env.drain();
+      $display("%s: %0d level windows closed in the model", name, tme_model_level_windows());
+    endtask
+
+    // BRING-UP LEVEL
+    // The received outer level at the FFE input in y units, from the ingress
+    // level monitor. The window starts once the DC loop has settled, four of its
+    // time constants of 2**DC_SHIFT / NS words at the reset DC_SHIFT of 12.
+    task bring_up_level(bit nrz, output real level);
+      int unsigned data;
+      int reads = 0;
+      wait_words((4 * (1 << 12) + prm.ns - 1) / prm.ns);
+      env.write_ok(REG_LEVEL_MON_CFG, level_cfg_value(1, BRING_UP_LEVEL_WIN));
+      do begin
+        env.read(REG_LEVEL_MON, data);
+        reads++;
+      end while ((data & LEVEL_MON_VALID) == 0 && reads < 4000);
+      if ((data & LEVEL_MON_VALID) == 0) sb.fail("LEVEL_MON shows no window for the bring-up");
+      // PAM4 levels of +-1 and +-3 have a mean magnitude of 2, NRZ levels of +-1 one
+      level = (nrz ? 1.0 : 1.5) * real'(data & LEVEL_MON_MEAN) / prm.p;
+    endtask
+
     // MLSE AGAINST DFE
     // Either build on a record, brought up by the specified sequence, with its
     // decision errors over the second half of the record printed for the
@@ -3757,7 +3912,7 @@ package tme_tb_tests_pkg;
       longint expected;
       bit nrz;
       int post = BRING_UP_POST;
-      real outer;
+      real level;
       real scale;
       int unsigned values[$];
       nrz = $test$plusargs("nrz");
@@ -3773,13 +3928,32 @@ package tme_tb_tests_pkg;
       if (sb.late_to > env.words.source.record_symbols) sb.late_to = env.words.source.record_symbols;
       expected = sb.late_to - sb.late_from;
 
-      // Both builds start with the same post-cursor, in 1/256 of the levels, and
-      // with levels scaled to the received outer level
+      // The level is measured on a first pass of the record under the reset
+      // settings. rst_n then clears the datapath and the counts, and the
+      // record plays again from its start with the commit at its first word,
+      // so that both builds adapt over the same symbols as before the
+      // measurement existed.
       void'($value$plusargs("post=%d", post));
-      outer = env.words.source.outer_estimate(ESTIMATE_SYMBOLS);
-      scale = outer / env.words.source.level_code(3);
-      $display("%s: received outer level %.1f, level scale %.3f", name, outer, scale);
       env.write_ok(REG_MODE, mode_value(!nrz, ALG_LMS, 1, 1, 1, 0));
+      sb.count_errors = 1'b0;
+      fork
+        env.words.drive_words(-1);
+        begin
+          bring_up_level(nrz, level);
+          env.words.stop();
+        end
+      join
+      $display("%s: received outer level %.1f y units from LEVEL_MON after %0d words", name, level, sb.words);
+      $display("%s: for comparison, half the distance between the mean samples of symbols 3 and 0 is %.1f y units",
+               name, 4 * env.words.source.outer_estimate(ESTIMATE_SYMBOLS));
+      env.datapath_reset(2);
+      env.words.source.use_record(env.words.source.path);
+      sb.count_errors = 1'b1;
+
+      // Both builds start with the same post-cursor, in 1/256 of the levels,
+      // and with levels scaled to the received outer level
+      scale = level / (4 * env.words.source.level_code(3));
+      $display("%s: level scale %.3f", name, scale);
       if (prm.mlse) begin
         for (int i = 0; i < 4; i++) begin
           for (int j = 0; j < 4; j++) begin
@@ -3790,12 +3964,12 @@ package tme_tb_tests_pkg;
           end
         end
       end else begin
-        int level[4];
-        foreach (level[l]) level[l] = $rtoi(scale * 4 * env.words.source.level_code(l));
-        env.write_ok(REG_LEVEL01, pair_value(level[0], level[1]));
-        env.write_ok(REG_LEVEL23, pair_value(level[2], level[3]));
-        env.write_ok(REG_THR01, pair_value((level[0] + level[1]) / 2, (level[1] + level[2]) / 2));
-        env.write_ok(REG_THR2, pair_value((level[2] + level[3]) / 2, 0));
+        int levels[4];
+        foreach (levels[l]) levels[l] = $rtoi(scale * 4 * env.words.source.level_code(l));
+        env.write_ok(REG_LEVEL01, pair_value(levels[0], levels[1]));
+        env.write_ok(REG_LEVEL23, pair_value(levels[2], levels[3]));
+        env.write_ok(REG_THR01, pair_value((levels[0] + levels[1]) / 2, (levels[1] + levels[2]) / 2));
+        env.write_ok(REG_THR2, pair_value((levels[2] + levels[3]) / 2, 0));
         env.write_ok(REG_TAP_INIT, 32'(2 * post) & 'hFFFF);
       end
       commit_with_traffic(COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL, count);
