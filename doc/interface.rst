@@ -221,6 +221,53 @@ Let ``a_i`` be the raw samples of word n and ``sum_n`` their sum.
   during cycle ``t_n``. The ``los`` port shows the state from cycle
   ``t_n + 3`` of the word that changed it.
 
+Level monitor
+~~~~~~~~~~~~~
+
+The ingress level monitor gives the host the mean magnitude of the ingress
+output, from which it takes the received level (see the bring-up of the MLSE
+build). Only the on-time samples count, output sample ``SPS*p`` of the word
+for symbol p, because at two samples per symbol the other samples lie on the
+transitions. With ``u_i`` the output samples of word n, the monitor forms for
+every counted word::
+
+    W_n = sum over p of |u_(SPS*p)|
+
+A window is ``2**WIN`` consecutive counted words, where ``WIN`` is
+``LEVEL_MON_CFG.WIN`` (0 to 12). When the window's last word j is counted, the
+sum ``S`` of its ``W_n`` gives::
+
+    MEAN = (4*S) >>> WIN
+
+``MEAN`` is the mean of ``W_n`` over the window in y units, so ``MEAN/P`` is
+the mean magnitude of an on-time sample in y units, and ``MEAN/(4*P)`` in ADC
+codes. The block holds no divider, and the host divides by P. ``MEAN`` is
+below ``2**17`` for every legal build.
+
+- Word n is counted in cycle ``t_n + 5`` under ``LEVEL_MON_CFG`` as it stands
+  in that cycle. While ``EN`` is clear no word is counted and the partial
+  window is dropped.
+- Every valid word is counted, frozen, flagged or not, and whatever the
+  ``los`` state. A gap in ``adc_valid`` neither counts nor ends a window. A
+  commit does not restart the monitor, so a window across a commit that
+  changes ``GAIN`` or ``DC`` holds words of both settings.
+- ``LEVEL_MON_CFG`` is not a shadow register and takes effect at once. A write
+  to it that completes in cycle ``t_w``, or ``presetn`` low in cycle ``t_w``,
+  restarts the monitor. The window in progress is dropped, also when its last
+  word is counted in cycle ``t_w``, and ``LEVEL_MON`` is cleared at the end of
+  cycle ``t_w``, where a result due in the same cycle is dropped. Words counted
+  from cycle ``t_w + 1`` start a new window. A write restarts the monitor even
+  when it leaves both fields unchanged. The first result with ``VALID`` set
+  after a write therefore comes from words counted wholly under the written
+  settings, and a change in mid-window never mixes two exponents.
+- The first word after ``rst_n`` starts a window. ``rst_n`` low in cycle c
+  drops the window in progress, every word with ``t_n <= c <= t_n + 5`` and
+  the result of a window closed by word j with ``t_j <= c <= t_j + 6``, and
+  clears ``LEVEL_MON`` at the end of cycle c.
+- ``LEVEL_MON.MEAN`` and ``LEVEL_MON.VALID`` take the window closed by word j
+  at the end of cycle ``t_j + 6``. A transfer whose first access cycle is
+  ``t_j + 7`` or later reads them.
+
 FFE
 ~~~
 
@@ -992,7 +1039,8 @@ with ``PSLVERR`` while ``rst_n`` is low. ``CTRL.CNT_CLEAR`` is accepted, and the
 counters stay at zero until ``rst_n`` rises.
 
 ``presetn`` resets the APB slave, the shadow registers, ``CTRL``, the interrupt
-registers and ``HIST_CTRL``, and cancels a pending commit. The datapath runs on
+registers, ``HIST_CTRL`` and ``LEVEL_MON_CFG``, cancels a pending commit and
+restarts the ingress level monitor. The datapath runs on
 with its active configuration, and the counters and the SNR results are kept.
 While ``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing
 is judged or written. A transfer in progress is judged in its first access
@@ -1174,6 +1222,12 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - RW
      - [15:0] M, 0 to ``2**(Y_W-1)-1``, reset 32 (scaled by
        ``2**(ADC_W-8)``)
+   * - 0x090
+     - ``LEVEL_MON_CFG``
+     - RW
+     - [0] EN, reset 1. [11:8] WIN, window of ``2**WIN`` words, 0 to 12,
+       reset 6. Not a shadow register, reset by ``presetn``. A write
+       restarts the level monitor
    * - 0x09C
      - ``ATC_MARGIN`` S
      - RW
@@ -1243,6 +1297,12 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - ``SNR_ERROR``
      - RO
      - [31:0] ``E >> 16`` of the last window
+   * - 0x31C
+     - ``LEVEL_MON``
+     - RO
+     - [16:0] MEAN of the last closed level window, the mean sum of the
+       on-time ``|u|`` of a word in y units. [31] VALID. Both zero after
+       ``rst_n`` and after a restart of the level monitor
    * - 0x320
      - ``PE_ERRORS``
      - RW
@@ -1517,20 +1577,34 @@ converges toward it:
 
 - After ``rst_n`` and ``presetn`` the host writes ``MODE`` (modulation, LMS,
   ``ADAPT_FFE`` and ``ADAPT_LVL`` set) and keeps the reset steps.
-- It takes the received outer level ``A`` at the FFE input in y units, which
-  with the unity centre tap is four times half the distance between the mean
-  ingress outputs of symbols 3 and 0, and the scale ``g = A / L_3``. The block
-  does not measure ``A``, so the host takes it from its knowledge of the
-  front end.
+- It measures the received outer level ``A`` at the FFE input in y units with
+  the ingress level monitor. Once the signal has been present for
+  ``4 * 2**DC_SHIFT / NS`` words (164 words at the reset ``DC_SHIFT`` and
+  P = 100), so that the DC loop has settled, it writes ``LEVEL_MON_CFG`` with
+  ``EN`` set (``WIN`` = 6 serves) and reads ``LEVEL_MON`` until ``VALID`` is
+  set. The write restarts the monitor, so the result comes from a window that
+  began after it.
+- With the unity centre tap the FFE passes the on-time sample through, and
+  ``MEAN/P`` is its mean magnitude in y units. With equiprobable
+  PAM4 levels ``±A/3`` and ``±A`` the mean magnitude is ``2A/3``, so
+  ``A = 1.5 * MEAN / P``. With equiprobable NRZ levels ``±A`` it is ``A``, so
+  ``A = MEAN / P``. Intersymbol interference and noise that leave the sign of a
+  sample unchanged do not move the mean magnitude, because they are
+  independent of the symbol and symmetric, so only samples pushed across zero
+  bias ``A`` upward. The scale is ``g = A / L_3``.
 - It writes ``TABLE_INIT`` with ``T[i][j] = g*(L_j + b*L_i)``, where ``L`` are
   the ``LEVEL`` values and ``b`` is the first post-cursor of the link relative
   to the main cursor. Without an estimate it takes ``b = 1/4``, which suits
   positive post-cursors near a quarter. A link with a negative or a much
   larger post-cursor needs ``b`` from a channel estimate, because from a start
   of the wrong sign adaptation settles on a wrong table.
-- It commits with ``RELOAD_FFE`` and ``RELOAD_LVL`` before the first word, so
-  the FFE starts from ``COEF_INIT`` (the unity centre tap) and the table from
-  ``TABLE_INIT``. Adaptation is decision-directed from the first word.
+- It commits with ``RELOAD_FFE`` and ``RELOAD_LVL``, so the FFE restarts from
+  ``COEF_INIT`` (the unity centre tap) and the table from ``TABLE_INIT``,
+  whatever adaptation did while the level was measured. Adaptation is
+  decision-directed from the flagged word. The host may instead measure ``A``
+  first, pulse ``rst_n`` and commit before the next word. ``rst_n`` keeps the
+  shadow registers, so the commit loads the written table, and adaptation
+  then starts from the datapath reset.
 - The slicer's level targets are then the diagonal ``g*(1 + b)*L_l``, and the
   thresholds serve only the pseudo-error monitor. A host that reads that
   monitor scales ``THR`` by ``g*(1 + b)`` or sets ``ATC_EN``.

@@ -118,6 +118,17 @@ Tests
      - ``regs_reset``, ``regs_access``, ``regs_pending``
      - reset values, read and write, byte strobes, illegal values, unmapped
        addresses, shadow writes and GO while a commit is pending
+   * - ingress level monitor
+     - ``level_monitor``, ``mlse_level_monitor``, ``level_monitor_max_p8``,
+       ``mlse_level_monitor_max_p8``, ``level_monitor_t2``
+     - ``LEVEL_MON`` against the model at reads a few cycles apart, in both
+       builds and at two samples per symbol: all-zero input (``MEAN`` 0),
+       windows of one word, random valid gaps and a pause inside a window,
+       changes of ``WIN`` and ``EN`` in mid-window, a write that keeps both
+       fields, ``presetn`` and ``rst_n`` in mid-window (``LEVEL_MON`` reads
+       zero just after each, ``LEVEL_MON_CFG`` survives ``rst_n``), windows of
+       2^12 words at P = 8, and full scale with DC removal off, where
+       ``MEAN/P`` must lie between 4 times 127 and 4 times 128
    * - start-point search
      - ``search_last_point``, ``search_none``, ``search_short_hold``,
        ``search_relock``, ``search_commit``, ``search_reset_datapath``,
@@ -362,18 +373,79 @@ the same record (``dfe_vs_mlse``, ``dfe_vs_mlse_strong``, ``dfe_vs_mlse_nrz``
 and ``dfe_vs_mlse_nrz_long``). Both runs bring the receiver up by the
 sequence of the specification with a post-cursor of one quarter, in
 ``TABLE_INIT`` or in ``TAP_INIT``, and with the table or the levels and
-thresholds scaled to the received outer level. The test takes that level from
-the first 8192 symbols of the record (half the distance between the mean
-samples of symbols 3 and 0), where a host would take it from the front end,
-so the estimate itself is not tested. Both runs play the whole record without
-gaps, and print their decision errors against the transmitted symbols from
+thresholds scaled to the received outer level. Each run measures that level
+as a host would: it plays the record from the first word under the reset
+settings, waits 164 words for the DC loop, writes ``LEVEL_MON_CFG`` with a
+window of 64 words, polls ``LEVEL_MON`` until ``VALID`` is set and takes
+``A = 1.5 * MEAN / P`` (PAM4) or ``MEAN / P`` (NRZ). It then stops the
+record, pulses ``rst_n``, writes the table, or the levels, thresholds and tap,
+and commits with both reloads before the record plays again from its first
+symbol, so that both builds adapt over the whole record as before. No run
+takes a level from the record. For comparison the
+log also prints half the distance between the mean samples of symbols 3 and
+0 over the first 8192 symbols, which the earlier runs used. Both runs play
+the whole record without gaps, and print their decision errors against the transmitted symbols from
 the middle of the record to the last symbol that both builds decide. The entry's
 ``fewer_errors_than`` key makes the runner read both counts after the runs.
 It fails the MLSE test unless both runs passed, both printed a count over the
 same symbols, both counts are below 1% of the counted symbols (so that both
 builds have acquired) and the MLSE count is the lower. Both runs are still
 compared with the model word by word, and the MLSE run checks its agreement
-with the untruncated Viterbi. The model self-test adds a known ISI channel with a matching
+with the untruncated Viterbi.
+
+The measured level, and the label estimate that the tests used before the
+level monitor existed, were (``make test``, ``mlse_vs_dfe*`` and their
+partners, MLSE run, in y units):
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - ``A`` from ``LEVEL_MON``
+     - label estimate
+     - decision errors, MLSE against DFE
+   * - ``cd_mlse_pam4``
+     - 327.1
+     - 329.1
+     - 0 against 1 (0 against 3 before)
+   * - ``cd_mlse_pam4_op``
+     - 323.7
+     - 322.6
+     - 62 against 88 (63 against 86)
+   * - ``cd_strong_pam4``
+     - 181.8
+     - 134.3
+     - 32,139 against 32,845 (31,543 against 32,431)
+   * - ``cd_mlse_nrz``
+     - 335.5
+     - 352.4
+     - 0 against 0 (0 against 0)
+   * - ``cd_mlse_nrz_op``
+     - 307.7
+     - 305.8
+     - 69 against 17 (66 against 17)
+   * - ``cd_long_nrz``
+     - 192.5
+     - 198.1
+     - 0 against 0 (0 against 0)
+   * - ``cd_long_nrz_op``
+     - 196.2
+     - 169.5
+     - 99 against 911 (109 against 2,117)
+
+Where the noisy or dispersed samples cross zero the mean magnitude rises, so
+``A`` lies 16% above the label estimate on ``cd_long_nrz_op`` and 35% above on
+``cd_strong_pam4``. The pairs keep their status: ``mlse_vs_dfe`` and
+``mlse_vs_dfe_op`` pass, and the others stay known issues.
+
+We first let the record run on after the measurement and committed in
+mid-record, as the specified sequence allows. The commit then came at word 322
+in the MLSE build and word 267 to 271 in the DFE build, and the MLSE build was
+still converging in the counted half. ``mlse_vs_dfe`` passed at 3 against 4,
+while ``mlse_vs_dfe_op`` failed at 172 against 154. That is why the routine
+now replays the record after ``rst_n``.
+
+The model self-test adds a known ISI channel with a matching
 ``TABLE_INIT``, whose decisions must equal the transmitted symbols, and the
 commit rule of this build with idle input.
 

@@ -40,7 +40,9 @@ and the top parameter `BUILD` selects the decision unit.
   31 taps, 8-bit samples, 12-bit coefficients, one sample per symbol, and
   MLSE blocks of 50 symbols with 16 of acquisition and 16 of traceback.
 - Ingress DC removal by a tracking loop on the word sum, digital gain with
-  saturation, and loss of signal with hysteresis that freezes adaptation.
+  saturation, loss of signal with hysteresis that freezes adaptation, and a
+  level monitor that gives the mean magnitude of the on-time samples over
+  2^0 to 2^12 words, from which the host takes the received level.
 - Parallel FIR with overlap across several words, one multiply stage,
   pipelined adder trees, a programmable main cursor at a constant decision
   delay, and two coefficient banks swapped at block starts.
@@ -53,8 +55,9 @@ and the top parameter `BUILD` selects the decision unit.
   normalization, register exchange, reordering into symbol order, and three
   table banks that are never rewritten while a block in flight holds them.
   The specification's bring-up starts the table of a dispersion-limited link
-  as a partial response at the received level, so that the channel memory
-  stays in the table while the FFE converges.
+  as a partial response at the received level, which the host reads from the
+  ingress level monitor, so that the channel memory stays in the table while
+  the FFE converges.
 - Adaptation at 1 to 8 programmable positions per word with LMS, LMF
   (saturated cube), sign-sign or error-threshold LMS, steps of 2^-4 to 2^-20,
   leakage, freeze and saturating accumulators. It also adapts the DFE tap and
@@ -137,11 +140,11 @@ each runs.
 | same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.28 below, 0.19 below, 0.06 above; 6.74 and 7.35 above with training, 7.9 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
 | thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
-| decision errors over symbols 65,536 to 130,969 after the specified bring-up, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 3 | `make test` (`mlse_vs_dfe`) |
-| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 63 against 86 | `make test` (`mlse_vs_dfe_op`) |
-| same, `cd_mlse_nrz_op` (26.9 dB) | same | 66 against 17 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
-| same, `cd_long_nrz_op` (27.4 dB) | same | 109 against 2,117, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
-| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 31,543 against 32,431; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
+| decision errors over symbols 65,536 to 130,969 after the specified bring-up with the level from `LEVEL_MON`, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 1 | `make test` (`mlse_vs_dfe`) |
+| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 62 against 88 | `make test` (`mlse_vs_dfe_op`) |
+| same, `cd_mlse_nrz_op` (26.9 dB) | same | 69 against 17 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
+| same, `cd_long_nrz_op` (27.4 dB) | same | 99 against 911, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
+| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 32,139 against 32,845; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
 | MLSE agreement with the untruncated Viterbi on the comparison records | at least 99.99% | 100% in all seven runs | `make test` (`mlse_vs_dfe*`) |
 | `HIST_CTRL.HELD` after a hold request, P = 100, windows of 2^12 | within the specified bound, 65 cycles | 3 to 48 cycles | `make test` (`atc_win12`) |
 | `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
@@ -230,14 +233,14 @@ not figures from a floor plan of the top.
   specification. From the reset settings it loses on `cd_mlse_pam4` (5,152
   against 3,401 decision errors over the record, `mlse_accept` and
   `play_cd_mlse_pam4`), because the reset table has no post-cursor and the
-  FFE takes the channel memory first. The bring-up needs the received outer
-  level, which the block does not measure, so the tests take it from the
-  record.
-- `mlse_vs_dfe_nrz_op`: in NRZ the MLSE build makes 66 errors against 17. Its
+  FFE takes the channel memory first.
+- `mlse_vs_dfe_nrz_op`: in NRZ the MLSE build makes 69 errors against 17. Its
   branch metric saturates 256 y units from the table entry, which in NRZ lies
-  inside the decision region. A model copy without the saturation made 13.
+  inside the decision region. A model copy without the saturation made 13,
+  when the bring-up level was still taken from the record.
 - `mlse_vs_dfe_nrz_long_op`: the DFE build, with its levels scaled to the
-  received level, is above 1% symbol errors, so the pair cannot pass.
+  received level, is above 1% symbol errors (911 of 65,434), so the pair
+  cannot pass.
 - `mlse_vs_dfe_strong` and `mlse_vs_dfe_strong_op`: neither build acquires
   `cd_strong_pam4`, and the ideal-feedback Wiener receiver does not reach
   2.4e-4 at any OSNR up to 46 dB, so no operating-point record exists.
