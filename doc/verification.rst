@@ -545,9 +545,12 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds 35 deliberate test bugs, one line each, drawn
-with ``shuf`` across the units (half in control logic) by
-``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
+``dv/mutants.tsv`` holds 37 deliberate test bugs, one line each, with the
+test that catches each. 35 were drawn with ``shuf`` across the units (half in
+control logic) by ``dv/scripts/mutants.py``. M37 and M38 were written by hand
+for the ingress level monitor: a restart that leaves ``LEVEL_MON`` standing,
+and every sample counted in place of the on-time samples, which only a build
+at two samples per symbol can show. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved
 equivalent by an eqy run (``dv/formal/tme_slicer_equiv.eqy``, at P = 4, with
 threshold control and training as black boxes because both copies share those

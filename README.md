@@ -140,6 +140,7 @@ each runs.
 | same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.28 below, 0.19 below, 0.06 above; 6.74 and 7.35 above with training, 7.9 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
 | thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
+| `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
 | decision errors over symbols 65,536 to 130,969 after the specified bring-up with the level from `LEVEL_MON`, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 1 | `make test` (`mlse_vs_dfe`) |
 | same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 62 against 88 | `make test` (`mlse_vs_dfe_op`) |
 | same, `cd_mlse_nrz_op` (26.9 dB) | same | 69 against 17 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
