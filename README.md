@@ -235,6 +235,11 @@ not figures from a floor plan of the top.
   against 3,401 decision errors over the record, `mlse_accept` and
   `play_cd_mlse_pam4`), because the reset table has no post-cursor and the
   FFE takes the channel memory first.
+- The comparison runs measure the level on a first pass of the record and
+  replay the record after `rst_n`. Committed in mid-record after the
+  measurement instead (at word 322 of 1,310 in the MLSE build), the MLSE
+  build was still converging in the counted half, and `mlse_vs_dfe_op` lost
+  172 against 154. That run was made once and is not kept as a test.
 - `mlse_vs_dfe_nrz_op`: in NRZ the MLSE build makes 69 errors against 17. Its
   branch metric saturates 256 y units from the table entry, which in NRZ lies
   inside the decision region. A model copy without the saturation made 13,
