@@ -149,8 +149,8 @@ each runs.
 | MLSE agreement with the untruncated Viterbi on the comparison records | at least 99.99% | 100% in all seven runs | `make test` (`mlse_vs_dfe*`) |
 | `HIST_CTRL.HELD` after a hold request, P = 100, windows of 2^12 | within the specified bound, 65 cycles | 3 to 48 cycles | `make test` (`atc_win12`) |
 | `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
-| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 49 ps to spare by the layout estimate, 1,395,367 cells | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 115 ps to spare by the layout estimate, 370,385 cells | `make synth-p8` |
+| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 2 ps to spare by the layout estimate, 1,399,303 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 84 ps to spare by the layout estimate, 371,089 cells | `make synth-p8` |
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells | `make synth-mlse-p100` |
 | synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 42 ps to spare by the layout estimate, 656,486 cells | `make synth-mlse-p8` |
 | layout of each unit alone at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by all seven units, the table below | `make pnr` |
@@ -173,16 +173,20 @@ Cells per unit (`make synth`, units kept as modules):
 
 | unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
 |---|---|---|---|---|
-| tme_ingress | 3,245 | 29,473 | 3,188 | 30,166 |
-| tme_ffe | 66,172 | 748,656 | 66,335 | 759,728 |
-| tme_dfe | 8,120 | 52,572 | | |
+| tme_ingress | 3,161 | 29,995 | 3,188 | 30,166 |
+| tme_ffe | 66,310 | 749,280 | 66,335 | 759,728 |
+| tme_dfe | 8,099 | 52,364 | | |
 | tme_mlse | | | 277,598 | 836,664 |
-| tme_slicer | 144,985 | 384,514 | 140,919 | 387,435 |
-| tme_adapt | 127,669 | 137,694 | 146,247 | 145,261 |
-| tme_mon_csr | 20,126 | 42,341 | 22,160 | 44,583 |
-| registers | 62,243 | 178,569 | 102,492 | 339,221 |
+| tme_slicer | 145,088 | 385,097 | 140,919 | 387,435 |
+| tme_adapt | 127,451 | 137,318 | 146,247 | 145,261 |
+| tme_mon_csr | 20,947 | 45,103 | 22,160 | 44,583 |
+| registers | 62,353 | 178,879 | 102,492 | 339,221 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
+The DFE columns were measured again with the ingress level monitor, which sits
+in `tme_mon_csr` (821 more cells there at P = 8 and 2,762 at P = 100). The
+latest path of both runs lies between the DFE and the slicer. The MLSE columns
+are from the release RTL, without the monitor.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
 (BC) corners (`make pnr`, slack in ps, area in um²). A unit past 40,000 cells
