@@ -151,8 +151,8 @@ each runs.
 | `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
 | synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 2 ps to spare by the layout estimate, 1,399,303 cells | `make synth-p100` |
 | synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 84 ps to spare by the layout estimate, 371,089 cells | `make synth-p8` |
-| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells | `make synth-mlse-p100` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 42 ps to spare by the layout estimate, 656,486 cells | `make synth-mlse-p8` |
+| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells, release RTL without the level monitor (not run again) | `make synth-mlse-p100` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 92 ps to spare by the layout estimate, 657,939 cells | `make synth-mlse-p8` |
 | layout of each unit alone at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by all seven units, the table below | `make pnr` |
 | routed netlist of each unit equal to its RTL | proved | proved for six units; the FFE undecided twice (known issue) | `make pnr` (`pnr-equiv`) |
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
@@ -173,20 +173,21 @@ Cells per unit (`make synth`, units kept as modules):
 
 | unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
 |---|---|---|---|---|
-| tme_ingress | 3,161 | 29,995 | 3,188 | 30,166 |
-| tme_ffe | 66,310 | 749,280 | 66,335 | 759,728 |
+| tme_ingress | 3,161 | 29,995 | 3,149 | 30,166 |
+| tme_ffe | 66,310 | 749,280 | 66,226 | 759,728 |
 | tme_dfe | 8,099 | 52,364 | | |
-| tme_mlse | | | 277,598 | 836,664 |
-| tme_slicer | 145,088 | 385,097 | 140,919 | 387,435 |
-| tme_adapt | 127,451 | 137,318 | 146,247 | 145,261 |
-| tme_mon_csr | 20,947 | 45,103 | 22,160 | 44,583 |
-| registers | 62,353 | 178,879 | 102,492 | 339,221 |
+| tme_mlse | | | 277,620 | 836,664 |
+| tme_slicer | 145,088 | 385,097 | 141,045 | 387,435 |
+| tme_adapt | 127,451 | 137,318 | 146,987 | 145,261 |
+| tme_mon_csr | 20,947 | 45,103 | 22,794 | 44,583 |
+| registers | 62,353 | 178,879 | 102,602 | 339,221 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
-The DFE columns were measured again with the ingress level monitor, which sits
-in `tme_mon_csr` (821 more cells there at P = 8 and 2,762 at P = 100). The
-latest path of both runs lies between the DFE and the slicer. The MLSE columns
-are from the release RTL, without the monitor.
+The DFE columns and the MLSE column at P = 8 were measured again with the
+ingress level monitor, which sits in `tme_mon_csr` (821 and 634 more cells
+there at P = 8, 2,762 at P = 100). The latest paths of these runs lie outside
+the monitor. The MLSE column at P = 100 is from the release RTL, without the
+monitor.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
 (BC) corners (`make pnr`, slack in ps, area in um²). A unit past 40,000 cells
