@@ -301,7 +301,9 @@ not figures from a floor plan of the top.
 Not run: layout of the whole top or of the MLSE-build forms of the shared
 units, the full-size units at P = 8 past 40,000 cells, layout or netlist
 simulation at P = 100, netlist simulation with timing, and `make ci` on two
-cores.
+cores. The layout table, the netlist runs of `make gls`, the coverage figure
+and the CI run above were made on the RTL before the ingress level monitor,
+and were not run again with it.
 
 ## Folders
 
