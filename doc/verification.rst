@@ -120,7 +120,8 @@ Tests
        addresses, shadow writes and GO while a commit is pending
    * - ingress level monitor
      - ``level_monitor``, ``mlse_level_monitor``, ``level_monitor_max_p8``,
-       ``mlse_level_monitor_max_p8``, ``level_monitor_t2``
+       ``mlse_level_monitor_max_p8``, ``level_monitor_t2``, and
+       ``cov_level_monitor`` and ``cov_mlse_level_monitor`` for coverage
      - ``LEVEL_MON`` against the model at reads a few cycles apart, in both
        builds and at two samples per symbol: all-zero input (``MEAN`` 0),
        windows of one word, random valid gaps and a pause inside a window,
