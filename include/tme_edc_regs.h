@@ -252,6 +252,26 @@
 #define TME_EDC_PE_MARGIN_OFFSET         0x084u
 #define TME_EDC_PE_MARGIN_M_MASK         0x0000FFFFu
 #define TME_EDC_PE_MARGIN_M_SHIFT        0
+
+/* STEP SCHEDULE */
+#define TME_EDC_GEAR_OFFSET              0x088u
+#define TME_EDC_GEAR_START_MASK          0x0000001Fu  /* exponents above STEP at the start, 0 to 16 */
+#define TME_EDC_GEAR_START_SHIFT         0
+#define TME_EDC_GEAR_WORDS_MASK          0x00FFFF00u  /* words per halving, 1 to 65535 */
+#define TME_EDC_GEAR_WORDS_SHIFT         8
+#define TME_EDC_GEAR_EN_MASK             0x80000000u
+#define TME_EDC_GEAR_EN_SHIFT            31
+#define TME_EDC_GEAR_START_MAX           16u
+#define TME_EDC_GEAR_WORDS_MIN           1u
+
+#define TME_EDC_GEAR_STATUS_OFFSET       0x08Cu
+#define TME_EDC_GEAR_STATUS_OFFSET_MASK  0x0000001Fu  /* exponents above STEP for the next word */
+#define TME_EDC_GEAR_STATUS_OFFSET_SHIFT 0
+#define TME_EDC_GEAR_STATUS_ARMED_MASK   0x00000100u  /* waiting for the first word that adapts */
+#define TME_EDC_GEAR_STATUS_ARMED_SHIFT  8
+#define TME_EDC_GEAR_STATUS_COUNT_MASK   0xFFFF0000u  /* words taken at the offset */
+#define TME_EDC_GEAR_STATUS_COUNT_SHIFT  16
+
 /* START-POINT SEARCH */
 #define TME_EDC_SEARCH_OFFSET            0x078u
 #define TME_EDC_SEARCH_EN_MASK           0x00000001u

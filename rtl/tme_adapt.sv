@@ -86,6 +86,9 @@ module tme_adapt #(
     logic [4:0]                  step_tap;
     logic [4:0]                  step_lvl;
     logic [4:0]                  leak;
+    logic                        gear_en;
+    logic [4:0]                  gear_start;
+    logic [15:0]                 gear_words;
     logic [4:0]                  nact;
     logic                        pam4;
     logic                        adapt_ffe;
@@ -105,6 +108,9 @@ module tme_adapt #(
     setting.step_tap   = active.step_tap;
     setting.step_lvl   = active.step_lvl;
     setting.leak       = active.leak;
+    setting.gear_en    = active.gear_en;
+    setting.gear_start = active.gear_start;
+    setting.gear_words = active.gear_words;
     setting.nact       = active.nact;
     setting.pam4       = active.pam4;
     setting.adapt_ffe  = active.adapt_ffe;
@@ -124,6 +130,7 @@ module tme_adapt #(
     logic               reload_lvl;
     logic               load;        // start point of the search
     logic [2:0]         load_point;
+    logic               gear_arm;    // commit changed GEAR or restarted training
   } control_t;
 
   // WORD PIPELINE
@@ -216,6 +223,10 @@ module tme_adapt #(
     control_18.reload_lvl = take_18 && (cfg.active.reload_lvl || cfg.active.mod_change);
     control_18.load = err.load;
     control_18.load_point = err.load_point;
+    control_18.gear_arm = take_18 && (cfg.active.train_restart
+        || (cfg.active.gear_en != setting[19].gear_en)
+        || (cfg.active.gear_start != setting[19].gear_start)
+        || (cfg.active.gear_words != setting[19].gear_words));
   end
 
   // POSITION SELECT
@@ -312,6 +323,30 @@ module tme_adapt #(
       .factor_21   (factor_21)
   );
 
+  // STEP SCHEDULE
+  logic [4:0] step_level_21;
+  logic [4:0] step_ffe_24;
+  logic [4:0] step_tap_24;
+  logic [tme_pkg::GEAR_STATUS_W-1:0] gear_status;
+
+  tme_adapt_gear u_gear (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .valid_19     (valid_q[19]),
+      .arm_19       ((control_q[19].flag && control_q[19].gear_arm) || control_q[19].load),
+      .freeze_19    (control_q[19].freeze),
+      .enable_19    (setting[19].gear_en),
+      .start_19     (setting[19].gear_start),
+      .words_19     (setting[19].gear_words),
+      .step_level_20(setting[20].step_lvl),
+      .step_ffe_23  (setting[23].step_ffe),
+      .step_tap_23  (setting[23].step_tap),
+      .step_level_21(step_level_21),
+      .step_ffe_24  (step_ffe_24),
+      .step_tap_24  (step_tap_24),
+      .status       (gear_status)
+  );
+
   // FFE GRADIENT
   logic [NTAPS-1:0][DELTA_W-1:0] delta_25;
 
@@ -325,7 +360,7 @@ module tme_adapt #(
       .factor_21   (factor_21),
       .regressor_21(regressor_21),
       .alg_24      (setting[24].alg),
-      .step_24     (setting[24].step_ffe),
+      .step_24     (step_ffe_24),
       .delta_25    (delta_25)
   );
 
@@ -426,11 +461,11 @@ module tme_adapt #(
         .active_19      (active_19),
         .outer_low_21   (setting[21].level_low),
         .outer_high_21  (setting[21].level_high),
-        .step_level_21  (setting[21].step_lvl),
+        .step_level_21  (step_level_21),
         .update_level_23(update_level_23),
         .reload_23      (reload_level_23),
         .init_inner     (inner_init),
-        .step_tap_24    (setting[24].step_tap),
+        .step_tap_24    (step_tap_24),
         .update_tap_25  (update_tap_25),
         .reload_25      (reload_tap_25),
         .init_tap       (load_25 ? search_tap : cfg.active.tap_init[tme_pkg::B_W-1:0]),
@@ -470,7 +505,7 @@ module tme_adapt #(
         .decision_19(decision_19),
         .previous_19(previous_19),
         .active_19  (active_19),
-        .step_21    (setting[21].step_lvl),
+        .step_21    (step_level_21),
         .update_23  (update_table_23),
         .reload_23  (reload_table_23),
         .init_table (table_init),
@@ -517,6 +552,7 @@ module tme_adapt #(
   assign coef.valid = valid_q[26];
   assign coef.epoch = publish_epoch;
   assign coef.point = search_point;
+  assign coef.gear  = gear_status;
   for (genvar j = 0; j < NTAPS; j++) begin : g_coef
     assign coef.coef[j*COEF_W+:COEF_W] = accumulator[j][AF+:COEF_W];
   end

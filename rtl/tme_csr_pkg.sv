@@ -145,6 +145,19 @@ package tme_csr_pkg;
   localparam int STEP_LEAK_LSB = 24;
   localparam int STEP_MIN = 4;
   localparam int STEP_MAX = 20;
+
+  // STEP SCHEDULE FIELDS
+  localparam logic [ADDR_W-1:0] GEAR_OFFSET = 12'h088;
+  localparam logic [ADDR_W-1:0] GEAR_STATUS_OFFSET = 12'h08C;
+  localparam int GEAR_START_LSB = 0;
+  localparam int GEAR_START_W = 5;
+  localparam int GEAR_START_MAX = 16;
+  localparam int GEAR_WORDS_LSB = 8;
+  localparam int GEAR_WORDS_W = 16;
+  localparam int GEAR_EN_BIT = 31;
+  localparam int GEAR_STATUS_OFFSET_LSB = 0;
+  localparam int GEAR_STATUS_ARMED_BIT = 8;
+  localparam int GEAR_STATUS_COUNT_LSB = 16;
   localparam int LEAK_MIN = 8;  // zero turns leakage off
 
   // FFE FIELDS

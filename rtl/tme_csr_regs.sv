@@ -45,6 +45,8 @@ module tme_csr_regs
     input logic [       7:0] search_tried,
     input logic              search_word,
 
+    input logic [tme_pkg::GEAR_STATUS_W-1:0] gear_status,
+
     input  logic [IRQ_W-1:0] irq_status,
     input  logic [IRQ_W-1:0] irq_enable,
     output logic [IRQ_W-1:0] irq_clear,
@@ -441,6 +443,18 @@ module tme_csr_regs
         register_value[SEARCH_HOLD_LSB+:SEARCH_HOLD_W] = shadow_q.search_hold;
         shadow_register = 1'b1;
       end
+      GEAR_OFFSET: begin
+        register_value[GEAR_START_LSB+:GEAR_START_W] = shadow_q.gear_start;
+        register_value[GEAR_WORDS_LSB+:GEAR_WORDS_W] = shadow_q.gear_words;
+        register_value[GEAR_EN_BIT] = shadow_q.gear_en;
+        shadow_register = 1'b1;
+      end
+      GEAR_STATUS_OFFSET: begin
+        register_value[GEAR_STATUS_OFFSET_LSB+:5] = gear_status[4:0];
+        register_value[GEAR_STATUS_ARMED_BIT] = gear_status[5];
+        register_value[GEAR_STATUS_COUNT_LSB+:16] = gear_status[21:6];
+        read_only = 1'b1;
+      end
       SEARCH_STATUS_OFFSET: begin
         register_value[SEARCH_POINT_LSB+:3] = search_point;
         register_value[SEARCH_LAST_LSB+:3] = search_last;
@@ -586,6 +600,10 @@ module tme_csr_regs
       PE_MARGIN_OFFSET: legal = (int'(merged[FIELD_LOW_LSB+:FIELD_W]) <= ETH_MAX);
       PRBS_POLY_OFFSET: legal = (merged[PRBS_POLY_LSB+:PRBS_POLY_W] != '0);
       RELOCK_OFFSET: legal = (merged[RELOCK_WIN_LSB+:RELOCK_WIN_W] != '0);
+      GEAR_OFFSET: begin
+        legal = (int'(merged[GEAR_START_LSB+:GEAR_START_W]) <= GEAR_START_MAX)
+            && (merged[GEAR_WORDS_LSB+:GEAR_WORDS_W] != '0);
+      end
       SEARCH_OFFSET: begin
         legal = (merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] != '0)
             && (int'(merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W]) <= tme_pkg::SEARCH_POINTS)
@@ -705,6 +723,11 @@ module tme_csr_regs
           shadow_q.snr_win <= merged[SNR_WIN_LSB+:SNR_WIN_W];
         end
         PE_MARGIN_OFFSET: shadow_q.pe_margin <= merged[FIELD_LOW_LSB+:FIELD_W];
+        GEAR_OFFSET: begin
+          shadow_q.gear_start <= merged[GEAR_START_LSB+:GEAR_START_W];
+          shadow_q.gear_words <= merged[GEAR_WORDS_LSB+:GEAR_WORDS_W];
+          shadow_q.gear_en <= merged[GEAR_EN_BIT];
+        end
         SEARCH_OFFSET: begin
           shadow_q.search_en <= merged[SEARCH_EN_BIT];
           shadow_q.search_points <= merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W];

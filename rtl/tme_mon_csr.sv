@@ -146,6 +146,7 @@ module tme_mon_csr
       .search_last      (train.search_last),
       .search_tried     (train.search_tried),
       .search_word      (train.search_word),
+      .gear_status      (coef.gear),
       .irq_status       (irq_status),
       .irq_enable       (irq_enable),
       .irq_clear        (irq_clear),

@@ -28,6 +28,7 @@ package tme_pkg;
   localparam int THR_LAG = 30;
   localparam int COMMIT_GAP = 27;
   localparam int TRAIN_ENGINE_CYCLES = 512;  // lock allowed this long after a restart
+  localparam int GEAR_STATUS_W = 22;  // count, armed, offset
 
   // START-POINT TABLE
   // BEGIN GENERATED BLOCK
@@ -92,6 +93,9 @@ package tme_pkg;
     logic [4:0] step_tap;
     logic [4:0] step_lvl;
     logic [4:0] leak;
+    logic gear_en;  // step schedule
+    logic [4:0] gear_start;
+    logic [15:0] gear_words;
     logic [4:0] nact;
     logic [4:0] cursor;
     logic [3:0] npos;
@@ -170,6 +174,7 @@ package tme_pkg;
     cfg.step_ffe = 5'd10;
     cfg.step_tap = 5'd10;
     cfg.step_lvl = 5'd10;
+    cfg.gear_words = 16'd256;
     cfg.nact = 5'(ntaps);
     cfg.cursor = 5'(default_cursor(ntaps));
     cfg.npos = 4'(max_pos);

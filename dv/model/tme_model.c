@@ -210,6 +210,7 @@ static void vector_clear(struct vector *vec)
 struct config {
     int pam4, alg, adapt_ffe, adapt_tap, adapt_lvl, atc_en;
     int step_ffe, step_tap, step_lvl, leak;
+    int gear_en, gear_start, gear_words;
     int nact, cursor, npos;
     int pos[MAX_POS];
     int eth;
@@ -297,6 +298,7 @@ struct pending_word {
     long long generation;
     struct config cfg;
     int flagged, reload_ffe, reload_lvl, restart, restart_seen;
+    int gear_arm;
     int freeze;
     int uses_ref;
     int point, locked_before, locked_after, lock_event, loss_event;
@@ -324,6 +326,7 @@ struct visible {
     uint32_t prbs_errors;
     uint32_t prbs_bits;
     uint32_t search_status;
+    uint32_t gear_status;
     int hist_held;
 };
 
@@ -475,6 +478,8 @@ static struct {
 
     /* start-point search, in word order at the slicer */
     int search_cur, search_count, search_tried, search_last, search_fresh, search_pending;
+    int gear_armed, gear_offset, gear_count;
+    struct vector gear_queue;      /* struct search_change, GEAR_STATUS values */
     int prev_lock, prev_loss, prev_search, prev_point;
     int owner_point;
     long long search_loads;
@@ -517,7 +522,7 @@ struct word_record {
     long long slicer;  /* slicer cycle, NOT_YET until the decisions are complete */
     long long generation;
     struct config cfg;
-    int block_start, flagged, reload_ffe, reload_lvl, mod_change, train_restart, freeze;
+    int block_start, flagged, reload_ffe, reload_lvl, mod_change, train_restart, gear_arm, freeze;
     int point;
     int block_epoch;     /* epoch and publishing word of the block it starts */
     long long set_word;
@@ -563,6 +568,7 @@ static void build_reset_image(void)
         PLACE(1, TME_EDC_MODE_ADAPT_FFE) | PLACE(1, TME_EDC_MODE_ADAPT_TAP) | PLACE(1, TME_EDC_MODE_ADAPT_LVL);
     img[reg_index(TME_EDC_STEP_OFFSET)] = PLACE(10, TME_EDC_STEP_FFE) | PLACE(10, TME_EDC_STEP_TAP) |
         PLACE(10, TME_EDC_STEP_LVL);
+    img[reg_index(TME_EDC_GEAR_OFFSET)] = PLACE(256, TME_EDC_GEAR_WORDS);
     img[reg_index(TME_EDC_FFE_OFFSET)] = PLACE(m.ntaps, TME_EDC_FFE_NACT) | PLACE(cursor, TME_EDC_FFE_CURSOR);
     img[reg_index(TME_EDC_NPOS_OFFSET)] = PLACE(m.max_pos, TME_EDC_NPOS_NPOS);
     for (int i = 0; i < MAX_POS; i++)
@@ -640,6 +646,9 @@ static void decode_config(const uint32_t *img, struct config *cfg)
     cfg->step_tap = FIELD(step, TME_EDC_STEP_TAP);
     cfg->step_lvl = FIELD(step, TME_EDC_STEP_LVL);
     cfg->leak = FIELD(step, TME_EDC_STEP_LEAK);
+    cfg->gear_en = FIELD(img[reg_index(TME_EDC_GEAR_OFFSET)], TME_EDC_GEAR_EN);
+    cfg->gear_start = FIELD(img[reg_index(TME_EDC_GEAR_OFFSET)], TME_EDC_GEAR_START);
+    cfg->gear_words = FIELD(img[reg_index(TME_EDC_GEAR_OFFSET)], TME_EDC_GEAR_WORDS);
     cfg->nact = FIELD(ffe, TME_EDC_FFE_NACT);
     cfg->cursor = FIELD(ffe, TME_EDC_FFE_CURSOR);
     cfg->npos = FIELD(img[reg_index(TME_EDC_NPOS_OFFSET)], TME_EDC_NPOS_NPOS);
@@ -706,6 +715,7 @@ static enum kind classify(unsigned addr)
     case TME_EDC_ID_OFFSET:
     case TME_EDC_BUILD_OFFSET:
     case TME_EDC_STATUS_OFFSET:
+    case TME_EDC_GEAR_STATUS_OFFSET:
         return READ_ONLY;
     case TME_EDC_CTRL_OFFSET:
         return CTRL;
@@ -717,6 +727,7 @@ static enum kind classify(unsigned addr)
         return IRQ_ENABLE;
     case TME_EDC_MODE_OFFSET:
     case TME_EDC_STEP_OFFSET:
+    case TME_EDC_GEAR_OFFSET:
     case TME_EDC_FFE_OFFSET:
     case TME_EDC_NPOS_OFFSET:
     case TME_EDC_POS0_OFFSET:
@@ -794,6 +805,8 @@ static uint32_t defined_bits(unsigned addr)
             TME_EDC_MODE_ADAPT_TAP_MASK | TME_EDC_MODE_ADAPT_LVL_MASK | TME_EDC_MODE_ATC_EN_MASK;
     case TME_EDC_STEP_OFFSET:
         return TME_EDC_STEP_FFE_MASK | TME_EDC_STEP_TAP_MASK | TME_EDC_STEP_LVL_MASK | TME_EDC_STEP_LEAK_MASK;
+    case TME_EDC_GEAR_OFFSET:
+        return TME_EDC_GEAR_START_MASK | TME_EDC_GEAR_WORDS_MASK | TME_EDC_GEAR_EN_MASK;
     case TME_EDC_FFE_OFFSET:
         return TME_EDC_FFE_NACT_MASK | TME_EDC_FFE_CURSOR_MASK;
     case TME_EDC_NPOS_OFFSET:
@@ -874,6 +887,9 @@ static int shadow_legal(unsigned addr, uint32_t value)
         leak = FIELD(value, TME_EDC_STEP_LEAK);
         return step_legal(FIELD(value, TME_EDC_STEP_FFE)) && step_legal(FIELD(value, TME_EDC_STEP_TAP)) &&
             step_legal(FIELD(value, TME_EDC_STEP_LVL)) && (leak == 0 || leak >= TME_EDC_LEAK_MIN);
+    case TME_EDC_GEAR_OFFSET:
+        return FIELD(value, TME_EDC_GEAR_START) <= TME_EDC_GEAR_START_MAX &&
+            FIELD(value, TME_EDC_GEAR_WORDS) >= TME_EDC_GEAR_WORDS_MIN;
     case TME_EDC_FFE_OFFSET:
         nact = FIELD(value, TME_EDC_FFE_NACT);
         cursor = FIELD(value, TME_EDC_FFE_CURSOR);
@@ -1013,6 +1029,9 @@ static void search_reset(void)
 static void datapath_reset(void)
 {
     m.cfg = m.reset_cfg;
+    m.gear_armed = 0;
+    m.gear_offset = 0;
+    m.gear_count = 0;
     m.generation++;
     m.words = 0;
     m.last_take = NONE;
@@ -1097,11 +1116,13 @@ void tme_model_init(int p, int ntaps, int adc_w, int coef_w, int sps, int max_po
 {
     struct vector *queues[] = {&m.consumer_queue, &m.publish_queue, &m.thr_queue, &m.los_queue,
                                &m.block_queue, &m.errors, &m.decisions, &m.transmitted,
-                               &m.true_errors, &m.inputs, &m.train_queue, &m.search_queue, &m.gain_scale, &m.hist_queue};
+                               &m.true_errors, &m.inputs, &m.train_queue, &m.search_queue, &m.gain_scale, &m.hist_queue,
+                               &m.gear_queue};
     size_t sizes[] = {sizeof(struct publish), sizeof(struct publish), sizeof(struct thr_change),
                       sizeof(struct los_change), sizeof(struct block), sizeof(int16_t), sizeof(int8_t),
                       sizeof(int8_t), sizeof(int32_t), sizeof(int16_t), sizeof(struct train_change),
-                      sizeof(struct search_change), sizeof(float), sizeof(struct hist_image)};
+                      sizeof(struct search_change), sizeof(float), sizeof(struct hist_image),
+                      sizeof(struct search_change)};
 
     for (size_t i = 0; i < sizeof queues / sizeof queues[0]; i++)
         vector_init(queues[i], sizes[i]);
@@ -1254,6 +1275,7 @@ static void finish_cycle(void)
         m.cur.prbs_errors = 0;
         m.cur.prbs_bits = 0;
         m.cur.search_status = 0;
+        m.cur.gear_status = 0;
     }
     m.irq_line = irq_next;
 
@@ -1280,6 +1302,7 @@ static void begin_cycle(long long c, int rst_n, int presetn)
         drop_from(&m.thr_queue, c);
         drop_from(&m.train_queue, c);
         drop_from(&m.search_queue, c);
+        drop_from(&m.gear_queue, c);
         drop_from(&m.los_queue, c + 1);
         change = vector_push(&m.los_queue);
         change->cycle = c + 1;
@@ -1333,6 +1356,13 @@ static void begin_cycle(long long c, int rst_n, int presetn)
             break;
         m.cur.search_status = change->value;
         vector_pop_front(&m.search_queue);
+    }
+    while (m.gear_queue.count > 0) {
+        struct search_change *change = vector_at(&m.gear_queue, 0);
+        if (change->cycle > c)
+            break;
+        m.cur.gear_status = change->value;
+        vector_pop_front(&m.gear_queue);
     }
     held_record(c, m.rst_n && m.held_next);
     atc_slicer(c);
@@ -1701,7 +1731,8 @@ static int sample_at(long long index)
     return m.u[index & (HISTORY - 1)];
 }
 
-static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_change, int *train_restart)
+static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_change, int *train_restart,
+                        int *gear_arm)
 {
     struct config old = m.cfg;
     const struct config *cfg = &m.cfg;
@@ -1719,6 +1750,8 @@ static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_
         cfg->relock_win != old.relock_win || cfg->relock_limit != old.relock_limit ||
         cfg->search_en != old.search_en || cfg->search_points != old.search_points ||
         cfg->search_hold != old.search_hold;
+    *gear_arm = *train_restart || cfg->gear_en != old.gear_en || cfg->gear_start != old.gear_start ||
+        cfg->gear_words != old.gear_words;
 }
 
 /* Reload, tap mask and epoch start of the units before the slicer at a flagged word. */
@@ -1993,6 +2026,34 @@ static void dd_now_write(long long c)
     train_push(&change);
 }
 
+/* Step schedule of one word at adaptation. Returns the settings with the steps in use. */
+static const struct config *geared(const struct config *cfg, int arm, int load, int freeze)
+{
+    static struct config in_use;
+    int offset;
+
+    if (arm || load) {
+        m.gear_armed = cfg->gear_en;
+        m.gear_offset = 0;
+        m.gear_count = 0;
+    }
+    if (!freeze && m.gear_armed) {
+        m.gear_armed = 0;
+        m.gear_offset = cfg->gear_start;
+        m.gear_count = 0;
+    }
+    offset = m.gear_offset;
+    if (!freeze && m.gear_offset != 0 && ++m.gear_count == cfg->gear_words) {
+        m.gear_offset--;
+        m.gear_count = 0;
+    }
+    in_use = *cfg;
+    in_use.step_ffe = cfg->step_ffe - offset < 4 ? 4 : cfg->step_ffe - offset;
+    in_use.step_tap = cfg->step_tap - offset < 4 ? 4 : cfg->step_tap - offset;
+    in_use.step_lvl = cfg->step_lvl - offset < 4 ? 4 : cfg->step_lvl - offset;
+    return &in_use;
+}
+
 /* Error words go to adaptation in word order. A word that may still be trained
    waits until every DD_NOW write that reaches the slicer with it is known. */
 static void resolve_words(long long now)
@@ -2102,7 +2163,15 @@ static void resolve_words(long long now)
             freeze = 1;
         monitor_error_word(w->cycle, w->flagged, cfg, error, decision);
         if (!freeze)
-            adapt(cfg, w->regressor, error, decision, previous);
+            adapt(geared(cfg, w->flagged && w->gear_arm, load >= 0, freeze), w->regressor, error, decision, previous);
+        else
+            geared(cfg, w->flagged && w->gear_arm, load >= 0, freeze);
+        {
+            struct search_change *change = vector_push(&m.gear_queue);
+            change->cycle = w->cycle + AT_PUBLISH;
+            change->value = PLACE(m.gear_offset, TME_EDC_GEAR_STATUS_OFFSET) |
+                PLACE(m.gear_armed, TME_EDC_GEAR_STATUS_ARMED) | PLACE(m.gear_count, TME_EDC_GEAR_STATUS_COUNT);
+        }
         if (load >= 0) {
             for (int j = 0; j < MAX_TAPS; j++) {
                 int d = j - cfg->cursor;
@@ -2329,6 +2398,7 @@ static void slicer_word_at(struct word_record *w, long long t)
     pending->reload_ffe = w->reload_ffe;
     pending->reload_lvl = w->reload_lvl;
     pending->restart = w->train_restart;
+    pending->gear_arm = w->gear_arm;
     pending->freeze = freeze;
     pending->previous = previous;
     memcpy(pending->decision, decision, sizeof decision[0] * m.p);
@@ -2357,7 +2427,7 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     long long t = cycle;
     long long n = m.words;
     int block_start = !m.nrz_second;
-    int flagged = 0, reload_ffe = 0, reload_lvl = 0, mod_change = 0, train_restart = 0;
+    int flagged = 0, reload_ffe = 0, reload_lvl = 0, mod_change = 0, train_restart = 0, gear_arm = 0;
     int freeze;
     int align;
     int64_t sum = 0, dc_int, count = 0;
@@ -2370,7 +2440,7 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
 
     /* commit */
     if (block_start && m.cur.pending && m.presetn && (m.last_take == NONE || t > m.flag_end)) {
-        take_commit(t, &reload_ffe, &reload_lvl, &mod_change, &train_restart);
+        take_commit(t, &reload_ffe, &reload_lvl, &mod_change, &train_restart, &gear_arm);
         flagged = 1;
     }
     if (flagged)
@@ -2444,6 +2514,7 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     w->reload_lvl = reload_lvl;
     w->mod_change = mod_change;
     w->train_restart = train_restart;
+    w->gear_arm = gear_arm;
     w->freeze = freeze;
     w->point = m.consumer.point;
     w->block_epoch = (m.cur.epoch + flagged) & 3;
@@ -2630,6 +2701,9 @@ static int apb_read(unsigned addr, uint32_t *rdata)
         return 0;
     case TME_EDC_SEARCH_STATUS_OFFSET:
         *rdata = v->search_status;
+        return 0;
+    case TME_EDC_GEAR_STATUS_OFFSET:
+        *rdata = v->gear_status;
         return 0;
     case TME_EDC_SNR_DB_OFFSET:
         *rdata = place_signed(mon.view.snr_db, TME_EDC_SNR_DB_VALUE_MASK, TME_EDC_SNR_DB_VALUE_SHIFT);

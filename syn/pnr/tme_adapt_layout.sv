@@ -38,6 +38,7 @@ module tme_adapt_layout #(
     output logic                        coef_valid,
     output logic [tme_pkg::EPOCH_W-1:0] coef_epoch,
     output logic [    NTAPS*COEF_W-1:0] coef_coef,
+    output logic [tme_pkg::GEAR_STATUS_W-1:0] coef_gear,
 
     output logic                        level_valid,
     output logic [tme_pkg::EPOCH_W-1:0] level_epoch,
@@ -113,6 +114,7 @@ module tme_adapt_layout #(
   assign coef_valid = coef_publish.valid;
   assign coef_epoch = coef_publish.epoch;
   assign coef_coef = coef_publish.coef;
+  assign coef_gear = coef_publish.gear;
   assign level_valid = level_publish.valid;
   assign level_epoch = level_publish.epoch;
   assign level_tap = level_publish.tap;

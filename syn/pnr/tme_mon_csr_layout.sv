@@ -42,6 +42,7 @@ module tme_mon_csr_layout #(
     input logic                        coef_valid,
     input logic [tme_pkg::EPOCH_W-1:0] coef_epoch,
     input logic [    NTAPS*COEF_W-1:0] coef_coef,
+    input logic [tme_pkg::GEAR_STATUS_W-1:0] coef_gear,
 
     input logic                        level_valid,
     input logic [tme_pkg::EPOCH_W-1:0] level_epoch,
@@ -107,6 +108,7 @@ module tme_mon_csr_layout #(
   assign coef_publish.valid = coef_valid;
   assign coef_publish.epoch = coef_epoch;
   assign coef_publish.coef = coef_coef;
+  assign coef_publish.gear = coef_gear;
   assign level_publish.valid = level_valid;
   assign level_publish.epoch = level_epoch;
   assign level_publish.tap = level_tap;
