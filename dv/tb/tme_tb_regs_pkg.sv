@@ -34,6 +34,9 @@ package tme_tb_regs_pkg;
   localparam int REG_COEF_INIT    = 'h100;  // plus 4j
   localparam int REG_SNR_CFG      = 'h080;
   localparam int REG_PE_MARGIN    = 'h084;
+  localparam int REG_GEAR         = 'h088;
+  localparam int REG_GEAR_STATUS  = 'h08C;  // read only
+  localparam int GEAR_START_MAX   = 16;
 
   // DATAPATH WINDOWS
   localparam int REG_SNAP         = 'h200;
@@ -141,6 +144,22 @@ package tme_tb_regs_pkg;
 
   function automatic int unsigned search_value(bit enable, int points, int hold);
     return int'(enable) | (points << 8) | (hold << 16);
+  endfunction
+
+  function automatic int unsigned gear_value(bit enable, int start, int words);
+    return start | (words << 8) | (int'(enable) << 31);
+  endfunction
+
+  function automatic int gear_offset(int unsigned status);
+    return status & 'h1F;
+  endfunction
+
+  function automatic bit gear_armed(int unsigned status);
+    return status[8];
+  endfunction
+
+  function automatic int gear_count(int unsigned status);
+    return status >> 16;
   endfunction
 
   localparam int LOCK_RUN_MIN = 8;
@@ -270,6 +289,8 @@ package tme_tb_regs_pkg;
       REG_SEARCH_STATUS: return 0;
       REG_SNR_CFG:      return snr_cfg_value(0, 10);
       REG_PE_MARGIN:    return scaled(32, adc_w);
+      REG_GEAR:         return gear_value(0, 0, 256);
+      REG_GEAR_STATUS:  return 0;
       REG_HIST_CTRL:    return 0;
       REG_SNR_DB:       return 0;
       REG_SNR_SIGNAL:   return 0;
@@ -289,7 +310,8 @@ package tme_tb_regs_pkg;
                     REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0, REG_POS1,
                     REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2, REG_TAP_INIT, REG_DC,
                     REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT, REG_LOS_DEASSERT, REG_ATC, REG_TRAIN,
-                    REG_PRBS_POLY, REG_RELOCK, REG_SNR_CFG, REG_PE_MARGIN};
+                    REG_PRBS_POLY, REG_RELOCK, REG_SNR_CFG, REG_PE_MARGIN, REG_GEAR,
+                    REG_GEAR_STATUS};
     list.delete();
     foreach (fixed[i]) list.push_back(fixed[i]);
     for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -321,7 +343,7 @@ package tme_tb_regs_pkg;
     return (addr >= REG_MODE && addr <= REG_SEARCH) || addr == REG_ATC_MARGIN ||
            (addr >= REG_COEF_INIT && addr < REG_SNAP) ||
            (addr >= REG_SP && addr < REG_SP + 16 * SEARCH_ENTRIES && (addr & 'hF) != 'hC)
-        || addr == REG_SNR_CFG || addr == REG_PE_MARGIN;
+        || addr == REG_SNR_CFG || addr == REG_PE_MARGIN || addr == REG_GEAR;
   endfunction
 
 endpackage

@@ -86,6 +86,12 @@ package tme_tb_tests_pkg;
         "search_thresholds": search_thresholds();
         "search_regs": search_regs();
         "search_hold_limit": search_hold_limit();
+        "gear_halving": gear_halving();
+        "gear_train": gear_train();
+        "gear_commit": gear_commit();
+        "gear_los": gear_los();
+        "gear_reset": gear_reset();
+        "gear_illegal": gear_illegal();
         "monitor_snr": monitor_snr();
         "monitor_counters": monitor_counters();
         "monitor_counter_merge": monitor_counter_merge();
@@ -1498,6 +1504,7 @@ package tme_tb_tests_pkg;
         REG_RELOCK: return relock_value(rng.range(1, 65535), rng.range(0, 65535));
         REG_SNR_CFG: return snr_cfg_value(rng.range(0, 1), rng.range(0, 16));
         REG_PE_MARGIN: return rng.range(0, half - 1);
+        REG_GEAR: return gear_value(rng.range(0, 1), rng.range(0, GEAR_START_MAX), rng.range(1, 65535));
         REG_SEARCH: return search_value(rng.range(0, 1), rng.range(1, 8), rng.range(hold_min(255, prm.p), 65535));
         default: begin
           if (addr >= REG_SP && addr < REG_SP + 16 * SEARCH_ENTRIES) begin
@@ -1515,7 +1522,7 @@ package tme_tb_tests_pkg;
                       REG_POS1, REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2,
                       REG_TAP_INIT, REG_DC, REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT,
                       REG_LOS_DEASSERT, REG_ATC, REG_TRAIN, REG_PRBS_POLY, REG_RELOCK,
-                      REG_SNR_CFG, REG_PE_MARGIN};
+                      REG_SNR_CFG, REG_PE_MARGIN, REG_GEAR};
       list.delete();
       foreach (fixed[i]) list.push_back(fixed[i]);
       for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -1646,7 +1653,7 @@ package tme_tb_tests_pkg;
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h21C, 'h27C, 'h4FC, 'h7F0, 'h1FC, 'h7FC, 'h088, 'h31C,
+      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h21C, 'h27C, 'h4FC, 'h7F0, 'h1FC, 'h7FC, 'h31C,
                'h328, 'h802, 'hFFE};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
@@ -2205,6 +2212,9 @@ package tme_tb_tests_pkg;
       int step_tap = 10;
       int step_lvl = 10;
       int operating_point = 0;
+      int points = 6;
+      int gear_start = 0;
+      int gear_words = 0;
       int unsigned status;
       longint lock_symbol = -1;
       longint symbol_errors;
@@ -2217,15 +2227,20 @@ package tme_tb_tests_pkg;
       void'($value$plusargs("step_ffe=%d", step_ffe));
       void'($value$plusargs("step_tap=%d", step_tap));
       void'($value$plusargs("step_lvl=%d", step_lvl));
+      void'($value$plusargs("points=%d", points));
+      void'($value$plusargs("gear_start=%d", gear_start));
+      void'($value$plusargs("gear_words=%d", gear_words));
       use_source("pam4");
       total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
       total = total_words * prm.p;
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, train_words), relock_value(relock_win, relock_limit));
-      if (search != 0) env.write_ok(REG_SEARCH, search_value(1, 6, hold));
+      if (search != 0) env.write_ok(REG_SEARCH, search_value(1, points, hold));
       env.write_ok(REG_STEP, step_value(step_ffe, step_tap, step_lvl, 0));
-      $display("%s: TRAIN_WORDS %0d, RELOCK %0d words %0d bits, SEARCH %0d HOLD %0d, STEP %0d %0d %0d", name,
-               train_words, relock_win, relock_limit, search, hold, step_ffe, step_tap, step_lvl);
+      if (gear_words > 0) env.write_ok(REG_GEAR, gear_value(1, gear_start, gear_words));
+      $display("%s: TRAIN_WORDS %0d, RELOCK %0d words %0d bits, SEARCH %0d POINTS %0d HOLD %0d, STEP %0d %0d %0d, GEAR %0s start %0d words %0d",
+               name, train_words, relock_win, relock_limit, search, points, hold, step_ffe, step_tap, step_lvl,
+               (gear_words > 0) ? "on" : "off", gear_start, gear_words);
       env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(total_words);
@@ -2896,6 +2911,246 @@ package tme_tb_tests_pkg;
       end
       env.write_ok(REG_TRAIN, train_value(0, 1, 64, 4096));
       env.write_ok(REG_SEARCH, search_value(0, 6, 64));
+      read_all_documented();
+    endtask
+
+    // STEP SCHEDULE
+    // The scoreboard checks every GEAR_STATUS read and every coefficient against
+    // the model. The checks below come from the design's own reads.
+    int unsigned gear_trace[$];
+    bit gear_trace_los[$];
+
+    task gear_watch();
+      int unsigned status;
+      while (!traffic_done) begin
+        env.read(REG_GEAR_STATUS, status);
+        gear_trace.push_back(status);
+        gear_trace_los.push_back(sb.los_now);
+        env.cycles(rng.range(0, 4));
+      end
+    endtask
+
+    // Plays words with GEAR_STATUS read all along.
+    task gear_play(longint count);
+      fork
+        play_words(count);
+        gear_watch();
+      join
+    endtask
+
+    task gear_commit_play(int unsigned bits, longint count);
+      env.wait_not_pending();
+      env.write_ok(REG_COMMIT, bits | COMMIT_GO);
+      gear_play(count);
+      env.wait_not_pending();
+    endtask
+
+    // From the first read at the start offset the offset must fall one at a time
+    // to zero and never rise, and the count must stay below the words per halving.
+    function void gear_check_descent(string what, int start, int words_per_halving, int from, int to,
+                                     bit must_end);
+      int first = -1;
+      int offset;
+      int previous;
+      bit seen[int];
+      for (int i = from; i < to; i++) begin
+        if (gear_offset(gear_trace[i]) == start && !gear_armed(gear_trace[i])) begin
+          first = i;
+          break;
+        end
+      end
+      if (first < 0) begin
+        sb.fail($sformatf("%s: GEAR_STATUS never shows the start offset %0d", what, start));
+        return;
+      end
+      previous = start;
+      for (int i = first; i < to; i++) begin
+        offset = gear_offset(gear_trace[i]);
+        seen[offset] = 1'b1;
+        if (offset > previous) begin
+          sb.fail($sformatf("%s: offset rose from %0d to %0d (read %0d)", what, previous, offset, i));
+        end
+        if (offset < previous - 1) begin
+          sb.fail($sformatf("%s: offset fell from %0d to %0d in one step (read %0d)", what, previous, offset, i));
+        end
+        if (gear_count(gear_trace[i]) >= words_per_halving) begin
+          sb.fail($sformatf("%s: count %0d at or above %0d words per halving", what, gear_count(gear_trace[i]),
+                            words_per_halving));
+        end
+        if (gear_armed(gear_trace[i])) sb.fail($sformatf("%s: armed again at read %0d", what, i));
+        if (offset == 0 && gear_count(gear_trace[i]) != 0) begin
+          sb.fail($sformatf("%s: count %0d after the schedule ended", what, gear_count(gear_trace[i])));
+        end
+        previous = offset;
+      end
+      for (int o = 0; o <= start; o++) begin
+        if (!seen.exists(o) && (o > 0 || must_end)) sb.fail($sformatf("%s: offset %0d never read", what, o));
+      end
+      $display("%s: %s, offset %0d down to %0d over reads %0d to %0d", name, what, start, previous, first, to - 1);
+    endfunction
+
+    function int gear_last_offset();
+      return gear_offset(gear_trace[gear_trace.size()-1]);
+    endfunction
+
+    // Without training the flagged word of the commit starts the schedule.
+    task gear_halving();
+      int start = 4;
+      int per_halving = 40;
+      use_source("pam4");
+      gear_trace.delete();
+      gear_trace_los.delete();
+      env.write_ok(REG_GEAR, gear_value(1, start, per_halving));
+      gear_commit_play(COMMIT_GO, words_or(start * per_halving + 150));
+      foreach (gear_trace[i]) if (gear_armed(gear_trace[i])) sb.fail($sformatf("armed at read %0d without training", i));
+      gear_check_descent("halving", start, per_halving, 0, gear_trace.size(), 1'b1);
+      if (gear_trace[gear_trace.size()-1] != 0) sb.fail($sformatf("GEAR_STATUS 0x%08h at the end", gear_trace[gear_trace.size()-1]));
+    endtask
+
+    // With training and the search the loads arm the schedule, and the first
+    // trained word after the lock starts it.
+    task gear_train();
+      int start = 3;
+      int per_halving = 50;
+      int armed_reads = 0;
+      int first_start = -1;
+      use_source("pam4");
+      gear_trace.delete();
+      gear_trace_los.delete();
+      search_setup(1'b1, 6, 64, 64, 0);
+      env.write_ok(REG_GEAR, gear_value(1, start, per_halving));
+      gear_commit_play(COMMIT_GO, words_or(1400));
+      train_report();
+      if (train_locks == 0) sb.fail("the PRBS checker never locked");
+      foreach (gear_trace[i]) begin
+        if (gear_armed(gear_trace[i])) begin
+          armed_reads++;
+          if (first_start >= 0) sb.fail($sformatf("armed at read %0d after the schedule started", i));
+        end
+        if (first_start < 0 && gear_offset(gear_trace[i]) != 0) first_start = i;
+      end
+      if (armed_reads == 0) sb.fail("GEAR_STATUS never showed the schedule armed during the search");
+      gear_check_descent("after the lock", start, per_halving, 0, gear_trace.size(), 1'b1);
+      $display("%s: armed in %0d reads, first offset at read %0d", name, armed_reads, first_start);
+    endtask
+
+    // A commit of STEP and one of ALG keep the schedule where it is. A commit
+    // that changes GEAR starts it again.
+    task gear_commit();
+      int start = 4;
+      int per_halving = 60;
+      int at_step;
+      int at_alg;
+      int at_gear;
+      use_source("pam4");
+      gear_trace.delete();
+      gear_trace_los.delete();
+      env.write_ok(REG_GEAR, gear_value(1, start, per_halving));
+      gear_commit_play(COMMIT_GO, 80);
+      env.write_ok(REG_STEP, step_value(12, 11, 13, 0));
+      at_step = gear_trace.size();
+      gear_commit_play(COMMIT_GO, 60);
+      env.write_ok(REG_MODE, mode_value(1, ALG_SIGN_SIGN, 1, 1, 1, 0));
+      at_alg = gear_trace.size();
+      gear_commit_play(COMMIT_GO, 60);
+      if (gear_offset(gear_trace[at_step]) == 0 || gear_offset(gear_trace[at_alg]) == 0 || gear_last_offset() == 0) begin
+        sb.fail($sformatf("the commits did not fall inside the schedule (offsets %0d, %0d, %0d)",
+                          gear_offset(gear_trace[at_step]), gear_offset(gear_trace[at_alg]), gear_last_offset()));
+      end
+      gear_play(start * per_halving);
+      gear_check_descent("across STEP and ALG commits", start, per_halving, 0, gear_trace.size(), 1'b1);
+
+      at_gear = gear_trace.size();
+      env.write_ok(REG_GEAR, gear_value(1, 2, 30));
+      gear_commit_play(COMMIT_GO, 150);
+      gear_check_descent("after a GEAR commit", 2, 30, at_gear, gear_trace.size(), 1'b1);
+    endtask
+
+    // Frozen words, here the words under LOS, leave the schedule where it is.
+    task gear_los();
+      int start = 3;
+      int per_halving = 60;
+      int unsigned held = 0;
+      int held_reads = 0;
+      longint los_since = -1;
+      use_source("pam4");
+      gear_trace.delete();
+      gear_trace_los.delete();
+      env.write_ok(REG_GEAR, gear_value(1, start, per_halving));
+      gear_commit_play(COMMIT_GO, 100);
+      env.words.source.use_pattern("zero");
+      fork
+        play_words(400);
+        begin
+          int unsigned status;
+          while (!traffic_done) begin
+            env.read(REG_GEAR_STATUS, status);
+            gear_trace.push_back(status);
+            gear_trace_los.push_back(sb.los_now);
+            if (!sb.los_now) los_since = -1;
+            else if (los_since < 0) los_since = sb.cycle;
+            // A word frozen by los reaches the publish 26 cycles after its arrival.
+            if (los_since >= 0 && sb.cycle > los_since + 40) begin
+              if (held_reads == 0) held = status;
+              else if (status != held) sb.fail($sformatf("GEAR_STATUS moved from 0x%08h to 0x%08h under los", held, status));
+              held_reads++;
+            end
+            env.cycles(rng.range(0, 4));
+          end
+        end
+      join
+      if (!sb.los_now) sb.fail("los is not set after 400 all-zero words");
+      if (held_reads == 0) sb.fail("no GEAR_STATUS read under los");
+      if (gear_offset(held) == 0) sb.fail("the schedule had ended before los");
+      env.words.source.use_pattern("pam4");
+      gear_play(start * per_halving + 200);
+      if (sb.los_now) sb.fail("los is still set after the signal returned");
+      gear_check_descent("across los", start, per_halving, 0, gear_trace.size(), 1'b1);
+      $display("%s: GEAR_STATUS 0x%08h held in %0d reads under los", name, held, held_reads);
+    endtask
+
+    // rst_n ends the schedule and returns GEAR to its reset value in the active
+    // copy, and a commit after it starts the schedule again.
+    task gear_reset();
+      int start = 3;
+      int per_halving = 50;
+      int unsigned status;
+      int after_commit;
+      use_source("pam4");
+      gear_trace.delete();
+      gear_trace_los.delete();
+      env.write_ok(REG_GEAR, gear_value(1, start, per_halving));
+      gear_commit_play(COMMIT_GO, 70);
+      if (gear_last_offset() == 0) sb.fail("the schedule was not running before rst_n");
+      env.datapath_reset(rng.range(1, 6));
+      env.read(REG_GEAR_STATUS, status);
+      if (status != 0) sb.fail($sformatf("GEAR_STATUS 0x%08h after rst_n", status));
+      gear_play(120);
+      for (int i = gear_trace.size() - 10; i < gear_trace.size(); i++) begin
+        if (gear_trace[i] != 0) sb.fail($sformatf("GEAR_STATUS 0x%08h after rst_n without a commit", gear_trace[i]));
+      end
+      env.read(REG_GEAR, status);
+      if (status != gear_value(1, start, per_halving)) sb.fail($sformatf("shadow GEAR 0x%08h after rst_n", status));
+      after_commit = gear_trace.size();
+      gear_commit_play(COMMIT_GO, start * per_halving + 100);
+      gear_check_descent("after rst_n and a commit", start, per_halving, after_commit, gear_trace.size(), 1'b1);
+    endtask
+
+    task gear_illegal();
+      int unsigned data;
+      bit err;
+      illegal(REG_GEAR, gear_value(1, GEAR_START_MAX + 1, 100));
+      illegal(REG_GEAR, gear_value(1, 31, 100));
+      illegal(REG_GEAR, gear_value(1, 3, 0));
+      illegal(REG_GEAR, gear_value(0, 0, 0));
+      env.write_ok(REG_GEAR, gear_value(1, GEAR_START_MAX, 1));
+      env.write_ok(REG_GEAR, gear_value(0, 0, 65535));
+      env.write_ok(REG_GEAR, gear_value(1, 2, 7) | 'h4000_00E0);
+      env.read(REG_GEAR, data);
+      if (data != gear_value(1, 2, 7)) sb.fail($sformatf("GEAR reads 0x%08h, reserved bits kept", data));
+      env.write_err(REG_GEAR_STATUS, 'h1, 'hF, err);
+      if (!err) sb.fail("a write to GEAR_STATUS was accepted");
+      env.write_ok(REG_GEAR, gear_value(0, 0, 256));
       read_all_documented();
     endtask
 
