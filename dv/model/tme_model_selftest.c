@@ -14,6 +14,7 @@
 #define COEF_W 12
 #define DSYM (NTAPS - 1)
 #define WORDS_MAX 4096
+#define PLACE(value, NAME) (((uint32_t)(value) << NAME##_SHIFT) & NAME##_MASK)
 
 static int passed, failed;
 static long long now;
@@ -1204,6 +1205,52 @@ static void test_mlse_commit_wait(void)
     (void)flagged_cycle;
 }
 
+/* A schedule at offset o steps exactly as STEP - o without one, and
+   GEAR_STATUS counts the words that adapt. */
+static void schedule_run(uint32_t step, uint32_t gear, int words, int *state, uint32_t *status)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    uint32_t mode = TME_EDC_MODE_PAM4_MASK | TME_EDC_MODE_ADAPT_FFE_MASK | TME_EDC_MODE_ADAPT_TAP_MASK |
+        TME_EDC_MODE_ADAPT_LVL_MASK;
+    uint32_t value = PLACE(step, TME_EDC_STEP_FFE) | PLACE(step, TME_EDC_STEP_TAP) | PLACE(step, TME_EDC_STEP_LVL);
+
+    start();
+    random_state = 77u;
+    check(write_reg(TME_EDC_MODE_OFFSET, mode, 0xF) == 0, "schedule: MODE");
+    check(write_reg(TME_EDC_STEP_OFFSET, value, 0xF) == 0, "schedule: STEP");
+    check(write_reg(TME_EDC_GEAR_OFFSET, gear, 0xF) == 0, "schedule: GEAR");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "schedule: commit");
+    for (int n = 0; n < words; n++) {
+        for (int k = 0; k < P; k++) {
+            symbols[k] = (int)(next_random() & 3u);
+            samples[k] = code_level[symbols[k]] + (k > 0 ? code_level[symbols[k - 1]] / 4 : 0) +
+                (int)(next_random() % 9u) - 4;
+        }
+        send_word(samples, symbols);
+    }
+    idle(40);
+    state_snapshot(state);
+    check(read_reg(TME_EDC_GEAR_STATUS_OFFSET, status) == 0, "schedule: GEAR_STATUS read");
+}
+
+static void test_step_schedule(void)
+{
+    int plain[NTAPS + 8], geared[NTAPS + 8], slow[NTAPS + 8];
+    uint32_t status;
+    uint32_t gear = PLACE(1, TME_EDC_GEAR_EN) | PLACE(2, TME_EDC_GEAR_START) | PLACE(100, TME_EDC_GEAR_WORDS);
+
+    schedule_run(8, PLACE(256, TME_EDC_GEAR_WORDS), 60, plain, &status);
+    check(status == 0, "schedule: GEAR_STATUS zero while off");
+    schedule_run(10, gear, 60, geared, &status);
+    check(memcmp(plain, geared, sizeof plain) == 0, "schedule: offset 2 on STEP 10 adapts as STEP 8");
+    check(status == (PLACE(2, TME_EDC_GEAR_STATUS_OFFSET) | PLACE(60, TME_EDC_GEAR_STATUS_COUNT)),
+          "schedule: GEAR_STATUS offset 2 after 60 of 100 words");
+    schedule_run(10, PLACE(256, TME_EDC_GEAR_WORDS), 60, slow, &status);
+    check(memcmp(slow, geared, sizeof slow) != 0, "schedule: the offset changes adaptation");
+    schedule_run(10, gear, 250, geared, &status);
+    check(status == 0, "schedule: ended after two halvings of 100 words");
+}
+
 int main(void)
 {
     test_pam4_decode();
@@ -1223,6 +1270,7 @@ int main(void)
     test_prbs_delay_one();
     test_training();
     test_search_registers();
+    test_step_schedule();
     test_monitors();
     test_mlse_isi();
     test_mlse_commit_wait();
