@@ -325,6 +325,78 @@ after the latest word n of its own epoch with ``t_n <= t_m - 24``. Where no
 such word exists, it uses the state it held at the start of its epoch (see
 commits below).
 
+Step schedule
+^^^^^^^^^^^^^
+
+A fixed step is either slow to converge or noisy once converged. With
+``GEAR.EN`` set, adaptation therefore starts at a larger step and halves it
+down to the ``STEP`` values. The schedule holds an offset ``o``, a count
+``k`` and an armed flag, and every word is adapted with the step exponents::
+
+    MU_FFE = max(STEP.FFE - o, 4)
+    MU_TAP = max(STEP.TAP - o, 4)
+    MU_LVL = max(STEP.LVL - o, 4)
+
+in place of ``STEP.FFE``, ``STEP.TAP`` and ``STEP.LVL`` in the rules above.
+``MU_LVL`` also steps the MLSE table. With ``o = 0`` the steps are those of
+``STEP``, so a schedule that is off or has ended changes nothing, and the
+exponent never goes below 4, the largest step that ``STEP`` allows.
+
+The state is updated with every valid word at adaptation, in word order,
+with the ``GEAR`` settings of the word's epoch. For word n:
+
+1. Arm. When word n is the flagged word of a commit that changed ``GEAR`` or
+   restarts training (see Restart under training), or carries a start-point
+   load, the flag is set to ``GEAR.EN`` and ``o`` and ``k`` are cleared.
+2. Start. When the flag is set and word n does not have its freeze tag set,
+   the flag is cleared, ``o = GEAR.START`` and ``k = 0``.
+3. Word n is adapted with the offset ``o`` as it now stands.
+4. Count. When ``o > 0`` and word n does not have its freeze tag set, ``k``
+   is incremented. When ``k`` reaches ``GEAR.WORDS``, ``o`` is decremented and
+   ``k`` is cleared.
+
+So the first word that adapts after arming uses ``GEAR.START``, and each
+offset from ``GEAR.START`` down to 1 is used by exactly ``GEAR.WORDS`` words
+that adapt. The word that starts the schedule depends on training:
+
+- ``TRAIN_EN`` clear. The flagged word of the commit that set ``GEAR``
+  starts it, as the first word of decision-directed adaptation, unless it is
+  frozen.
+- ``TRAIN_EN`` and ``HOLD`` set. Every word before the lock is held, and with
+  ``SEARCH.EN`` every point load arms the schedule again. When the checker's
+  lock is decided by word n, word n+1 carries the lock load (with
+  ``SEARCH.EN``) or is held (without it), and word n+2, the first word that
+  uses the reference, starts the schedule.
+- ``TRAIN_EN`` set and ``HOLD`` clear. Words adapt decision-directed before the
+  lock, and the first of them starts the schedule.
+
+After a lost lock with ``SEARCH.EN`` set, the search loads points again, so a
+relock starts the schedule again from ``GEAR.START``. Without ``SEARCH.EN`` a
+relock does not arm it. The end of training changes nothing in the schedule.
+
+Commits, freeze and resets:
+
+- A commit that changes neither ``GEAR`` nor the training settings keeps
+  ``o``, ``k`` and the flag. A new ``STEP`` or ``ALG`` takes effect at the
+  flagged word with the offset of the running schedule, which goes on down
+  to the new ``STEP``.
+- A commit that changes any field of ``GEAR`` or restarts training arms the
+  schedule again at its flagged word, and one that clears ``GEAR.EN`` ends
+  it.
+- A word with its freeze tag set (``CTRL.FREEZE``, LOS, the training hold or a
+  load) neither starts nor counts. ``FREEZE`` and LOS thus pause a running
+  schedule, which goes on with the same ``o`` and ``k`` at the next word that
+  adapts.
+- ``rst_n`` clears ``o``, ``k`` and the flag, and the active ``GEAR`` returns
+  to its reset value, in which ``EN`` is clear. ``presetn`` resets only the
+  shadow ``GEAR``, and a running schedule goes on with its active settings.
+
+``GEAR_STATUS`` shows ``o``, the flag and ``k`` after word n from cycle
+``t_n + 26`` (``s_n + 9`` in the MLSE build), the cycle of the word's
+publish. It is not a datapath window, so it can be read while ``rst_n`` is
+low, and it reads zero from the cycle after the first cycle with ``rst_n``
+low until the first word after ``rst_n`` is published.
+
 Threshold control
 ~~~~~~~~~~~~~~~~~
 
@@ -953,6 +1025,8 @@ At the flagged word:
 - A tap-count change zeroes the taps at and above the new ``NACT``.
 - A modulation change resets the DFE carry to symbol 0.
 - Step, algorithm, position and leakage changes keep every accumulator.
+- The step schedule is armed again when ``GEAR`` changes or training
+  restarts, and is kept otherwise (see step schedule).
 - The threshold-control window restarts at the flagged word, and a valley
   search is dropped as stated under threshold control.
 
@@ -1174,6 +1248,16 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - RW
      - [15:0] M, 0 to ``2**(Y_W-1)-1``, reset 32 (scaled by
        ``2**(ADC_W-8)``)
+   * - 0x088
+     - ``GEAR`` S
+     - RW
+     - [4:0] START, 0 to 16, reset 0. [23:8] WORDS, 1 to 65535, reset 256.
+       [31] EN, reset 0
+   * - 0x08C
+     - ``GEAR_STATUS``
+     - RO
+     - [4:0] offset ``o``, [8] armed, [31:16] count ``k``, after the latest
+       published word
    * - 0x09C
      - ``ATC_MARGIN`` S
      - RW

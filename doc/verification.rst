@@ -147,6 +147,20 @@ Tests
        without decision-directed windows, and the histogram readback, where
        every hold request must show ``HELD`` within the specified bound for
        the test's P and window length
+   * - step schedule
+     - ``gear_halving``, ``gear_train``, ``gear_commit``, ``gear_los``,
+       ``gear_reset``, ``gear_illegal``, ``mlse_gear_train``
+     - ``GEAR_STATUS`` read every few cycles and compared with the model in
+       its cycle. The offset must start at ``GEAR.START`` and fall one at a
+       time to zero: from the flagged word without training, and after the
+       lock with the search and training, where the search loads keep the
+       schedule armed (also in the MLSE build at P = 16). A commit of a new
+       ``STEP`` and one of a new ``ALG`` in mid-schedule must leave the offset
+       where it was, and a commit of a new ``GEAR`` must start again. Under
+       LOS the status must not move and the schedule must go on after it.
+       After ``rst_n`` the status must read zero until a commit arms the
+       schedule again. ``START`` above 16, ``WORDS`` of zero and a write of
+       ``GEAR_STATUS`` are refused, and reserved bits are dropped
    * - monitors
      - ``monitor_snr``, ``monitor_snr_record``, ``monitor_counters``,
        ``monitor_counters_p8``, ``monitor_counter_merge``,
@@ -275,18 +289,57 @@ the Wiener figure, which has no DC term, takes the wander as error.
 
 The records are ``op_g05_d0``, ``op_g05_d05``, ``op_g05_d075``, ``op_g05_d1``
 and ``op_g05_d1_b`` (a second noise seed and PRBS state at one symbol). Their
-tests, ``converge_op_*``, bring the link up as a host would:
+tests, ``converge_op_*``, bring the link up as a host would, with one bring-up
+for every record. Every register keeps its reset value except the following,
+and then ``COMMIT.GO`` is written:
 
-- every register at its reset value except ``TRAIN`` (``TRAIN_EN`` set,
-  ``TRAIN_WORDS`` 1500), ``SEARCH.EN`` and the lock interrupts, with the
-  reset start-point table, then ``COMMIT.GO``;
-- the start-point search holds adaptation until a point locks the PRBS
-  checker, training adapts against the reference for 1500 words, and
-  adaptation is decision-directed after that.
+.. list-table::
+   :header-rows: 1
 
-At one symbol of delay, ``converge_op_d1_fast`` and ``converge_op_d1_b_fast``
-repeat the bring-up with training for the reset ``TRAIN_WORDS`` (4096, longer
-than the run) and FFE and DFE tap steps of 2^-8.
+   * - register
+     - value
+   * - ``TRAIN``
+     - ``TRAIN_EN`` and ``HOLD`` set, ``LOCK_RUN`` 64, ``TRAIN_WORDS`` 1500
+   * - ``SEARCH``
+     - ``EN`` set, ``POINTS`` 6 (the reset table), ``HOLD`` 27
+   * - ``GEAR``
+     - ``EN`` set, ``START`` 4, ``WORDS`` 350
+   * - ``IRQ_ENABLE``
+     - PRBS lock and lock lost
+
+``STEP`` stays at 2^-10 for the FFE, the DFE tap and the levels. The search
+holds adaptation until a point locks the PRBS checker. Its loads arm the step
+schedule, and the first trained word starts it at 2^-6, so the step halves
+every 350 words and reaches 2^-10 1400 words after the lock. Training adapts
+against the reference for 1500 words, and adaptation is decision-directed
+after that. With the lock before symbol 52,000 on every record, the schedule
+has ended before the measured quarter starts at symbol 196,650, and training
+ends within the first 2,000 symbols of it.
+
+We chose the values as follows:
+
+- ``HOLD`` 27 is ``HOLD_MIN`` for a ``LOCK_RUN`` of 64 at P = 100. The checker
+  cannot lock in the 512 cycles after the restart, and at the reset hold of
+  64 the one-symbol point 5 next comes up only after a second pass through
+  the table. At 27 the whole table takes 162 words, and point 5 comes up again
+  soon after the 512 cycles.
+- ``START`` 4 is the largest start that stays stable. A start of 5 (2^-5)
+  diverged on both one-symbol records.
+- ``WORDS`` 350 ends the schedule before the measured quarter on every record,
+  so the quarter is measured at the steps of ``STEP``.
+- ``TRAIN_WORDS`` stays at 1500. Training for the whole run made no material
+  difference at one symbol.
+
+These choices come from runs of the ``converge_train`` routine on the two
+one-symbol records with its plusargs set by hand (``+hold``, ``+gear_start``,
+``+gear_words``, ``+train_words``). Starts of 3 and 4 with 200 words per
+halving, and a start of 4 with 300 to 500 words, were tried before the values
+above. Only the runs of the table below count as results.
+
+``converge_op_d1_fast`` and ``converge_op_d1_b_fast`` keep the bring-up of
+release 1.0 at one symbol without the schedule: the reset hold of 64,
+training for the reset ``TRAIN_WORDS`` (4096, longer than the run) and FFE and
+DFE tap steps of 2^-8.
 
 Each test prints the Wiener bit error ratio of the run it made and fails when
 it lies outside 1e-4 to 5e-4, so the record rule is checked on every run. It

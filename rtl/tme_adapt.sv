@@ -326,7 +326,10 @@ module tme_adapt #(
   // STEP SCHEDULE
   logic [4:0] step_level_21;
   logic [4:0] step_ffe_24;
+  // The MLSE build has no DFE tap
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [4:0] step_tap_24;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [tme_pkg::GEAR_STATUS_W-1:0] gear_status;
 
   tme_adapt_gear u_gear (
