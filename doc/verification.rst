@@ -336,6 +336,49 @@ one-symbol records with its plusargs set by hand (``+hold``, ``+gear_start``,
 halving, and a start of 4 with 300 to 500 words, were tried before the values
 above. Only the runs of the table below count as results.
 
+The five records with this bring-up were run by ``make test
+ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1
+converge_op_d1_b" TEST_JOBS=2``, and the long suite (``make test-long``)
+holds the same tests. The first lock at the reset hold of 64 comes from the same tests
+with the bring-up of release 1.0, on the same RTL with the schedule off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - first lock, symbol (hold 64, then 27)
+     - start point
+     - MSE above the Wiener MMSE
+     - symbol error ratio, last quarter
+   * - ``converge_op_d0``
+     - 45,200, then 50,800
+     - 0
+     - 0.01 dB
+     - 7.3e-4
+   * - ``converge_op_d05``
+     - 41,700, then 41,600
+     - 2
+     - 0.06 dB
+     - 6.0e-4
+   * - ``converge_op_d075``
+     - 53,400, then 41,400
+     - 2
+     - 0.09 dB
+     - 9.2e-4
+   * - ``converge_op_d1``
+     - 72,400, then 47,900
+     - 5
+     - 0.66 dB
+     - 3.0e-3
+   * - ``converge_op_d1_b``
+     - 72,300, then 47,700
+     - 5
+     - 0.80 dB
+     - 4.0e-3
+
+Every run's Wiener bit error ratio lay inside the record window (2.3e-4 to
+2.4e-4).
+
 ``converge_op_d1_fast`` and ``converge_op_d1_b_fast`` keep the bring-up of
 release 1.0 at one symbol without the schedule: the reset hold of 64,
 training for the reset ``TRAIN_WORDS`` (4096, longer than the run) and FFE and

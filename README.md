@@ -60,6 +60,9 @@ and the top parameter `BUILD` selects the decision unit.
   leakage, freeze and saturating accumulators. It also adapts the DFE tap and
   the inner levels, or the MLSE table with the current-symbol swing held as
   the gain reference.
+- A step schedule that starts adaptation up to 16 exponents above the
+  programmed steps, at the PRBS lock or at the commit, and halves the steps
+  every programmed number of words down to the programmed ones.
 - PRBS training with a programmable polynomial of degree up to 31: a
   self-synchronizing checker seeds a free-running generator that produces a
   word of reference bits per cycle through jump matrices, relocks after too
@@ -132,8 +135,10 @@ each runs.
 | decisions and coefficients against the model | all match | all match in every passing test, both builds | `make test` |
 | MLSE decisions agreeing with the untruncated Viterbi | at least 99.99% | 131,300 of 131,300 (100%) | `make test` (`mlse_accept`) |
 | MLSE blocks equal to the untruncated Viterbi where survivors merge | all | 2,594 checked, none differ | `make test` (`mlse_accept`) |
-| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.11 / 0.36 dB above | `make test-long` (`converge_op_d0`, `converge_op_d05`, `converge_op_d075`) |
-| same, DGD 1 symbol, two records | within 1 dB | 1.99 and 2.33 dB above; 1.08 and 1.21 dB with training throughout and steps of 2^-8 (known issues) | `make test-long` (`converge_op_d1`, `converge_op_d1_b`, `converge_op_d1_fast`, `converge_op_d1_b_fast`) |
+| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, one bring-up with the step schedule, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.06 / 0.09 dB above | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075"` (long suite, `make test-long`) |
+| same, DGD 1 symbol, two records | within 1 dB | 0.66 and 0.80 dB above | `make test ONLY="converge_op_d1 converge_op_d1_b"` (long suite) |
+| same, DGD 1 symbol, the release 1.0 bring-up without the schedule | within 1 dB | 1.08 and 1.21 dB above (known issues) | `make test-long` (`converge_op_d1_fast`, `converge_op_d1_b_fast`) |
+| first PRBS lock of the start-point search on the five operating-point records | as early as the hold allows | symbols 50,800 / 41,600 / 41,400 / 47,900 / 47,700 at `HOLD` 27, against 45,200 / 41,700 / 53,400 / 72,400 / 72,300 at the reset hold of 64 | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1 converge_op_d1_b"` |
 | same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.28 below, 0.19 below, 0.06 above; 6.74 and 7.35 above with training, 7.9 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
 | thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
@@ -209,13 +214,21 @@ not figures from a floor plan of the top.
 
 ## Known issues
 
-- `converge_op_d1` and `converge_op_d1_b`: at one symbol of delay at the
-  operating point the MSE ends 1.99 and 2.33 dB above the ideal-feedback
-  Wiener MMSE. The start-point search locks only after about 72,400 symbols,
-  the FFE adapts slowly at this delay, and the DFE tap of about 0.9 carries
-  each decision error into the next slicer input. With training throughout
-  and steps of 2^-8 (`converge_op_d1_fast`, `converge_op_d1_b_fast`) the MSE
-  is 1.08 and 1.21 dB above, still outside the limit.
+- `converge_op_d1_fast` and `converge_op_d1_b_fast` keep the bring-up of
+  release 1.0 without the step schedule (the reset hold of 64, training
+  throughout and steps of 2^-8) and end 1.08 and 1.21 dB above the Wiener
+  MMSE. The bring-up in `doc/verification.rst` meets the limit on the same
+  records.
+- The start-point search cannot lock in the 512 cycles after a restart, so
+  even at the least hold the first lock comes after about 41,000 to 51,000
+  symbols. The least hold moved the lock on `op_g05_d0` from symbol 45,200 to
+  50,800, because point 0 is passed over just before the 512 cycles end.
+- Without `SEARCH.EN` a relock after a lost lock does not start the step
+  schedule again, because only the search loads arm it between commits.
+- The one-symbol records pass with 0.20 and 0.34 dB to spare, and their
+  symbol error ratios in the last quarter stay near 3e-3 and 4e-3, far above
+  the 5e-4 of the ideal-feedback receiver, because the DFE tap of about 0.9
+  carries each decision error into the next slicer input.
 - `converge_d1_train`, `converge_d1_train_b` and `converge_d1` are stress
   cases at 34 dB OSNR, where the Wiener bit error ratio at one symbol is about
   3e-2, far below the operating point. They end 6.74, 7.35 and 7.9 dB above.
