@@ -149,7 +149,8 @@ Tests
        the test's P and window length
    * - step schedule
      - ``gear_halving``, ``gear_train``, ``gear_commit``, ``gear_los``,
-       ``gear_reset``, ``gear_illegal``, ``mlse_gear_train``
+       ``gear_reset``, ``gear_illegal``, ``mlse_gear_train``,
+       ``gear_commit_p16_sps2``
      - ``GEAR_STATUS`` read every few cycles and compared with the model in
        its cycle. The offset must start at ``GEAR.START`` and fall one at a
        time to zero: from the flagged word without training, and after the
@@ -158,6 +159,7 @@ Tests
        ``STEP`` and one of a new ``ALG`` in mid-schedule must leave the offset
        where it was, and a commit of a new ``GEAR`` must start again. Under
        LOS the status must not move and the schedule must go on after it.
+       The commit routine also runs at P = 16 with two samples per symbol.
        After ``rst_n`` the status must read zero until a commit arms the
        schedule again. ``START`` above 16, ``WORDS`` of zero and a write of
        ``GEAR_STATUS`` are refused, and reserved bits are dropped

@@ -184,6 +184,12 @@ Cells per unit (`make synth`, units kept as modules):
 | registers | 62,243 | 178,569 | 102,492 | 339,221 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
+The figures above are those of release 1.0. With the step schedule added,
+`make synth-p8` gave 369,584 cells (127,345 in `tme_adapt`) and met 1882 ps
+with 1 ps to spare, and `make synth-mlse-p8` gave 656,178 cells (145,998 in
+`tme_adapt`) and met it with 48 ps to spare, both by the layout estimate. In
+neither run was the latest path in the schedule. The P = 100 configurations
+were not synthesized again.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
 (BC) corners (`make pnr`, slack in ps, area in um²). A unit past 40,000 cells
@@ -300,7 +306,10 @@ not figures from a floor plan of the top.
 Not run: layout of the whole top or of the MLSE-build forms of the shared
 units, the full-size units at P = 8 past 40,000 cells, layout or netlist
 simulation at P = 100, netlist simulation with timing, and `make ci` on two
-cores.
+cores. On the RTL with the step schedule, synthesis at P = 100, layout,
+netlist simulation, formal, the deliberate test bugs and coverage were not
+run again. The schedule's tests are not marked for coverage, so its module is
+not in the coverage figures.
 
 ## Folders
 
