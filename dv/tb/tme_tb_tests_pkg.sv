@@ -1577,8 +1577,7 @@ package tme_tb_tests_pkg;
                       REG_POS1, REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2,
                       REG_TAP_INIT, REG_DC, REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT,
                       REG_LOS_DEASSERT, REG_ATC, REG_TRAIN, REG_PRBS_POLY, REG_RELOCK,
-                      REG_SNR_CFG, REG_PE_MARGIN, REG_LEVEL_MON_CFG};
-                      REG_SNR_CFG, REG_PE_MARGIN, REG_GEAR};
+                      REG_SNR_CFG, REG_PE_MARGIN, REG_LEVEL_MON_CFG, REG_GEAR};
       list.delete();
       foreach (fixed[i]) list.push_back(fixed[i]);
       for (int j = 0; j < prm.ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -1712,8 +1711,7 @@ package tme_tb_tests_pkg;
     endtask
 
     function void unmapped(ref int list[$]);
-      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h21C, 'h27C, 'h4FC, 'h7F0, 'h1FC, 'h7FC, 'h088, 'h094,
-      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h21C, 'h27C, 'h4FC, 'h7F0, 'h1FC, 'h7FC, 'h31C,
+      list = '{'h01C, 'h03C, 'h40C, 'h0FC, 'h17C, 'h21C, 'h27C, 'h4FC, 'h7F0, 'h1FC, 'h7FC, 'h094,
                'h328, 'h802, 'hFFE};
       if (prm.ntaps < 31) begin
         list.push_back(REG_COEF_INIT + 4 * prm.ntaps);
