@@ -195,7 +195,10 @@ thresholds follow the mean absolute sample, so no host setting is needed.
 
 - ``A_w`` is the sum of ``|x_k|`` over the P symbols of early word w.
 - The level register ``LV`` (unsigned, 4 fraction bits) follows it:
-  ``LV <- LV + (((A_w << 4) - LV) >>> 3)`` at cycle c + 4 of the word.
+  ``LV <- LV + (((A_w << 4) - LV) >>> 3)`` at cycle c + 4 of the word,
+  unless the loop is held in that cycle. ``LV`` keeps its value while the loop
+  is held, so that a loss of signal does not pull the level toward zero and
+  cost the lock when the signal returns.
   ``LVI = LV >> 4``. After ``rst_n`` ``LV`` is 0.
 - The slicer of an early word at cycle c uses ``LVI(c)``. A symbol is outer
   when ``P*|x_k| >= LVI``. In PAM4 ``d_k`` is 3 (outer) or 2 for
@@ -345,31 +348,67 @@ Lock detection
 The lock detector works on windows of ``N = 2^LOCK_WIN`` early words whose
 sums arrive (cycle c + 4) while the loop is not held. The first such word
 starts a window, and ``LOCK_WIN``, ``THR_LOCK`` and ``THR_LOST`` are taken in
-its cycle. ``S`` is the sum of ``E_w`` over a window.
+its cycle, with ``LOCK_RUN``. ``S`` is the sum of ``E_w`` over a window.
 At the cycle c + 4 of the last word of a window, ``S`` is compared with:
 
 ``K(c) = THR * P * LVI``, with the window's ``THR`` and with ``LVI`` as it
 was in cycle c - 1, so the product is registered,
 
-- in ``ACQ``: lock when ``256*S < N*K`` with ``THR = THR_LOCK``. The state
-  becomes ``TRACK`` from the next cycle, and the lock interrupt is set.
+- in ``ACQ``: the window is good when ``256*S < N*K`` with
+  ``THR = THR_LOCK``. Good windows in a row are counted, and a window that
+  is not good clears that count. When the count reaches ``LOCK_RUN``, the
+  state becomes ``TRACK`` from the next cycle and the lock interrupt is set.
 - in ``TRACK``: lock lost when ``256*S >= N*K`` with ``THR = THR_LOST``. The
   state becomes ``ACQ``, ``LOCK_LOST`` counts one, and the lock-lost
   interrupt is set.
 
 ``THR/256`` is therefore a limit on the mean error magnitude relative to the
-level unit. A new window starts after each window ends and after a state
-change. ``WINDOW_ERROR`` takes the ``S`` of every window that ends, whatever
+level unit. One good window is not enough for lock, because while a residual
+frequency offset slips the phase slowly, a single window can sit near the eye
+centre and pass. The frequency aid keeps running until the run is complete. A new window starts after each window ends and after a state
+change, and every state change clears the count of good windows.
+``WINDOW_ERROR`` takes the ``S`` of every window that ends, whatever
 the decision.
 
 Half-UI escape
 ~~~~~~~~~~~~~~
 
-In ``ACQ`` the windows that end without lock are counted. When the count
+In ``ACQ`` the windows that are not good are counted. When the count
 reaches ``ACQ_WINDOWS``, or passes it after a write of ``ACQ_CFG``, ``ESC``
 adds half a UI to ``PH`` in that cycle, the escape interrupt is set and the
 count starts again. Every state change clears the count. The frequency register
 is kept. The code then moves to the new phase at the slew limit.
+
+Operating rules
+---------------
+
+The host must keep to the rules below. The block does not check them.
+
+- Time runs in every cycle. A cycle without an observation word still
+  carries P symbols, because the clock is divided from the ADC clock, so
+  holdover adds ``F`` in every cycle, with or without words.
+- The pending part ``wrap7(TGT - pi_code)`` must stay within -64 to 63
+  steps. A release of ``CTRL.OVERRIDE`` after the phase has moved half a UI
+  or more (for example 25 cycles of holdover at 200 ppm and P = 100), or a
+  change of ``PHASE_OFFSET`` by 64 steps or more, moves the code the short
+  way round and slips one symbol.
+- In lock the loop returns the sampling instant to the detector's zero, so
+  ``PHASE_OFFSET`` only shifts ``PH`` against the code. It moves the sampling
+  instant only while the loop is held or overridden.
+- ``CTRL.PAM4`` must follow the equalizer's modulation. Set ``CTRL.FREEZE``
+  before a modulation change of the equalizer and clear it once the first
+  word of the new modulation has reached the early port, because a window
+  of words sliced in the wrong modulation can lose the lock.
+- The reset gains suit P = 100 with 8-bit samples. The detector gain grows
+  with P and with the square of the sample level, so at another P the host
+  adds ``round(log2(100/P))`` to ``KP``, ``KI``, ``KP_ACQ`` and ``KI_ACQ``.
+  Below P = 64 the four-word lag of the frequency aid spans too little
+  phase, so the host clears ``CTRL.FD_EN`` and relies on the loop's own
+  pull-in, which covers the smaller phase step per cycle there.
+- ``PT`` is taken modulo one UI, so ``|Z_w| * 2^KP`` must stay below
+  ``2^29``. At P = 128 with 8-bit samples this holds for ``KP`` up to 11.
+- Lowering ``MAX_STEP`` below the frequency in use clips ``F`` without
+  setting the interrupt bit, and the code then falls behind and slips.
 
 Resets
 ------
@@ -436,7 +475,7 @@ Register map
      - ``GAIN``
      - RW
      - [3:0] KP, reset 9. [7:4] KI, reset 5. [11:8] KP_ACQ, reset 11.
-       [15:12] KI_ACQ, reset 9. [20:16] FD_SHIFT, 0 to 24, reset 16
+       [15:12] KI_ACQ, reset 9. [20:16] FD_SHIFT, 0 to 24, reset 19
    * - 0x010
      - ``SLEW``
      - RW
@@ -456,8 +495,9 @@ Register map
    * - 0x020
      - ``LOCK_CFG``
      - RW
-     - [3:0] LOCK_WIN, 2 to 10, reset 5. [15:8] THR_LOCK, reset 88.
-       [23:16] THR_LOST, at least THR_LOCK, reset 112
+     - [3:0] LOCK_WIN, 2 to 10, reset 5. [15:8] THR_LOCK, reset 112.
+       [23:16] THR_LOST, at least THR_LOCK, reset 128. [27:24] LOCK_RUN,
+       1 to 15, reset 4
    * - 0x024
      - ``ACQ_CFG``
      - RW

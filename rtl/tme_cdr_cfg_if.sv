@@ -21,6 +21,7 @@ interface tme_cdr_cfg_if;
   logic [        WIN_W-1:0] lock_win;
   logic [        THR_W-1:0] thr_lock;
   logic [        THR_W-1:0] thr_lost;
+  logic [        RUN_W-1:0] lock_run;
   logic [ACQ_WINDOWS_W-1:0] acq_windows;
 
   modport source(
@@ -43,6 +44,7 @@ interface tme_cdr_cfg_if;
       output lock_win,
       output thr_lock,
       output thr_lost,
+      output lock_run,
       output acq_windows
   );
   modport sink(
@@ -65,6 +67,7 @@ interface tme_cdr_cfg_if;
       input lock_win,
       input thr_lock,
       input thr_lost,
+      input lock_run,
       input acq_windows
   );
 endinterface

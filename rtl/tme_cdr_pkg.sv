@@ -34,6 +34,7 @@ package tme_cdr_pkg;
   localparam int STEP_W = 3;
   localparam int WIN_W = 4;
   localparam int THR_W = 8;
+  localparam int RUN_W = 4;
   localparam int ACQ_WINDOWS_W = 8;
   localparam int LOST_W = 16;
 
@@ -43,15 +44,17 @@ package tme_cdr_pkg;
   localparam int KI_RESET = 5;
   localparam int KP_ACQ_RESET = 11;
   localparam int KI_ACQ_RESET = 9;
-  localparam int FD_SHIFT_RESET = 16;
+  localparam int FD_SHIFT_RESET = 19;
   localparam int FD_SHIFT_MAX = 24;
   localparam int MAX_STEP_RESET = 4;
   localparam int MAX_STEP_LIMIT = 4;
   localparam int LOCK_WIN_RESET = 5;
   localparam int LOCK_WIN_MIN = 2;
   localparam int LOCK_WIN_MAX = 10;
-  localparam int THR_LOCK_RESET = 88;
-  localparam int THR_LOST_RESET = 112;
+  localparam int THR_LOCK_RESET = 112;
+  localparam int THR_LOST_RESET = 128;
+  localparam int LOCK_RUN_RESET = 4;
+  localparam int LOCK_RUN_MIN = 1;
   localparam int ACQ_WINDOWS_RESET = 16;
 
   // REGISTER OFFSETS
