@@ -112,7 +112,7 @@ struct regs {
     uint32_t kp, ki, kp_acq, ki_acq, fd_shift;
     uint32_t max_step;
     uint32_t phase_offset, override_code, code_init;
-    uint32_t lock_win, thr_lock, thr_lost;
+    uint32_t lock_win, thr_lock, thr_lost, lock_run;
     uint32_t acq_windows;
     uint32_t lock_lost;
     uint32_t irq_status, irq_enable;
@@ -152,7 +152,8 @@ struct cdr {
     int window_words;
     int window_count;
     int64_t window_sum;
-    int window_thr_lock, window_thr_lost;
+    int window_thr_lock, window_thr_lost, window_lock_run;
+    int run_count;  /* good windows in a row */
     int escape_count;
     uint32_t window_error;  /* loop state: cleared by rst_n, kept by presetn */
 
@@ -178,11 +179,12 @@ static void reset_registers(struct cdr *m)
     m->r.ki = 5;
     m->r.kp_acq = 11;
     m->r.ki_acq = 9;
-    m->r.fd_shift = 16;
+    m->r.fd_shift = 19;
     m->r.max_step = 4;
     m->r.lock_win = 5;
-    m->r.thr_lock = 88;
-    m->r.thr_lost = 112;
+    m->r.thr_lock = 112;
+    m->r.thr_lost = 128;
+    m->r.lock_run = 4;
     m->r.acq_windows = 16;
     m->restart = 0;
     m->irq_line = 0;
@@ -255,7 +257,7 @@ static int read_register(const struct cdr *m, int addr, int rst_n, int los, uint
     case REG_PHASE_OFFSET: *value = r->phase_offset; break;
     case REG_OVERRIDE_CODE: *value = r->override_code; break;
     case REG_CODE_INIT: *value = r->code_init; break;
-    case REG_LOCK_CFG: *value = r->lock_win | r->thr_lock << 8 | r->thr_lost << 16; break;
+    case REG_LOCK_CFG: *value = r->lock_win | r->thr_lock << 8 | r->thr_lost << 16 | r->lock_run << 24; break;
     case REG_ACQ_CFG: *value = r->acq_windows; break;
     case REG_STATUS: *value = status_of(m, rst_n, los); break;
     case REG_FREQ: *value = (uint32_t)(int32_t)m->f; break;
@@ -313,7 +315,8 @@ static int write_refused(const struct cdr *m, int addr, uint32_t data, int strb,
     case REG_SLEW:
         return (merged & 7) < 1 || (merged & 7) > 4;
     case REG_LOCK_CFG:
-        return (merged & 0xF) < 2 || (merged & 0xF) > 10 || ((merged >> 16) & 0xFF) < ((merged >> 8) & 0xFF);
+        return (merged & 0xF) < 2 || (merged & 0xF) > 10 || ((merged >> 16) & 0xFF) < ((merged >> 8) & 0xFF) ||
+               ((merged >> 24) & 0xF) == 0;
     case REG_ACQ_CFG:
         return (merged & 0xFF) == 0;
     default:
@@ -354,6 +357,7 @@ static void apply_write(struct cdr *m, int addr, uint32_t data, int strb, uint32
         r->lock_win = merged & 0xF;
         r->thr_lock = (merged >> 8) & 0xFF;
         r->thr_lost = (merged >> 16) & 0xFF;
+        r->lock_run = (merged >> 24) & 0xF;
         break;
     case REG_ACQ_CFG: r->acq_windows = merged & 0xFF; break;
     case REG_LOCK_LOST: *lost_clear = 1; break;
@@ -458,6 +462,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
         m->window_fresh = 1;
         m->window_count = 0;
         m->window_sum = 0;
+        m->run_count = 0;
         m->escape_count = 0;
         return;
     }
@@ -491,7 +496,8 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
     /* level, error history */
     lv_next = m->lv;
     if (have_early) {
-        lv_next = m->lv + floor_shift((arriving->a << LV_FRAC) - m->lv, LV_SHIFT);
+        if (!held)
+            lv_next = m->lv + floor_shift((arriving->a << LV_FRAC) - m->lv, LV_SHIFT);
         m->last_e = arriving->e;
     }
 
@@ -501,6 +507,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
             m->window_words = 1 << r->lock_win;
             m->window_thr_lock = (int)r->thr_lock;
             m->window_thr_lost = (int)r->thr_lost;
+            m->window_lock_run = (int)r->lock_run;
             m->window_count = 0;
             m->window_sum = 0;
             m->window_fresh = 0;
@@ -514,21 +521,27 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
             *window_sum = m->window_sum;
             m->windows++;
             if (!m->track) {
-                if (below) {
+                if (below && m->run_count + 1 >= m->window_lock_run) {
                     track_next = 1;
+                    m->run_count = 0;
                     m->escape_count = 0;
                     *events |= IRQ_LOCK;
                     m->locks++;
+                } else if (below) {
+                    m->run_count++;
                 } else if (m->escape_count + 1 >= (int)r->acq_windows) {
+                    m->run_count = 0;
                     esc = ESCAPE_STEP;
                     m->escape_count = 0;
                     *events |= IRQ_ESCAPE;
                     m->escapes++;
                 } else {
+                    m->run_count = 0;
                     m->escape_count++;
                 }
             } else if (!below) {
                 track_next = 0;
+                m->run_count = 0;
                 m->escape_count = 0;
                 *lost_count = 1;
                 *events |= IRQ_LOCK_LOST;
@@ -540,6 +553,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
     if (restart) {
         track_next = 0;
         window_next_fresh = 1;
+        m->run_count = 0;
         m->escape_count = 0;
     }
 
@@ -741,4 +755,9 @@ unsigned int tme_cdr_model_peek_reg(int handle, int addr)
     uint32_t value = 0;
     (void)read_register(model_of(handle), addr & 0xFFC, 1, 0, &value);
     return value;
+}
+
+int tme_cdr_model_run_count(int handle)
+{
+    return model_of(handle)->run_count;
 }

@@ -32,6 +32,9 @@ int tme_cdr_model_known(int handle);
 void tme_cdr_model_state(int handle, int *ph, int *f, int *track, int *lvi, int *window_count,
                          int *window_words, long long *window_sum, int *escape_count);
 
+/* Good windows in a row in ACQ, for the coming cycle */
+int tme_cdr_model_run_count(int handle);
+
 /* Terms of the latest word of the active source that reached the loop:
    its Z, E of the latest early word, and the PT, IT and FT applied */
 void tme_cdr_model_terms(int handle, int *z, int *e, int *pt, int *it, int *ft);

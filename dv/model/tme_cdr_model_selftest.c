@@ -26,8 +26,9 @@
 #define REG_IRQ_STATUS 0x040
 #define REG_IRQ_ENABLE 0x044
 
-#define GAIN_RESET 0x00109B59u
-#define LOCK_CFG(win, lock, lost) ((unsigned)(win) | (unsigned)(lock) << 8 | (unsigned)(lost) << 16)
+#define GAIN_RESET 0x00139B59u
+#define LOCK_CFG(win, lock, lost, run) \
+    ((unsigned)(win) | (unsigned)(lock) << 8 | (unsigned)(lost) << 16 | (unsigned)(run) << 24)
 
 static int passed, failed;
 
@@ -209,20 +210,20 @@ static void test_sign_chain(void)
     check_value(t.z, -156, "sign chain: Z of a late word in ACQ");
     check_value(t.pt, -4992, "sign chain: PT = (Z * 2^11) >>> 6");
     check_value(t.it, -4992, "sign chain: IT = (Z * 2^9) >>> 4");
-    check_value(t.ft, -65536, "sign chain: FT = -2^16 from FD = -1");
+    check_value(t.ft, -524288, "sign chain: FT = -2^19 from FD = -1");
     check_value(t.e, 3072, "sign chain: E at LVI 0");
     s = state_now();
-    check_value(s.f, 70528, "sign chain: F(c + 5)");
+    check_value(s.f, 529280, "sign chain: F(c + 5)");
     check_value(s.ph, 4992, "sign chain: PH(c + 5) = PH - PT");
     check_value(s.lvi, 24, "sign chain: LVI after one word");
-    while (b.now < w + 465) {
+    while (b.now < w + 67) {
         step(NULL);
-        if (b.now - 1 == w + 464)
+        if (b.now - 1 == w + 66)
             code_before = b.code;
     }
-    check_value(code_before, 0, "sign chain: code 0 at c + 464");
+    check_value(code_before, 0, "sign chain: code 0 at c + 66");
     step(NULL);
-    check_value(b.code, 1, "sign chain: code 1 at c + 465");
+    check_value(b.code, 1, "sign chain: code 1 at c + 67");
 }
 
 /* The same word in NRZ is scaled by 9/16 with floors. */
@@ -320,7 +321,7 @@ static void test_f_saturation(void)
         write_reg(REG_GAIN, (GAIN_RESET & ~0xF000u) | 0xF000u);
         write_reg(REG_CTRL, 0x01);  /* NRZ, no frequency aid */
         write_reg(REG_IRQ_ENABLE, 0x8);
-        write_reg(REG_LOCK_CFG, LOCK_CFG(5, 0, 0));
+        write_reg(REG_LOCK_CFG, LOCK_CFG(5, 0, 0, 1));
         loop_reset(1);
         tme_cdr_model_events(b.model, &dummy, &dummy, &dummy, &limits_before, &dummy, &dummy);
         for (int i = 0; i < 1400; i++)
@@ -362,7 +363,7 @@ static void test_escape(void)
 
     bench_new();
     reset_both(2);
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0)), 0, "escape: LOCK_CFG written");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0, 1)), 0, "escape: LOCK_CFG written");
     check_value(write_reg(REG_ACQ_CFG, 2), 0, "escape: ACQ_CFG written");
     check_value(write_reg(REG_IRQ_ENABLE, 0x4), 0, "escape: IRQ_ENABLE written");
     loop_reset(1);
@@ -399,7 +400,7 @@ static void test_lock_threshold(void)
 
     bench_new();
     reset_both(2);
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
     write_reg(REG_ACQ_CFG, 255);
     write_reg(REG_IRQ_ENABLE, 0x3);
     loop_reset(1);
@@ -414,7 +415,7 @@ static void test_lock_threshold(void)
     check_value(t.e, 16, "lock: E of the level word");
 
     check(state_now().escapes > 40, "lock: windows without lock are counted");
-    t_w = transfer(1, REG_LOCK_CFG, LOCK_CFG(2, 7, 7), 0xF, NULL, NULL);
+    t_w = transfer(1, REG_LOCK_CFG, LOCK_CFG(2, 7, 7, 1), 0xF, NULL, NULL);
     for (int i = 0; i < 12 && !b.lock; i++)
         step(NULL);
     check(b.lock && b.now - 1 <= t_w + 9, "lock: THR_LOCK 7 locks within two windows");
@@ -437,7 +438,7 @@ static void test_lock_threshold(void)
     check_value(t.ft, 0, "lock: no frequency aid in TRACK");
 
     /* THR_LOST 6 loses lock */
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
     for (int i = 0; i < 12 && b.lock; i++)
         step(NULL);
     check(!b.lock, "lock: THR_LOST 6 loses lock");
@@ -470,7 +471,7 @@ static void test_window_start(void)
     bench_new();
     reset_both(2);
     idle(3);
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0, 1));
     write_reg(REG_ACQ_CFG, 1);
     w = b.now;
     for (int i = 0; i < 4; i++)
@@ -492,7 +493,7 @@ static void test_restart(void)
 
     bench_new();
     reset_both(2);
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 7, 7));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 7, 7, 1));
     write_reg(REG_ACQ_CFG, 255);
     loop_reset(1);
     b.feed = level_word;
@@ -515,13 +516,13 @@ static void test_restart(void)
     idle(8);
     b.feed = NULL;
     reset_both(2);
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
     write_reg(REG_ACQ_CFG, 255);
     loop_reset(1);
     b.feed = level_word;
     idle(200);
     check(!b.lock, "restart: THR 6 keeps ACQ");
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 7, 7));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 7, 7, 1));
     do {
         s = state_now();
         if (s.count == 0)
@@ -581,7 +582,7 @@ static void test_registers(void)
     check_value(read_reg(REG_CTRL, NULL), 0x31, "regs: CTRL reset");
     check_value(read_reg(REG_GAIN, NULL), GAIN_RESET, "regs: GAIN reset");
     check_value(read_reg(REG_SLEW, NULL), 4, "regs: SLEW reset");
-    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(5, 88, 112), "regs: LOCK_CFG reset");
+    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(5, 112, 128, 4), "regs: LOCK_CFG reset");
     check_value(read_reg(REG_ACQ_CFG, NULL), 16, "regs: ACQ_CFG reset");
 
     check_value(write_reg(REG_GAIN, (GAIN_RESET & ~0x1F0000u) | 25u << 16), 1, "regs: FD_SHIFT 25 refused");
@@ -594,13 +595,13 @@ static void test_registers(void)
     check_value(read_reg(REG_SLEW, NULL), 1, "regs: reserved bits read 0");
     check_value(write_strb(REG_SLEW, 0, 0), 0, "regs: no strobes keeps a legal value");
     check_value(read_reg(REG_SLEW, NULL), 1, "regs: SLEW unchanged");
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(1, 88, 112)), 1, "regs: LOCK_WIN 1 refused");
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(11, 88, 112)), 1, "regs: LOCK_WIN 11 refused");
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(5, 88, 87)), 1, "regs: THR_LOST below THR_LOCK refused");
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(10, 90, 90)), 0, "regs: THR_LOST equal to THR_LOCK taken");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(1, 88, 112, 4)), 1, "regs: LOCK_WIN 1 refused");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(11, 88, 112, 4)), 1, "regs: LOCK_WIN 11 refused");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(5, 88, 87, 4)), 1, "regs: THR_LOST below THR_LOCK refused");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(10, 90, 90, 4)), 0, "regs: THR_LOST equal to THR_LOCK taken");
     check_value(write_strb(REG_LOCK_CFG, 50u << 16, 0x4), 1, "regs: THR_LOST 50 by strobe refused");
     check_value(write_strb(REG_LOCK_CFG, 0xFFFFFF03u, 0x1), 0, "regs: LOCK_WIN 3 by strobe taken");
-    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(3, 90, 90), "regs: LOCK_CFG merged");
+    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(3, 90, 90, 4), "regs: LOCK_CFG merged");
     check_value(write_reg(REG_ACQ_CFG, 0), 1, "regs: ACQ_WINDOWS 0 refused");
     check_value(write_reg(REG_ACQ_CFG, 0x101), 0, "regs: ACQ_WINDOWS 1 taken");
     check_value(read_reg(REG_ACQ_CFG, NULL), 1, "regs: ACQ_CFG");
