@@ -61,6 +61,8 @@ static const int late_decisions[P] = {3, 3, 0, 0, 3, 3, 0, 0};
 static const int mixed_word[P] = {28, 2, -28, -2, 28, 2, -28, -2};
 /* Levels 15 and 5, whose mean absolute value is 10 */
 static const int level_word[P] = {15, 5, 15, 5, 15, 5, 15, 5};
+/* The same level with a large error, so a window holding it is not good */
+static const int rough_word[P] = {17, 3, 17, 3, 17, 3, 17, 3};
 static const int zero_word[P];
 
 /* HARNESS */
@@ -543,6 +545,143 @@ static void test_restart(void)
     (void)t_w;
 }
 
+/* Settles LVI at 79 on level words with windows that are never good, then
+   restarts the loop so that the next window takes the new LOCK_CFG. Returns
+   the completion cycle of the restart, windows then end at t_w + 1 + 4k. */
+static long long settle_and_restart(unsigned int lock_cfg, unsigned int acq_windows)
+{
+    long long t_w;
+
+    bench_new();
+    reset_both(2);
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
+    write_reg(REG_ACQ_CFG, 255);
+    loop_reset(1);
+    b.feed = level_word;
+    idle(200);
+    check_value(state_now().lvi, 79, "run: LVI settles at 79");
+    check_value(b.lock, 0, "run: THR 6 keeps ACQ");
+    check_value(write_reg(REG_LOCK_CFG, lock_cfg), 0, "run: LOCK_CFG written");
+    check_value(write_reg(REG_ACQ_CFG, acq_windows), 0, "run: ACQ_CFG written");
+    t_w = transfer(1, REG_CTRL, 0x131, 0xF, NULL, NULL);
+    step(NULL);
+    check_value(tme_cdr_model_run_count(b.model), 0, "run: restart clears the run");
+    return t_w;
+}
+
+/* Steps to the end of window k after the restart. Sums arrive four cycles
+   after their word, so the first word of window k + 1 enters during window k
+   and is a rough word when asked. */
+static void run_window(long long t_w, int k, int rough_next)
+{
+    long long rough_at = t_w - 2 + 4 * k;
+
+    if (rough_next && b.now > rough_at)
+        check(0, "run: bench too late for the rough word");
+    while (b.now <= t_w + 1 + 4 * k)
+        step(rough_next && b.now == rough_at ? rough_word : NULL);
+}
+
+/* LOCK_RUN 3: two good windows do not lock, a rough window clears the run,
+   three good windows lock at the end of the third. */
+static void test_lock_run(void)
+{
+    long long t_w, locks, escapes, dummy;
+    int lock_seen = 0;
+
+    t_w = settle_and_restart(LOCK_CFG(2, 7, 7, 3), 255);
+    run_window(t_w, 1, 0);
+    check_value(tme_cdr_model_run_count(b.model), 1, "run: one good window");
+    run_window(t_w, 2, 1);
+    check_value(tme_cdr_model_run_count(b.model), 2, "run: two good windows");
+    check_value(b.lock, 0, "run: two good windows of three do not lock");
+    run_window(t_w, 3, 0);
+    check_value(read_reg(REG_WINDOW_ERROR, NULL), 312, "run: the rough window is not good");
+    lock_seen = b.lock;
+    check_value(tme_cdr_model_run_count(b.model), 0, "run: a window that is not good clears the run");
+    check_value(state_now().escapes, 1, "run: the window that is not good counts toward the escape");
+    run_window(t_w, 4, 0);
+    lock_seen |= b.lock;
+    run_window(t_w, 5, 0);
+    lock_seen |= b.lock;
+    check_value(lock_seen, 0, "run: no lock before the third good window of the new run");
+    check_value(tme_cdr_model_run_count(b.model), 2, "run: the run counts again");
+    while (b.now <= t_w + 25)
+        step(NULL);
+    check_value(b.lock, 0, "run: ACQ at the end of the third good window");
+    step(NULL);
+    check_value(b.lock, 1, "run: TRACK from the next cycle");
+    check_value(tme_cdr_model_run_count(b.model), 0, "run: the lock clears the run");
+    check_value(state_now().escapes, 0, "run: the lock clears the escape count");
+    tme_cdr_model_events(b.model, &locks, &dummy, &escapes, &dummy, &dummy, &dummy);
+    check_value(locks, 1, "run: one lock");
+    check_value(escapes, 0, "run: no escape");
+    b.feed = NULL;
+}
+
+/* ACQ_WINDOWS 2 and LOCK_RUN 15: good windows leave the escape count alone,
+   and the second window that is not good escapes. */
+static void test_run_escape(void)
+{
+    long long t_w, escapes, dummy;
+
+    t_w = settle_and_restart(LOCK_CFG(2, 7, 7, 15), 2);
+    for (int k = 1; k <= 5; k++)
+        run_window(t_w, k, k == 5);
+    check_value(tme_cdr_model_run_count(b.model), 5, "run escape: five good windows");
+    check_value(state_now().escapes, 0, "run escape: good windows are not counted");
+    run_window(t_w, 6, 0);
+    check_value(state_now().escapes, 1, "run escape: one window that is not good");
+    check_value(tme_cdr_model_run_count(b.model), 0, "run escape: run cleared");
+    for (int k = 7; k <= 9; k++)
+        run_window(t_w, k, k == 9);
+    check_value(state_now().escapes, 1, "run escape: still one after three good windows");
+    tme_cdr_model_events(b.model, &dummy, &dummy, &escapes, &dummy, &dummy, &dummy);
+    check_value(escapes, 0, "run escape: no escape yet");
+    run_window(t_w, 10, 0);
+    tme_cdr_model_events(b.model, &dummy, &dummy, &escapes, &dummy, &dummy, &dummy);
+    check_value(escapes, 1, "run escape: the second window that is not good escapes");
+    check_value(state_now().escapes, 0, "run escape: count starts again");
+    check_value(b.lock, 0, "run escape: no lock");
+    b.feed = NULL;
+}
+
+/* Words whose sums arrive while los is high leave LV alone, including one
+   entered before the pulse, and the lock holds over the pulse. Without los
+   the same words pull LVI down. */
+static void test_level_held(void)
+{
+    long long t_w;
+    int lvi_before;
+
+    t_w = settle_and_restart(LOCK_CFG(2, 7, 7, 1), 255);
+    while (b.now <= t_w + 10)
+        step(NULL);
+    check_value(b.lock, 1, "held: locked");
+    lvi_before = state_now().lvi;
+    check_value(lvi_before, 79, "held: LVI before the pulse");
+
+    b.feed = zero_word;
+    idle(4);
+    b.los = 1;
+    idle(6);
+    b.feed = NULL;
+    idle(4);
+    check_value(state_now().lvi, lvi_before, "held: LVI kept through the los pulse");
+    check_value(read_reg(REG_STATUS, NULL) & 0x5, 0x5, "held: STATUS held and locked");
+    check_value(read_reg(REG_LEVEL, NULL), (unsigned)lvi_before, "held: LEVEL kept");
+    b.los = 0;
+    b.feed = level_word;
+    idle(40);
+    check_value(b.lock, 1, "held: lock kept after the pulse");
+    check_value(read_reg(REG_LOCK_LOST, NULL), 0, "held: no loss");
+
+    b.feed = NULL;
+    step(zero_word);
+    idle(4);
+    check_value(state_now().lvi, 69, "held: one zero word without los takes LVI to 69");
+}
+
 /* The code jumps to CODE_INIT in a cycle of rst_n low. */
 static void test_loop_reset(void)
 {
@@ -602,6 +741,11 @@ static void test_registers(void)
     check_value(write_strb(REG_LOCK_CFG, 50u << 16, 0x4), 1, "regs: THR_LOST 50 by strobe refused");
     check_value(write_strb(REG_LOCK_CFG, 0xFFFFFF03u, 0x1), 0, "regs: LOCK_WIN 3 by strobe taken");
     check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(3, 90, 90, 4), "regs: LOCK_CFG merged");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(3, 90, 90, 0)), 1, "regs: LOCK_RUN 0 refused");
+    check_value(write_strb(REG_LOCK_CFG, 0xF0000000u, 0x8), 1, "regs: LOCK_RUN 0 by strobe refused");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(3, 90, 90, 15)), 0, "regs: LOCK_RUN 15 taken");
+    check_value(write_strb(REG_LOCK_CFG, 0xF1000000u, 0x8), 0, "regs: LOCK_RUN 1 by strobe taken");
+    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(3, 90, 90, 1), "regs: LOCK_RUN reads 4 bits");
     check_value(write_reg(REG_ACQ_CFG, 0), 1, "regs: ACQ_WINDOWS 0 refused");
     check_value(write_reg(REG_ACQ_CFG, 0x101), 0, "regs: ACQ_WINDOWS 1 taken");
     check_value(read_reg(REG_ACQ_CFG, NULL), 1, "regs: ACQ_CFG");
@@ -655,6 +799,9 @@ int main(void)
     test_lock_threshold();
     test_window_start();
     test_restart();
+    test_lock_run();
+    test_run_escape();
+    test_level_held();
     test_loop_reset();
     test_registers();
     test_presetn_in_transfer();
