@@ -47,8 +47,8 @@ package tme_cdr_tb_pkg;
   localparam int unsigned CTRL_FD_EN = 'h20;
   localparam int unsigned CTRL_RESTART = 'h100;
   localparam int unsigned CTRL_RESET = 'h31;
-  localparam int unsigned GAIN_RESET = 'h0010_9B59;
-  localparam int unsigned LOCK_CFG_RESET = 'h0070_5805;
+  localparam int unsigned GAIN_RESET = 'h0013_9B59;
+  localparam int unsigned LOCK_CFG_RESET = 'h0480_7005;
 
   function automatic int wrap7(int value);
     return ((value + 64) & 127) - 64;
@@ -400,6 +400,7 @@ package tme_cdr_tb_pkg;
     int decision_error_permille;
     int los_permille;
     int los_max = 6;
+    bit los_quiet;  // zero samples during los pulses
     bit pause;  // no early word while set
 
     longint cycle;
@@ -466,6 +467,17 @@ package tme_cdr_tb_pkg;
       while (theta_history.size() > code_delay + 1) void'(theta_history.pop_front());
       signal.word(cycle, theta_history[0], samples, decisions, tau_now);
 
+      // loss of signal pulses
+      if (los_left == 0 && rng.chance_permille(los_permille)) los_left = rng.range(1, los_max);
+      vif.los = los_left > 0;
+      if (los_left > 0) begin
+        los_left--;
+        los_cycles++;
+        // The samples are gone only where their sums still arrive under los,
+        // as with a detector that releases los a little late.
+        if (los_quiet && los_left >= 4) samples = '{default: 0};
+      end
+
       // early port
       valid = !pause && gap_left == 0;
       if (valid) begin
@@ -509,14 +521,6 @@ package tme_cdr_tb_pkg;
         vif.obs_valid = 1'b0;
         for (int i = 0; i < 64; i++) vif.obs_samples[32*i+:32] = rng.next();
         vif.obs_pam4 = rng.next() & 1;
-      end
-
-      // loss of signal pulses
-      if (los_left == 0 && rng.chance_permille(los_permille)) los_left = rng.range(1, los_max);
-      vif.los = los_left > 0;
-      if (los_left > 0) begin
-        los_left--;
-        los_cycles++;
       end
     endfunction
 

@@ -167,7 +167,7 @@ package tme_cdr_tb_tests_pkg;
           win = rng.range(2, 7);
           lock = rng.range(60, 110);
           lost = lock + rng.range(0, 40);
-          return win | lock << 8 | lost << 16;
+          return win | lock << 8 | lost << 16 | 32'(rng.range(1, 15)) << 24 | rng.next() & 32'hF000_0000;
         end
         REG_ACQ_CFG: return 32'(rng.range(1, 255));
         default: return rng.next();
@@ -180,9 +180,10 @@ package tme_cdr_tb_tests_pkg;
         REG_GAIN: return GAIN_RESET & ~32'h1F_0000 | 32'(rng.range(25, 31)) << 16;
         REG_SLEW: return rng.chance(50) ? 32'h0 : 32'(rng.range(5, 7));
         REG_LOCK_CFG: begin
-          case (rng.range(0, 2))
+          case (rng.range(0, 3))
             0: return LOCK_CFG_RESET & ~32'hF | 32'(rng.range(0, 1));
             1: return LOCK_CFG_RESET & ~32'hF | 32'(rng.range(11, 15));
+            2: return LOCK_CFG_RESET & ~32'h0F00_0000;
             default: begin
               value = rng.range(1, 255);
               return 5 | value << 8 | 32'(rng.range(0, int'(value) - 1)) << 16;
@@ -269,15 +270,15 @@ package tme_cdr_tb_tests_pkg;
       join
     endtask
 
-    // At 200 ppm the frequency aid at FD_SHIFT 16 and windows of 32 words
-    // locked while the phase still slipped, so the tests at large offsets
-    // use FD_SHIFT 19 and windows of 128 words, which the bring-up allows.
-    // +gain=HEX gives the whole GAIN register instead.
+    // The tests at large offsets use windows of 128 words. +gain=HEX gives
+    // the whole GAIN register, and +reset_lock=1 keeps LOCK_CFG at reset.
     task fast_acquisition();
       int unsigned gain;
-      if (!$value$plusargs("gain=%h", gain)) gain = GAIN_RESET & ~32'h1F_0000 | 32'd19 << 16;
+      bit reset_lock;
+      if (!$value$plusargs("gain=%h", gain)) gain = GAIN_RESET;
+      if (!$value$plusargs("reset_lock=%d", reset_lock)) reset_lock = 1'b0;
       env.write_ok(REG_GAIN, gain);
-      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'hF | 32'd7);
+      if (!reset_lock) env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'hF | 32'd7);
       loop_reset(1);
     endtask
 
@@ -302,11 +303,23 @@ package tme_cdr_tb_tests_pkg;
       join
       expect_centred("smoke", 0.15);
       read_all();
+
+      // los pulses in lock with the samples gone
+      words.los_quiet = 1'b1;
+      words.los_max = 16;
+      words.los_permille = 20;
+      env.cycles(1500);
+      words.los_permille = 0;
+      env.cycles(20);
+      if (env.vif.lock !== 1'b1) loop_figure("smoke: lock lost over los pulses");
+      expect_centred("smoke after los", 0.15);
+      read_all();
       watch(1'b0);
     endtask
 
     task regs();
       int unsigned data;
+      int runs[3] = '{1, 15, 4};
       signal.tau0 = 0.1;
       words.gap_percent = 5;
       words.decided_drop_percent = 5;
@@ -345,7 +358,7 @@ package tme_cdr_tb_tests_pkg;
 
       // half-UI escapes: THR_LOCK 0 never locks
       env.write_ok(REG_IRQ_ENABLE, 'hF);
-      env.write_ok(REG_LOCK_CFG, 2);
+      env.write_ok(REG_LOCK_CFG, 2 | 32'd1 << 24);
       env.write_ok(REG_ACQ_CFG, 2);
       env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
       env.cycles(120);
@@ -363,6 +376,23 @@ package tme_cdr_tb_tests_pkg;
       env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
       env.cycles(300);
       read_all();
+
+      // lock on runs of one and of fifteen good windows, then a run of two
+      // cut by restarts
+      set_offset(eye_offset(), 0.0);
+      foreach (runs[i]) begin
+        env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'h0F00_000F | 32'd3 | 32'(runs[i]) << 24);
+        env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+        expect_lock($sformatf("regs LOCK_RUN %0d", runs[i]), 4000);
+        read_all();
+      end
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'h0F00_000F | 32'd2 | 32'd2 << 24);
+      repeat (6) begin
+        env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+        env.cycles(rng.range(3, 12));
+      end
+      expect_lock("regs LOCK_RUN 2 after restarts", 4000);
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
 
       // writes that set and clear interrupt bits
       env.write_ok(REG_IRQ_ENABLE, 'hF);
@@ -505,6 +535,7 @@ package tme_cdr_tb_tests_pkg;
       expect_centred("after a gap", 0.2);
 
       // loss of signal
+      words.los_quiet = 1'b1;
       words.los_permille = 1000;
       words.los_max = 8;
       env.cycles(40);
