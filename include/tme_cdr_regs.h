@@ -43,7 +43,7 @@
 #define TME_CDR_GAIN_KI_ACQ_SHIFT                12
 #define TME_CDR_GAIN_FD_SHIFT_MASK               0x001F0000u  /* 0 to 24 */
 #define TME_CDR_GAIN_FD_SHIFT_SHIFT              16
-#define TME_CDR_GAIN_RESET                       0x00109B79u
+#define TME_CDR_GAIN_RESET                       0x00139B79u
 
 #define TME_CDR_SLEW_OFFSET                      0x010u
 #define TME_CDR_SLEW_MAX_STEP_MASK               0x00000007u  /* 1 to 4 */
@@ -70,7 +70,9 @@
 #define TME_CDR_LOCK_CFG_THR_LOCK_SHIFT          8
 #define TME_CDR_LOCK_CFG_THR_LOST_MASK           0x00FF0000u  /* at least THR_LOCK */
 #define TME_CDR_LOCK_CFG_THR_LOST_SHIFT          16
-#define TME_CDR_LOCK_CFG_RESET                   0x00705805u
+#define TME_CDR_LOCK_CFG_LOCK_RUN_MASK           0x0F000000u  /* 1 to 15, good windows in a row for lock */
+#define TME_CDR_LOCK_CFG_LOCK_RUN_SHIFT          24
+#define TME_CDR_LOCK_CFG_RESET                   0x04807005u
 
 #define TME_CDR_ACQ_CFG_OFFSET                   0x024u
 #define TME_CDR_ACQ_CFG_ACQ_WINDOWS_MASK         0x000000FFu  /* 1 to 255 */

@@ -53,6 +53,7 @@ module tme_cdr_csr
   localparam int LOCK_CFG_WIN = 0;
   localparam int LOCK_CFG_THR_LOCK = 8;
   localparam int LOCK_CFG_THR_LOST = 16;
+  localparam int LOCK_CFG_RUN = 24;
   localparam int PARAM_SPS = 8;
   localparam int PARAM_ADC_W = 10;
   localparam int PHASE_CODE = 24;
@@ -104,6 +105,7 @@ module tme_cdr_csr
   logic        [        WIN_W-1:0] lock_win_q;
   logic        [        THR_W-1:0] thr_lock_q;
   logic        [        THR_W-1:0] thr_lost_q;
+  logic        [        RUN_W-1:0] lock_run_q;
   logic        [ACQ_WINDOWS_W-1:0] acq_windows_q;
   logic        [       LOST_W-1:0] lock_lost_q;
   logic        [     IRQ_BITS-1:0] irq_status_q;
@@ -195,6 +197,7 @@ module tme_cdr_csr
         current[LOCK_CFG_WIN+:WIN_W] = lock_win_q;
         current[LOCK_CFG_THR_LOCK+:THR_W] = thr_lock_q;
         current[LOCK_CFG_THR_LOST+:THR_W] = thr_lost_q;
+        current[LOCK_CFG_RUN+:RUN_W] = lock_run_q;
       end
       REG_ACQ_CFG: current[ACQ_WINDOWS_W-1:0] = acq_windows_q;
       REG_STATUS: begin
@@ -245,7 +248,8 @@ module tme_cdr_csr
       REG_LOCK_CFG: begin
         illegal = (merged[LOCK_CFG_WIN+:WIN_W] < WIN_W'(LOCK_WIN_MIN))
             || (merged[LOCK_CFG_WIN+:WIN_W] > WIN_W'(LOCK_WIN_MAX))
-            || (merged[LOCK_CFG_THR_LOST+:THR_W] < merged[LOCK_CFG_THR_LOCK+:THR_W]);
+            || (merged[LOCK_CFG_THR_LOST+:THR_W] < merged[LOCK_CFG_THR_LOCK+:THR_W])
+            || (merged[LOCK_CFG_RUN+:RUN_W] < RUN_W'(LOCK_RUN_MIN));
       end
       REG_ACQ_CFG: illegal = merged[ACQ_WINDOWS_W-1:0] == '0;
       default: ;
@@ -273,6 +277,7 @@ module tme_cdr_csr
       lock_win_q <= WIN_W'(LOCK_WIN_RESET);
       thr_lock_q <= THR_W'(THR_LOCK_RESET);
       thr_lost_q <= THR_W'(THR_LOST_RESET);
+      lock_run_q <= RUN_W'(LOCK_RUN_RESET);
       acq_windows_q <= ACQ_WINDOWS_W'(ACQ_WINDOWS_RESET);
       irq_enable_q <= '0;
     end else if (write_enable) begin
@@ -300,6 +305,7 @@ module tme_cdr_csr
           lock_win_q <= merged[LOCK_CFG_WIN+:WIN_W];
           thr_lock_q <= merged[LOCK_CFG_THR_LOCK+:THR_W];
           thr_lost_q <= merged[LOCK_CFG_THR_LOST+:THR_W];
+          lock_run_q <= merged[LOCK_CFG_RUN+:RUN_W];
         end
         REG_ACQ_CFG: acq_windows_q <= merged[ACQ_WINDOWS_W-1:0];
         REG_IRQ_ENABLE: irq_enable_q <= merged[IRQ_BITS-1:0];
@@ -375,6 +381,7 @@ module tme_cdr_csr
   assign cfg.lock_win = lock_win_q;
   assign cfg.thr_lock = thr_lock_q;
   assign cfg.thr_lost = thr_lost_q;
+  assign cfg.lock_run = lock_run_q;
   assign cfg.acq_windows = acq_windows_q;
 
 endmodule
