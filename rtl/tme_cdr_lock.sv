@@ -30,21 +30,26 @@ module tme_cdr_lock
   logic                            last;
   logic                            drop;
   logic                            below;
+  logic                            good;
+  logic                            run_done;
   logic                            escape;
   logic        [        THR_W-1:0] thr;
   logic        [          S_W-1:0] s_next;
   logic        [      LIMIT_W-1:0] limit;
   logic signed [       DIFF_W-1:0] diff;
   logic        [ACQ_WINDOWS_W-1:0] misses_next;
+  logic        [        RUN_W-1:0] run_next;
 
   logic                            acq_q;
   logic        [      COUNT_W-1:0] count_q;
   logic        [      COUNT_W-1:0] last_count_q;
   logic        [        WIN_W-1:0] lock_win_q;
+  logic        [        RUN_W-1:0] lock_run_q;
   logic        [      THR_P_W-1:0] thr_p_q;
   logic        [          K_W-1:0] k_q;
   logic        [          S_W-1:0] s_q;
   logic        [ACQ_WINDOWS_W-1:0] misses_q;
+  logic        [        RUN_W-1:0] run_q;  // good windows in a row
   logic        [          S_W-1:0] window_error_q;
 
   // HOLD AND WORDS
@@ -62,10 +67,12 @@ module tme_cdr_lock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lock_win_q <= WIN_W'(LOCK_WIN_MAX);
+      lock_run_q <= RUN_W'(LOCK_RUN_RESET);
       last_count_q <= '1;
       thr_p_q <= '0;
     end else if (first) begin
       lock_win_q <= cfg.lock_win;
+      lock_run_q <= cfg.lock_run;
       last_count_q <= COUNT_W'((1 << cfg.lock_win) - 1);
       thr_p_q <= THR_P_W'(thr * P);
     end
@@ -83,9 +90,16 @@ module tme_cdr_lock
   assign diff = DIFF_W'({s_q, THR_W'(0)}) + DIFF_W'({sums.e, THR_W'(0)}) - DIFF_W'(limit);
   assign below = diff[DIFF_W-1];
 
+  // RUN OF GOOD WINDOWS
+  // The run is compared with at least, not equal, because a LOCK_RUN lowered
+  // between windows must not leave a longer run waiting for a wrap.
+  assign good = acq_q & below;
+  assign run_next = run_q + RUN_W'(1);
+  assign run_done = run_next >= lock_run_q;
+
   // EVENTS
   assign misses_next = misses_q + ACQ_WINDOWS_W'(1);
-  assign lock_event = rst_n & last & ~drop & acq_q & below;
+  assign lock_event = rst_n & last & ~drop & good & run_done;
   assign lost_event = rst_n & last & ~drop & ~acq_q & ~below;
   assign escape = rst_n & last & ~drop & acq_q & ~below & (misses_next >= cfg.acq_windows);
 
@@ -96,12 +110,14 @@ module tme_cdr_lock
       count_q <= '0;
       s_q <= '0;
       misses_q <= '0;
+      run_q <= '0;
       window_error_q <= '0;
     end else if (drop) begin
       acq_q <= 1'b1;
       count_q <= '0;
       s_q <= '0;
       misses_q <= '0;
+      run_q <= '0;
     end else if (last) begin
       count_q <= '0;
       s_q <= '0;
@@ -109,8 +125,12 @@ module tme_cdr_lock
       if (lock_event || lost_event) begin
         acq_q <= ~acq_q;
         misses_q <= '0;
+        run_q <= '0;
+      end else if (good) begin
+        run_q <= run_next;
       end else if (acq_q) begin
         misses_q <= escape ? '0 : misses_next;
+        run_q <= '0;
       end
     end else if (word) begin
       count_q <= count_q + COUNT_W'(1);
