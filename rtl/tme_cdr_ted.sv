@@ -290,6 +290,8 @@ module tme_cdr_ted #(
   end
 
   // LEVEL UPDATE
+  // The level is kept while the loop is held, so a loss of signal does not
+  // pull it toward zero.
   logic signed [  LV_W:0] level_diff;
   logic        [LV_W-1:0] level_next;
 
@@ -299,7 +301,7 @@ module tme_cdr_ted #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       level_q <= '0;
-    end else if (early_valid_q[STAGES-1]) begin
+    end else if (early_valid_q[STAGES-1] && !state.held) begin
       level_q <= level_next;
     end
   end
