@@ -11,7 +11,7 @@ module tme_cdr_csr_checker
     input logic        pwrite,
     // verilator lint_off UNUSEDSIGNAL
     input logic [31:0] pwdata,
-    input logic [ 3:0] pstrb,    // RESTART and the interrupt bits only
+    input logic [ 3:0] pstrb,    // RESTART, LOCK_RUN and the interrupt bits only
     // verilator lint_on UNUSEDSIGNAL
     input logic [31:0] prdata,
     input logic        pready,
@@ -23,6 +23,7 @@ module tme_cdr_csr_checker
     input logic [        WIN_W-1:0] lock_win,
     input logic [        THR_W-1:0] thr_lock,
     input logic [        THR_W-1:0] thr_lost,
+    input logic [        RUN_W-1:0] lock_run,
     input logic [ACQ_WINDOWS_W-1:0] acq_windows,
     input logic                     restart,
 
@@ -96,8 +97,18 @@ module tme_cdr_csr_checker
       fd_shift <= FD_SHIFT_W'(FD_SHIFT_MAX)
       && max_step >= STEP_W'(1) && max_step <= STEP_W'(MAX_STEP_LIMIT)
       && lock_win >= WIN_W'(LOCK_WIN_MIN) && lock_win <= WIN_W'(LOCK_WIN_MAX)
-      && thr_lost >= thr_lock && acq_windows != '0)
+      && thr_lost >= thr_lock && lock_run >= RUN_W'(LOCK_RUN_MIN) && acq_windows != '0)
   else $error("a setting is outside its legal range");
+
+  a_lock_run_zero_refused :
+  assert property (@(posedge clk)
+      pready && pwrite && paddr == REG_LOCK_CFG && pstrb[3] && pwdata[27:24] == '0
+      |-> pslverr)
+  else $error("LOCK_CFG write with LOCK_RUN 0 accepted");
+
+  a_lock_run_reset :
+  assert property (@(posedge clk) $past(!presetn) |-> lock_run == RUN_W'(LOCK_RUN_RESET))
+  else $error("LOCK_RUN is %0d after presetn", lock_run);
 
   a_restart_pulse :
   assert property (@(posedge clk) presetn && $past(
@@ -169,6 +180,7 @@ bind tme_cdr_csr tme_cdr_csr_checker u_csr_checker (
     .lock_win     (cfg.lock_win),
     .thr_lock     (cfg.thr_lock),
     .thr_lost     (cfg.thr_lost),
+    .lock_run     (cfg.lock_run),
     .acq_windows  (cfg.acq_windows),
     .restart      (cfg.restart),
     .lock_event   (lock_event),

@@ -15,6 +15,7 @@ module tme_cdr_lock_checker
     input logic [        WIN_W-1:0] lock_win,
     input logic [        THR_W-1:0] thr_lock,
     input logic [        THR_W-1:0] thr_lost,
+    input logic [        RUN_W-1:0] lock_run,
     input logic [ACQ_WINDOWS_W-1:0] acq_windows,
 
     input logic             early_valid,
@@ -36,6 +37,8 @@ module tme_cdr_lock_checker
   logic [      31:0] count_m;
   logic [ WIN_W-1:0] win_m;
   logic [ THR_W-1:0] thr_m;
+  logic [ RUN_W-1:0] run_setting_m;
+  logic [      31:0] run_m;  // good windows in a row
   logic [WIDE_W-1:0] s_m;
   logic [      31:0] misses_m;
   logic [ LVI_W-1:0] lvi_q;
@@ -44,10 +47,12 @@ module tme_cdr_lock_checker
   logic              word;
   logic [ WIN_W-1:0] win_now;
   logic [ THR_W-1:0] thr_now;
+  logic [ RUN_W-1:0] run_setting_now;
   logic              window_end;
   logic [WIDE_W-1:0] s_total;
   logic [WIDE_W-1:0] limit;
   logic              below;
+  logic              good_m;
   logic              lock_m;
   logic              lost_m;
   logic              escape_m;
@@ -56,11 +61,13 @@ module tme_cdr_lock_checker
   assign word = rst_n && early_valid && enable && !freeze && !override && !los;
   assign win_now = (count_m == 0) ? lock_win : win_m;
   assign thr_now = (count_m == 0) ? (acq_m ? thr_lock : thr_lost) : thr_m;
+  assign run_setting_now = (count_m == 0) ? lock_run : run_setting_m;
   assign window_end = word && (count_m == (32'(1) << win_now) - 1) && !restart;
   assign s_total = s_m + WIDE_W'(e);
   assign limit = (WIDE_W'(thr_now) * WIDE_W'(P) * WIDE_W'(lvi_q)) << win_now;
   assign below = (s_total << 8) < limit;
-  assign lock_m = window_end && acq_m && below;
+  assign good_m = window_end && acq_m && below;
+  assign lock_m = good_m && (run_m + 1 >= 32'(run_setting_now));
   assign lost_m = window_end && !acq_m && !below;
   assign escape_m = window_end && acq_m && !below && (misses_m + 1 >= 32'(acq_windows));
 
@@ -72,11 +79,13 @@ module tme_cdr_lock_checker
       count_m <= 0;
       s_m <= '0;
       misses_m <= 0;
+      run_m <= 0;
       if (!rst_n) window_error_m <= '0;
     end else if (word) begin
       if (count_m == 0) begin
         win_m <= win_now;
         thr_m <= thr_now;
+        run_setting_m <= run_setting_now;
       end
       if (window_end) begin
         count_m <= 0;
@@ -85,8 +94,12 @@ module tme_cdr_lock_checker
         if (lock_m || lost_m) begin
           acq_m <= !acq_m;
           misses_m <= 0;
+          run_m <= 0;
+        end else if (good_m) begin
+          run_m <= run_m + 1;
         end else if (acq_m) begin
           misses_m <= escape_m ? 0 : misses_m + 1;
+          run_m <= 0;
         end
       end else begin
         count_m <= count_m + 1;
@@ -104,6 +117,14 @@ module tme_cdr_lock_checker
   a_lock_event :
   assert property (@(posedge clk) started_q |-> lock_event == lock_m)
   else $error("lock event %0d, the window model gives %0d", lock_event, lock_m);
+
+  a_lock_after_run :
+  assert property (@(posedge clk) started_q && lock_event |-> good_m && run_m + 1 >= 32'(run_setting_now))
+  else $error("lock event after %0d good windows in a row", run_m + (good_m ? 1 : 0));
+
+  a_run_in_acq_only :
+  assert property (@(posedge clk) started_q && !acq_m |-> run_m == 0)
+  else $error("good-window run of %0d kept outside ACQ", run_m);
 
   a_lost_event :
   assert property (@(posedge clk) started_q |-> lost_event == lost_m)
@@ -159,6 +180,7 @@ bind tme_cdr_lock tme_cdr_lock_checker #(
     .lock_win    (cfg.lock_win),
     .thr_lock    (cfg.thr_lock),
     .thr_lost    (cfg.thr_lost),
+    .lock_run    (cfg.lock_run),
     .acq_windows (cfg.acq_windows),
     .early_valid (sums.early_valid),
     .e           (sums.e),

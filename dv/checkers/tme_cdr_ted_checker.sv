@@ -9,6 +9,7 @@ module tme_cdr_ted_checker #(
     input logic obs_early_valid,
     input logic obs_valid,
     input logic state_acq,
+    input logic state_held,
     input logic src_decided,
     input logic cfg_pam4,
 
@@ -145,6 +146,8 @@ module tme_cdr_ted_checker #(
   // LEVEL REGISTER
   a_level_after_early_sums :
   assert property ($changed(level_q) |-> $past(sums_early_valid || !rst_n));
+  a_level_kept_while_held :
+  assert property ($past(rst_n) && $past(state_held) |-> $stable(level_q));
   a_level_bound :
   assert property (int'(level_q) <= LEVEL_MAX);
   a_level_published :
@@ -174,6 +177,7 @@ bind tme_cdr_ted tme_cdr_ted_checker #(
     .obs_early_valid       (obs_early_valid),
     .obs_valid             (obs_valid),
     .state_acq             (state.acq),
+    .state_held            (state.held),
     .src_decided           (cfg.src_decided),
     .cfg_pam4              (cfg.pam4),
     .early_sample          (early_sample),

@@ -56,6 +56,7 @@ module tme_cdr_loop_formal
     cfg.lock_win = '0;
     cfg.thr_lock = '0;
     cfg.thr_lost = '0;
+    cfg.lock_run = '0;
     cfg.acq_windows = '0;
     state.acq = z_acq;
     state.held = held;
