@@ -43,7 +43,7 @@
 #define TME_CDR_GAIN_KI_ACQ_SHIFT                12
 #define TME_CDR_GAIN_FD_SHIFT_MASK               0x001F0000u  /* 0 to 24 */
 #define TME_CDR_GAIN_FD_SHIFT_SHIFT              16
-#define TME_CDR_GAIN_RESET                       0x00139B79u
+#define TME_CDR_GAIN_RESET                       0x00139B59u
 
 #define TME_CDR_SLEW_OFFSET                      0x010u
 #define TME_CDR_SLEW_MAX_STEP_MASK               0x00000007u  /* 1 to 4 */
