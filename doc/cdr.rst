@@ -356,7 +356,8 @@ was in cycle c - 1, so the product is registered,
 
 - in ``ACQ``: the window is good when ``256*S < N*K`` with
   ``THR = THR_LOCK``. Good windows in a row are counted, and a window that
-  is not good clears that count. When the count reaches ``LOCK_RUN``, the
+  is not good clears that count. When the count is at least ``LOCK_RUN`` (a
+  lower ``LOCK_RUN`` taken by a later window counts the run so far), the
   state becomes ``TRACK`` from the next cycle and the lock interrupt is set.
 - in ``TRACK``: lock lost when ``256*S >= N*K`` with ``THR = THR_LOST``. The
   state becomes ``ACQ``, ``LOCK_LOST`` counts one, and the lock-lost
