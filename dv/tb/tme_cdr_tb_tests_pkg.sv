@@ -383,6 +383,7 @@ package tme_cdr_tb_tests_pkg;
       foreach (runs[i]) begin
         env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'h0F00_000F | 32'd3 | 32'(runs[i]) << 24);
         env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+        env.cycles(2);
         expect_lock($sformatf("regs LOCK_RUN %0d", runs[i]), 4000);
         read_all();
       end
