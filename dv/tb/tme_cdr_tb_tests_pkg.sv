@@ -545,10 +545,13 @@ package tme_cdr_tb_tests_pkg;
       expect_centred("after los", 0.2);
 
       // override at the current code, then released
+      // The phase moves about 2.6 steps a cycle at 200 ppm from the read of
+      // PHASE to the release, which must stay below 64 steps, so the override
+      // lasts 4 cycles.
       env.read(REG_PHASE, data);
       env.write_ok(REG_OVERRIDE_CODE, (data >> 24) & 'h7F);
       env.write_ok(REG_CTRL, CTRL_RESET | CTRL_OVERRIDE);
-      env.cycles(12);
+      env.cycles(4);
       env.write_ok(REG_CTRL, CTRL_RESET);
       env.cycles(400);
       expect_centred("after override", 0.2);
