@@ -872,8 +872,8 @@ Clock recovery
 cycle based. Every cycle it takes the port inputs (both resets, both
 observation words with their valids, ``obs_pam4``, ``los`` and the APB
 signals) and returns ``pi_code``, ``lock``, ``irq`` and the APB response of
-that cycle. It also gives ``PH``, ``F``, the state, ``LVI`` and the lock
-window for reports. A handle per instance lets the closed-loop lane
+that cycle. It also gives ``PH``, ``F``, the state, ``LVI``, the lock
+window and the run of good windows for reports. A handle per instance lets the closed-loop lane
 testbench run it beside the equalizer's model and feed it the observation
 words that the equalizer RTL produced.
 
@@ -881,8 +881,8 @@ The model self-test (``dv/model/tme_cdr_model_selftest.c``, run by ``make
 test`` before the top-level tests) works through cases by hand at P = 8:
 
 - the sign chain: a late word gives Z = -156, PT = IT = -4992, FD = -1,
-  ``F`` = 70528 after the word, and the code steps from 0 to 1 exactly 465
-  cycles after the word,
+  ``F`` = 529280 after the word at ``FD_SHIFT`` 19, and the code steps from
+  0 to 1 exactly 67 cycles after the word,
 - the NRZ scaling (Z0 = -156 gives -88), and the acquisition filter on a word
   of inner and outer symbols (Z = -24 in ``ACQ``) against the decided port in
   ``TRACK`` (Z = -252),
@@ -896,8 +896,19 @@ test`` before the top-level tests) works through cases by hand at P = 8:
   ``rst_n``,
 - the lock threshold on a window of E = 16 per word at ``LVI`` = 79, where
   ``THR`` 6 keeps ``ACQ`` and 7 locks (16384 against 4 × THR × 8 × 79),
-- every refusal of the register map, byte strobes merged before the check,
-  and ``presetn`` in the completion cycle of a transfer.
+- the run of good windows at ``LOCK_RUN`` 3: two good windows do not lock, a
+  window with one rough word (same level, ``S`` = 312) clears the run and
+  counts one toward the escape, and the third good window of the next run
+  locks with ``TRACK`` from the next cycle,
+- at ``LOCK_RUN`` 15 and ``ACQ_WINDOWS`` 2, good windows leave the escape
+  count alone, so the escape comes at the second window that is not good,
+  after five good windows before the first and three between,
+- ``LVI`` kept at 79 over a ``los`` pulse of zero words in lock, including
+  the word entered four cycles before the pulse, with the lock kept after
+  it, against ``LVI`` 69 after one zero word without ``los``,
+- every refusal of the register map (``LOCK_RUN`` 0 among them, also by
+  strobe), byte strobes merged before the check, and ``presetn`` in the
+  completion cycle of a transfer.
 
 The testbench ``dv/tb/tb_tme_cdr.sv`` (file list ``dv/tb/tb_cdr.f``) drives
 the top alone. Its observation words are samples of PAM4 or NRZ symbols
@@ -921,11 +932,15 @@ of ``dv/tests/tests.toml``.
    * - test
      - what is driven
    * - ``cdr_smoke``
-     - P = 100, 0 ppm, from 0.2 UI, product settings, lock and eye centre checked
+     - P = 100, 0 ppm, from 0.2 UI, product settings, lock and eye centre
+       checked, then ``los`` pulses of up to 16 cycles in lock with the
+       samples gone, after which lock and eye centre are checked again
    * - ``cdr_regs``
-     - every register, illegal values, strobes, unmapped and unaligned
-       addresses, reads in ``ACQ``, ``TRACK``, freeze, override, disable,
-       ``los`` and ``rst_n`` low
+     - every register, illegal values (``LOCK_RUN`` 0 among them), strobes,
+       unmapped and unaligned addresses, reads in ``ACQ``, ``TRACK``,
+       freeze, override, disable, ``los`` and ``rst_n`` low, lock after
+       restarts at ``LOCK_RUN`` 1, 15 and 4, and at 2 after six restarts
+       that cut the run
    * - ``cdr_resets``
      - ``rst_n`` alone and ``presetn`` alone, 1 to 3 cycles, with an access in
        the first cycle after each, and ``presetn`` in a completion cycle
@@ -938,19 +953,31 @@ of ``dv/tests/tests.toml``.
    * - ``cdr_nrz``
      - NRZ at -100 ppm, tracking on the decided port, then a change to PAM4
    * - ``cdr_override_freeze_gap``
-     - freeze, a 64-cycle observation gap, ``los`` and override at +200 ppm
+     - freeze, a 64-cycle observation gap, ``los`` with the samples gone and
+       override at +200 ppm
+   * - ``cdr_track_ppm_reset_lock``, ``cdr_acquire_reset_lock``
+     - the runs of ``cdr_track_ppm`` and ``cdr_acquire`` with ``LOCK_CFG`` at
+       reset
    * - ``cdr_p8``, ``cdr_p16_sps2``
      - P = 8, and P = 16 with two samples per symbol and 6-bit samples
 
 Slips, lock times and the distance from the eye centre are printed as notes,
 and fail only the tests run with ``+strict=1`` (``cdr_smoke`` and the two
-``_strict`` tests), so that a loop figure never hides a comparison. The tests
-at ±200 ppm write ``FD_SHIFT`` 19 and windows of 128 words before they
-start. In trials at the reset settings (``FD_SHIFT`` 16, windows of 32 words)
-the loop declared lock at +200 ppm while the phase still slipped, and slipped
-on in ``TRACK``. The small-word tests raise the gains by 3 and by 2 steps
-(``+gain``), because Z grows with P and with the square of the sample
-amplitude.
+``_strict`` and ``_reset_lock`` tests), so that a loop figure never hides a
+comparison. The tests at ±200 ppm write windows of 128 words before they
+start, and take the other settings at reset (``FD_SHIFT`` 19, ``THR_LOCK``
+112, ``THR_LOST`` 128, ``LOCK_RUN`` 4). With ``LOCK_CFG`` left at reset
+(windows of 32 words), ``cdr_track_ppm_reset_lock`` passes with no slip and
+at most 0.174 UI (+200 ppm) and 0.238 UI (-200 ppm) from the eye centre
+(``make test``), and ``cdr_acquire_reset_lock`` fails, as listed below. The
+small-word tests raise the gains by 3 and by 2 steps (``+gain``), because Z
+grows with P and with the square of the sample amplitude.
+
+In the samples of a ``los`` pulse the testbench drives zero only where the
+sums still arrive while ``los`` is high, as with a detector that releases
+``los`` a little late. The override of ``cdr_override_freeze_gap`` lasts 4
+cycles, because the phase must move less than 64 steps between the read of
+``PHASE`` and the release.
 
 Where the specification leaves a choice, the model takes these readings:
 
@@ -967,16 +994,22 @@ Where the specification leaves a choice, the model takes these readings:
 
 Known issues:
 
-- ``cdr_acquire_strict``: 300 cycles after lock the sampling was 0.187 UI
-  from the eye centre from +0.30 UI at +100 ppm, and 0.154 UI from -0.20 UI
-  at +200 ppm, against the test's limit of 0.15 UI, with the design equal to
-  the model in every cycle (``make test``, at the tracking integral gain of
-  2^5). On the seed of ``cdr_acquire`` the same starts ended within the
-  limit, so the distance after lock depends on the noise.
-- At 200 ppm with the raised gains the loop still slipped 9 times in
-  ``cdr_p16_sps2`` (P = 16, 6-bit samples) and 5 times in ``cdr_p8``, over
-  about 10,000 cycles each (``make test``), so these tests print slips as
-  notes.
+- ``cdr_acquire_strict``: 300 cycles after lock the sampling was 0.273 UI
+  from the eye centre from +0.50 UI at 0 ppm, 0.152 UI from -0.20 UI at
+  +200 ppm and 0.194 UI from +0.10 UI at -200 ppm, against the test's limit
+  of 0.15 UI, with the design equal to the model in every cycle
+  (``make test``). On the seed of ``cdr_acquire`` the same starts ended
+  within the limit, so the distance after lock depends on the noise.
+- ``cdr_acquire_reset_lock``: with windows of 32 words the sampling was
+  0.218 UI from the eye centre 300 cycles after lock from +0.45 UI at
+  -100 ppm, and at -200 ppm it ended 0.386 UI from the eye centre, with one
+  loss of lock and one escape over the run (``make test``). A run of four short
+  windows is therefore not enough at large offsets, and the tests there keep
+  windows of 128 words.
+- At 200 ppm with the raised gains the loop still slipped 25 times in
+  ``cdr_p16_sps2`` (P = 16, 6-bit samples, 14085 cycles, 5 losses of lock)
+  and not at all in ``cdr_p8`` (10740 cycles, ``make test``), so these
+  tests print slips as notes.
 
 Formal
 ------
