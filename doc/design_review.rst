@@ -386,3 +386,172 @@ review's findings and B-2 to B-4 are cases found while testing.
      - None yet. The metric range is a specification matter and the RTL
        follows it. Listed as a known issue.
      - ``mlse_vs_dfe_nrz_op``, ``mlse_vs_dfe_nrz_long_op`` (known issues)
+
+Clock-recovery plan review
+--------------------------
+
+The clock-recovery block and the equalizer changes after the release were
+planned first, and one reviewer worked each case of that plan in a small
+behavioural loop model (PMD channel at a split of 0.5 and 0.5 symbol of
+delay, unity taps, 28 cycles of loop delay, P = 100). The findings were fixed
+in the plan before the specification was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CR-1
+     - The detector gives ``E[z] = h_1 - h_-1``, negative when sampling is
+       late, and a larger code samples earlier, so adding the proportional
+       term closed a positive loop. From 0.02 UI late the phase ran to
+       0.29 UI. A model written from the same text would agree with the RTL.
+     - high
+     - The loop subtracts both terms, and the specification writes the sign
+       chain once, from the sample instant to the code.
+     - ``lane_sign``, whose expected direction comes from the interpolator
+       model, and the sign checks of the model self-test
+   * - CR-2
+     - Decision-directed Mueller-Müller at unity taps has stable points near
+       ±0.4 UI with 46% symbol errors, where 7 of 16 start phases ended, and
+       a lock detector on the detector output reported lock there.
+     - high
+     - Outer-to-outer transitions only in acquisition, lock on the
+       slicer-error magnitude, and a half-UI escape when no lock comes.
+     - ``lane_acquire``, ``lane_acquire_mlse`` and the acquisition grid of
+       ``make test-lane-long``, each checking the final phase against the
+       eye centre
+   * - CR-3
+     - 200 ppm at P = 100 is a 10.6 MHz beat, a decision-directed detector
+       averages zero while slipping, and no start phase locked at 50 ppm or
+       more. At P = 8 the same offset locks, so small-P tests hide it.
+     - high
+     - A rotational frequency aid on the early decisions, which have about
+       13 cycles of loop delay, with the pull-in stated.
+     - ``lane_acquire`` and ``lane_acquire_mlse`` at ±200 ppm, P = 100
+   * - CR-4
+     - Freeze held phase and frequency, so at 200 ppm a held code walked off
+       the eye in 14 cycles, and an equalizer reset of 4 cycles stopped the
+       observation words for 22 cycles.
+     - medium
+     - Holdover: the frequency register adds to the phase every cycle
+       through freeze, LOS, override and gaps, and only the loop terms stop.
+     - ``lane_track`` (freeze, LOS and a 64-cycle gap at ±200 ppm),
+       ``lane_holdover_long_m200``, ``cdr_override_freeze_gap``
+   * - CR-5
+     - NRZ decisions at ±3 raise the detector gain by 9/5, and gains set for
+       2 dB of peaking in PAM4 gave 12.8 dB in NRZ.
+     - medium
+     - The detector scales its NRZ sum by 9/16.
+     - ``lane_jitter_transfer`` and ``lane_jitter_transfer_nrz_long``, the
+       NRZ scaling case of the model self-test, ``cdr_nrz``
+
+Clock-recovery specification review
+-----------------------------------
+
+The specification written from that plan was reviewed once more by a
+reviewer who read only the requirements, the plan and the specification,
+and who worked the cases in an integer model of the loop written from the
+specification, on a Gaussian-filtered pulse with additive noise. Findings
+and what was done:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CS-1
+     - With the first reset step of the frequency aid, 2^16 per word, 200 ppm
+       at P = 100 needs at least 1,311 words even with the aid's sign right
+       in every word, and its mean was -0.27. No start code locked within
+       2^18 symbols.
+     - high
+     - The reset step is 2^19.
+     - ``lane_acquire``, ``lane_acquire_mlse`` and the acquisition grid
+   * - CS-2
+     - At +100 ppm one 32-word window passed the lock threshold with 63 ppm
+       left, the phase moved 0.18 UI in the next window and lock was lost.
+       This repeated five times.
+     - high
+     - Lock needs ``LOCK_RUN`` good windows in a row (reset 4), and the
+       frequency aid runs until then. Only bad windows count toward the
+       escape.
+     - the lock-run cases of the model self-test, ``cdr_acquire``,
+       ``lane_acquire``
+   * - CS-3
+     - At P = 8, four words at 200 ppm move the phase by 0.0064 UI, so the
+       frequency aid has no signal and its steps made the frequency wander
+       by ±90 ppm. The reset gains are also too small for P = 8.
+     - high
+     - The operating rules give the gain offset for other P and clear the
+       frequency aid below P = 64. Lock and tracking at P = 8 and 16 run
+       with those settings.
+     - ``lane_track_p8``, ``lane_track_p16``, ``cdr_p8``, ``cdr_p16_sps2``
+   * - CS-4
+     - The level register followed the signal through LOS and fell toward
+       zero, so the first window after 64 cycles of LOS read a ratio of
+       about 1 and lock was lost.
+     - medium
+     - The level register holds while the loop is held.
+     - the held-level case of the model self-test, ``lane_track``
+   * - CS-5
+     - Releasing override after 30 cycles of holdover at 200 ppm left 79
+       steps pending, and the code went 49 steps the short way: one slip.
+     - medium
+     - None in the RTL. The operating rules bound the pending part to half
+       a UI and say what happens beyond it. Listed as a known issue.
+     - none
+   * - CS-6
+     - In lock the loop cancels a change of ``PHASE_OFFSET``, and a change
+       of 60 steps lost the lock.
+     - medium
+     - The operating rules say that the offset moves the sampling instant
+       only while the loop is held or overridden.
+     - none
+   * - CS-7
+     - ``CTRL.PAM4`` is not tied to the equalizer's epoch, and 12 words of
+       the wrong modulation in a window lost the lock.
+     - medium
+     - The operating rules give the order: freeze the loop across the
+       equalizer's modulation change.
+     - ``lane_jitter_transfer`` (modulation change under traffic)
+   * - CS-8
+     - On an open eye with post-cursors of 0.13 the window ratio sat at
+       0.35, above the first lock threshold of 0.34, and the loop never
+       locked.
+     - medium
+     - Thresholds raised to 112 and 128 (0.44 and 0.5), which the lock run
+       of CS-2 makes safe against a drifting phase.
+     - ``lane_acquire`` on the records at 0.5 symbol of delay
+   * - CS-9
+     - Lowering ``MAX_STEP`` below the frequency in use clips ``F`` without
+       the interrupt, and the code slips.
+     - low
+     - Stated in the operating rules. Listed as a known issue.
+     - none
+   * - CS-10
+     - ``KP`` = 15 at P = 128 lets the proportional term pass half a UI and
+       act the other way.
+     - low
+     - The operating rules bound ``KP``. Listed as a known issue.
+     - none
+   * - CS-11
+     - Counted adder levels in cycle c and c + 4 exceed two per stage.
+     - low
+     - None. Synthesis of the top at P = 100 meets 1882 ps.
+     - ``make synth-cdr``
+   * - CS-12
+     - The specification did not say whether holdover advances in a cycle
+       without a word.
+     - low
+     - Time runs in every cycle, as stated in the operating rules and in the
+       interpolator model.
+     - ``lane_track`` (64-cycle gap)
