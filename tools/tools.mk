@@ -2,7 +2,7 @@
 # The rest of the build refers to these variables only.
 
 # TOOLS ON THE MACHINE
-TOOL_COMMANDS := poppy gatesyn
+TOOL_COMMANDS := poppy gatesyn laypnr eqcheck
 
 # SIMULATOR
 # Templates filled in by dv/scripts/run_tests.py.
@@ -79,15 +79,25 @@ NETLIST_TEST_SIM = poppy sim -nospecify $(SIM_THREADS) --top {top} --seed {seed}
   {sources} $(ASAP7_CELL_MODELS) $(1) {params} {plusargs} {extra}
 # The summary line of a synthesis log: $(1) output folder
 SYNTH_SUMMARY = grep -h "^Note: \[FLOW-040\]" $(1)/synth.log | sed 's/^Note: \[FLOW-040\] //; s/, by an estimate.*//'
+# A synthesis run passes only when its summary says that the clock is met and
+# no clock was relaxed: $(1) target name, $(2) output folder
+SYNTH_CHECK = summary=$$($(call SYNTH_SUMMARY,$(2))); \
+  [ -n "$$summary" ] || { echo "$(1): no timing summary in the log"; exit 1; }; \
+  echo "$(1): $$summary"; \
+  ! grep -h "FLOW-042" $(2)/synth.log || { echo "$(1): a clock was relaxed"; exit 1; }; \
+  case "$$summary" in *" is met "*) ;; *) echo "$(1): the clock is not met"; exit 1;; esac
 
 # LAYOUT
 # The stock flow runs on the router with a netlist from synthesis. syn/layout.mk
 # fills in the unit, its parameters and its folders.
 PNR_CORES ?= 3
 PNR_SYNTH_THREADS ?= $(PNR_CORES)
-PNR_SOURCES = -F $(MLSE_LIST) rtl/tme_dfe_prefix.sv rtl/tme_dfe.sv syn/pnr/$(1)_layout.sv
+# A unit with flat ports names its own top and sources in syn/layout.mk, and
+# the others are laid out through their shells.
+PNR_TOP = $(or $(PNR_TOP_$(1)),$(1)_layout)
+PNR_SOURCES = $(or $(PNR_SOURCES_$(1)),-F $(MLSE_LIST) rtl/tme_dfe_prefix.sv rtl/tme_dfe.sv syn/pnr/$(1)_layout.sv)
 # $(1) unit, $(2) parameters, $(3) output folder
-PNR_SYNTH = gatesyn --top $(1)_layout $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
+PNR_SYNTH = gatesyn --top $(call PNR_TOP,$(1)) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
   -D TME_USE_MACROS \
   --threads $(PNR_SYNTH_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/pnr/tme_layout.sdc --same-polarity \
@@ -102,26 +112,30 @@ PNR_FLOW = mkdir -p $(call PNR_RESULTS,$(1),$(2)) && \
   cp -p syn/pnr/tme_layout.sdc $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc && \
   $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile \
     -o $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.v -o $(call PNR_RESULTS,$(1),$(2))/1_2_yosys.sdc \
-    DESIGN_CONFIG=$(abspath syn/pnr/config.mk) DESIGN_NAME=$(1)_layout DESIGN_NICKNAME=$(1) \
+    DESIGN_CONFIG=$(abspath syn/pnr/config.mk) DESIGN_NAME=$(call PNR_TOP,$(1)) DESIGN_NICKNAME=$(1) \
     WORK_HOME=$(abspath $(2)) SYNTH_NETLIST_FILES=$(abspath $(2))/netlist.v \
     OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) $(4) $(3) > $(2)/flow.log 2>&1
 
 # LAYOUT EQUIVALENCE
 # The routed netlist is proved against a reference written from the RTL. The
 # checker refuses inputs in its working folder, so they lie in in/ below it.
+# An undriven net in the reference is a fault of the shell, and is refused with
+# the exit code of a refused golden (4), because under golden_x: free the
+# checker cannot close an output that depends on it.
 PNR_EQUIV_WALL ?= 1800
 PNR_EQUIV_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 # $(1) unit, $(2) parameters, $(3) unit folder
 PNR_EQUIV = rm -rf $(3)/equiv && mkdir -p $(3)/equiv/in && \
-  gatesyn ref --top $(1)_layout $(foreach lib,$(PNR_EQUIV_LIBS),--lib $(lib)) -D TME_USE_MACROS \
+  gatesyn ref --top $(call PNR_TOP,$(1)) $(foreach lib,$(PNR_EQUIV_LIBS),--lib $(lib)) -D TME_USE_MACROS \
     --findings $(3)/equiv/findings.txt -o $(3)/equiv/in/ref.v $(2) $(call PNR_SOURCES,$(1)) \
     > $(3)/equiv/ref.log 2>&1 && \
+  { ! grep '^undriven ' $(3)/equiv/findings.txt || exit 4; } && \
   cp $(call PNR_RESULTS,$(1),$(3))/6_final.v $(3)/equiv/in/routed.v && \
   { echo "input_paths:"; \
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
     echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
-    echo "verilog_design1_top: '$(1)_layout'"; \
-    echo "verilog_design2_top: '$(1)_layout'"; \
+    echo "verilog_design1_top: '$(call PNR_TOP,$(1))'"; \
+    echo "verilog_design2_top: '$(call PNR_TOP,$(1))'"; \
     echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(PNR_EQUIV_LIBS),'$(lib)'))]"; \
     echo "mode: replace"; \
     echo "golden_x: free"; \
@@ -129,6 +143,7 @@ PNR_EQUIV = rm -rf $(3)/equiv && mkdir -p $(3)/equiv/in && \
     echo "clock: ['clk']"; \
     echo "hints: ['$(abspath $(3))/stages']"; \
     echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+    echo "threads: $(PNR_CORES)"; \
     echo "report_json: 'report.json'"; \
   } > $(3)/equiv/job.yaml && \
   cd $$(realpath $(3)/equiv) && eqcheck --config job.yaml > equiv.log 2>&1
