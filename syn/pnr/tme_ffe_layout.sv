@@ -25,9 +25,10 @@ module tme_ffe_layout #(
     input logic                        coef_valid,
     input logic [tme_pkg::EPOCH_W-1:0] coef_epoch,
     input logic [    NTAPS*COEF_W-1:0] coef_coef,
+    input logic [                 2:0] coef_point,
 
-    output logic                     out_valid,
-    output tme_pkg::tag_t            out_tag,
+    output logic                      out_valid,
+    output tme_pkg::tag_t             out_tag,
     output logic          [P*Y_W-1:0] out_data
 );
 
@@ -61,6 +62,7 @@ module tme_ffe_layout #(
   assign coef_publish.valid = coef_valid;
   assign coef_publish.epoch = coef_epoch;
   assign coef_publish.coef = coef_coef;
+  assign coef_publish.point = coef_point;
 
   tme_ffe #(
       .P     (P),
@@ -78,7 +80,7 @@ module tme_ffe_layout #(
   );
 
   assign out_valid = ffe_word.valid;
-  assign out_tag = ffe_word.tag;
-  assign out_data = ffe_word.data;
+  assign out_tag   = ffe_word.tag;
+  assign out_data  = ffe_word.data;
 
 endmodule
