@@ -211,21 +211,26 @@ SYNTH_DECISION_p8 := tme_dfe
 SYNTH_DECISION_mlse-p100 := tme_mlse
 SYNTH_DECISION_mlse-p8 := tme_mlse
 
-synth: $(addprefix synth-,$(SYNTH_CONFIGS))
+synth: $(addprefix synth-,$(SYNTH_CONFIGS)) synth-cdr
 
 synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	$(call SYNTH,$(SYNTH_LIST_$*),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*,$(SYNTH_DECISION_$*))
-	@grep -h "FLOW-040" $(BUILD_DIR)/synth/$*/synth.log || (echo "synth-$*: no timing summary in the log"; exit 1)
+	@$(call SYNTH_CHECK,synth-$*,$(BUILD_DIR)/synth/$*)
 
 # CLOCK RECOVERY
-# The block alone at the product size, its units kept for the cell report.
-CDR_SYNTH_PARAMS := P=100 SPS=1 ADC_W=8
+# The block alone at the product size and at the smallest, its units kept for
+# the cell report.
+CDR_SYNTH_CONFIGS := p100 p8
+CDR_SYNTH_PARAMS_p100 := P=100 SPS=1 ADC_W=8
+CDR_SYNTH_PARAMS_p8 := P=8 SPS=1 ADC_W=8
 
-synth-cdr:
-	@mkdir -p $(BUILD_DIR)/synth/cdr-p100
-	$(call SYNTH_CDR,$(CDR_LIST),$(foreach p,$(CDR_SYNTH_PARAMS),-G $(p)),$(BUILD_DIR)/synth/cdr-p100)
-	@grep -h "FLOW-040" $(BUILD_DIR)/synth/cdr-p100/synth.log || (echo "synth-cdr: no timing summary in the log"; exit 1)
+synth-cdr: $(addprefix synth-cdr-,$(CDR_SYNTH_CONFIGS))
+
+synth-cdr-%:
+	@mkdir -p $(BUILD_DIR)/synth/cdr-$*
+	$(call SYNTH_CDR,$(CDR_LIST),$(foreach p,$(CDR_SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/cdr-$*)
+	@$(call SYNTH_CHECK,synth-cdr-$*,$(BUILD_DIR)/synth/cdr-$*)
 
 # MLSE DETECTOR ALONE
 # The detector has interface ports, so a flat shell is the top for lint and synthesis.

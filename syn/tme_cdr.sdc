@@ -1,8 +1,8 @@
 # 531.25 MHz line clock, times in ps
 create_clock -name clk -period 1882 [get_ports clk]
 
-set data_inputs [get_ports {obs_early_valid obs_early_samples* obs_valid obs_samples* obs_decisions* obs_pam4 los paddr* psel penable pwrite pwdata* pstrb* pprot*}]
-set data_outputs [get_ports {pi_code* lock prdata* pready pslverr irq}]
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
 
 set_input_delay -clock clk -max 500 $data_inputs
 set_input_delay -clock clk -min 50 $data_inputs
