@@ -64,11 +64,31 @@ ci-%:
 	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; \
 	echo "$$? $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.status
 
+# TOOLS
+# Every command that a target runs, by the targets that run it. The simulator,
+# synthesis, the router and the equivalence checker are TOOL_COMMANDS of
+# tools/tools.mk, and the synthesis libraries and the layout flow lie under
+# FLOW_HOME.
+TOOLS_BUILD := python3 nproc realpath
+TOOLS_LINT := verible-verilog-format verilator slang cmp
+TOOLS_TEST := cc perl
+TOOLS_COVERAGE := verilator_coverage gcc c++ awk
+TOOLS_FORMAL := sby yosys yosys-smtbmc bitwuzla
+TOOLS_MUTANTS := shuf git eqy
+# The layout flow merges the GDS with KLayout and times each step with GNU time.
+TOOLS_LAYOUT := klayout time
+ALL_TOOLS := $(sort $(TOOLS_BUILD) $(TOOLS_LINT) $(TOOLS_TEST) $(TOOLS_COVERAGE) $(TOOLS_FORMAL) \
+  $(TOOLS_MUTANTS) $(TOOLS_LAYOUT) $(TOOL_COMMANDS))
+
 tools-check:
-	@for tool in verilator verilator_coverage slang verible-verilog-format python3 cc c++ perl \
-	  sby yosys yosys-smtbmc bitwuzla eqy shuf nproc $(TOOL_COMMANDS); do \
-	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
-	done
+	@missing=; \
+	for tool in $(ALL_TOOLS); do \
+	  command -v $$tool > /dev/null || missing="$$missing $$tool"; \
+	done; \
+	python3 -c 'import numpy' 2> /dev/null || missing="$$missing python3-numpy"; \
+	[ -f "$(FLOW_HOME)/Makefile" ] || missing="$$missing FLOW_HOME"; \
+	[ -z "$$missing" ] || { echo "missing tools:$$missing"; exit 1; }; \
+	echo "tools-check: $(words $(ALL_TOOLS)) commands, NumPy and the layout flow found"
 
 # The MLSE build at the product, the smallest layout and T/2
 MLSE_LINT_CONFIGS := \
