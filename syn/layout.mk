@@ -3,7 +3,7 @@
 # 31 taps. A unit that would pass 40,000 cells there is laid out with its own
 # size parameters reduced.
 PNR_DIR := $(BUILD_DIR)/pnr
-PNR_UNITS := tme_dfe tme_ingress tme_mon_csr tme_ffe tme_adapt tme_slicer tme_mlse
+PNR_UNITS := tme_dfe tme_ingress tme_mon_csr tme_ffe tme_adapt tme_slicer tme_mlse tme_cdr
 
 # The FFE and adaptation drop to 15 taps, and adaptation to two gradient
 # positions, to stay under 40,000 cells. The slicer's histogram bins depend on
@@ -17,6 +17,12 @@ PNR_PARAMS_tme_ffe := P=8 NTAPS=15 ADC_W=8 COEF_W=12 SPS=1
 PNR_PARAMS_tme_adapt := P=8 NTAPS=15 ADC_W=8 COEF_W=12 SPS=1 MAX_POS=2
 PNR_PARAMS_tme_slicer := P=8 ADC_W=6
 PNR_PARAMS_tme_mlse := P=8 ADC_W=6 MLSE_BLOCK=8 MLSE_ACQ=1 MLSE_TB=1
+PNR_PARAMS_tme_cdr := P=8 SPS=1 ADC_W=8
+
+# The clock-recovery block has flat ports, so it is laid out whole from its own
+# file list with no shell.
+PNR_TOP_tme_cdr := tme_cdr
+PNR_SOURCES_tme_cdr := -F $(CDR_LIST)
 
 # The ingress has 2,165 ports and few cells, so its core is made larger to give
 # the pins room along its edges.
@@ -26,9 +32,13 @@ pnr_args = $(foreach p,$(PNR_PARAMS_$(1)),-G $(p))
 
 .PHONY: pnr pnr-synth pnr-equiv pnr-report
 
+# Every equivalence check runs and the report prints all units before pnr
+# fails on any of them.
 pnr: $(addprefix pnr-,$(PNR_UNITS))
-	$(MAKE) --no-print-directory pnr-equiv
-	$(MAKE) --no-print-directory pnr-report
+	@status=0; \
+	$(MAKE) --no-print-directory -k pnr-equiv || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
 
 pnr-synth: $(addprefix pnr-synth-,$(PNR_UNITS))
 
@@ -57,7 +67,8 @@ pnr-equiv-%:
 	($(call PNR_EQUIV,$*,$(call pnr_args,$*),$(PNR_DIR)/$*)); status=$$?; \
 	echo $$status > $(PNR_DIR)/$*/equiv.status; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/equiv.seconds; \
-	echo "pnr-equiv $*: exit $$status"
+	echo "pnr-equiv $*: exit $$status"; \
+	[ $$status -eq 0 ]
 
 pnr-report:
 	python3 syn/pnr/layout_report.py $(PNR_DIR) $(PNR_UNITS)
@@ -72,6 +83,8 @@ PNR_MACRO_PARAMS := P=8 ADC_W=6 MLSE_BLOCK=8 MLSE_ACQ=10 MLSE_TB=9
 pnr-macro:
 	$(MAKE) --no-print-directory pnr-tme_mlse BUILD_DIR=$(BUILD_DIR)/macro \
 	  PNR_PARAMS_tme_mlse="$(PNR_MACRO_PARAMS)"
+	@status=0; \
 	$(MAKE) --no-print-directory pnr-equiv-tme_mlse BUILD_DIR=$(BUILD_DIR)/macro \
-	  PNR_PARAMS_tme_mlse="$(PNR_MACRO_PARAMS)"
-	python3 syn/pnr/layout_report.py $(BUILD_DIR)/macro/pnr tme_mlse
+	  PNR_PARAMS_tme_mlse="$(PNR_MACRO_PARAMS)" || status=1; \
+	python3 syn/pnr/layout_report.py $(BUILD_DIR)/macro/pnr tme_mlse || status=1; \
+	exit $$status

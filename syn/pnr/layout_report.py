@@ -60,6 +60,47 @@ def drc_count(path):
     return count
 
 
+def sdc_lines(path):
+    # Continued lines are joined first.
+    return read(path).replace("\\\n", " ").splitlines()
+
+
+def port_delays(reports):
+    """Count the ports that lack a minimum or a maximum delay."""
+    ports = {}
+    for line in read(reports / "6_ports.rpt").splitlines():
+        match = re.fullmatch(r"(input|output|inout) (\S+)", line.strip())
+        if not match:
+            raise ReportError(f"unparsed line in {reports / '6_ports.rpt'}: {line!r}")
+        ports[match.group(2)] = match.group(1)
+    if not ports:
+        raise ReportError(f"no ports in {reports / '6_ports.rpt'}")
+    clocks = set()
+    delays = {}
+    for line in sdc_lines(reports / "6_port_delays.sdc"):
+        line = " ".join(line.split())
+        if line.startswith("create_clock"):
+            clocks.update(re.findall(r"\[get_ports \{([^}]+)\}\]", line))
+            continue
+        match = re.match(r"set_(input|output)_delay \S+ .*\[get_ports \{([^}]+)\}\]$", line)
+        if not match:
+            continue
+        kinds = {kind for kind in ("min", "max") if f" -{kind} " in f" {line} "} or {"min", "max"}
+        for port in match.group(2).split():
+            delays.setdefault((match.group(1), port), set()).update(kinds)
+    missing = 0
+    for port, direction in ports.items():
+        if port in clocks:
+            continue
+        kinds = set()
+        for side in ("input", "output"):
+            if direction in (side, "inout"):
+                kinds |= delays.get((side, port), set())
+        if kinds != {"min", "max"}:
+            missing += 1
+    return len(ports) - len(clocks & set(ports)), missing
+
+
 def equivalence(unit_dir):
     status = read(unit_dir / "equiv.status").strip()
     if not status.isdigit():
@@ -86,6 +127,7 @@ def unit_row(build_dir, unit):
         "routed": f"{figures['nets'] - figures['unrouted']}/{figures['nets']}",
         "unrouted": figures["unrouted"],
         "equiv": equivalence(unit_dir),
+        "ports": port_delays(reports),
         "time": seconds(unit_dir / "synth.seconds")
         + seconds(unit_dir / "flow.seconds")
         + seconds(unit_dir / "equiv.seconds"),
@@ -102,7 +144,7 @@ def main():
     build_dir = Path(sys.argv[1])
     columns = ["unit", "cells", "area"]
     columns += [f"{c} {s}" for c in CORNERS for s in ("setup", "hold")]
-    columns += ["drc", "routed", "equiv", "time"]
+    columns += ["drc", "routed", "port delays", "equiv", "time"]
     print(" | ".join(columns))
     failed = False
     for unit in sys.argv[2:]:
@@ -112,13 +154,15 @@ def main():
             print(f"{unit}: {error}")
             failed = True
             continue
+        ports, missing = row["ports"]
+        row["port delays"] = f"{ports - missing}/{ports}"
         cells = []
         for column in columns:
             value = row[column]
             cells.append(f"{value:.1f}" if isinstance(value, float) else str(value))
         print(" | ".join(cells))
         slacks = [row[c] for c in columns if c.endswith(("setup", "hold"))]
-        if min(slacks) < 0 or row["drc"] or row["unrouted"] or row["equiv"] != "pass":
+        if min(slacks) < 0 or row["drc"] or row["unrouted"] or missing or row["equiv"] != "pass":
             failed = True
     sys.exit(1 if failed else 0)
 

@@ -42,3 +42,16 @@ puts $out "cells $cells"
 puts $out "nets $nets"
 puts $out "unrouted $unrouted"
 close $out
+
+# PORT DELAYS
+# The constraints as timed and the list of ports, so that the report can check
+# a minimum and a maximum delay on every port.
+write_sdc -no_timestamp $summary_dir/6_port_delays.sdc
+set out [open $summary_dir/6_ports.rpt w]
+foreach bterm [$block getBTerms] {
+  if {[$bterm getSigType] in {POWER GROUND}} {
+    continue
+  }
+  puts $out "[string tolower [$bterm getIoType]] [$bterm getName]"
+}
+close $out
