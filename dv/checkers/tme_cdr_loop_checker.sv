@@ -40,6 +40,12 @@ module tme_cdr_loop_checker
     return (CODE_W + 1)'(signed'(value));
   endfunction
 
+  function automatic logic [CODE_W:0] size7(input logic [CODE_W-1:0] value);
+    logic signed [CODE_W:0] wrapped;
+    wrapped = wrap7(value);
+    return (wrapped < 0) ? (CODE_W + 1)'(-wrapped) : (CODE_W + 1)'(wrapped);
+  endfunction
+
   logic                     started_q;  // a reset has been seen
   logic                     rst_n_q;
   logic        [  PH_W-1:0] pt_q;  // the phase wraps
@@ -55,6 +61,10 @@ module tme_cdr_loop_checker
   logic                     reach_q;
   logic        [CODE_W-1:0] code_init_q;
   logic        [CODE_W-1:0] offset_q;
+  logic                     override_q;
+  logic        [CODE_W-1:0] override_code_q;
+  logic        [  CODE_W:0] unapplied_size_q;
+  logic                     quiet_q;  // holdover: no PT, no escape, F within its limit
 
   // verilator lint_off UNUSEDSIGNAL
   logic signed [WIDE_W-1:0] pt;  // the phase takes the low bits
@@ -69,6 +79,11 @@ module tme_cdr_loop_checker
   logic signed [  CODE_W:0] code_step;
   logic signed [  CODE_W:0] step_limit;
   logic signed [WIDE_W-1:0] freq_wide;
+  logic        [CODE_W-1:0] target;
+  logic        [  CODE_W:0] unapplied_size;  // |wrap7(target - code)|
+  logic                     settings_still;
+  logic signed [WIDE_W-1:0] fmax;
+  logic                     f_in_limit;
 
   // TERMS OF THE CYCLE
   always_comb begin
@@ -100,6 +115,10 @@ module tme_cdr_loop_checker
     reach_q <= f_limit_event;
     code_init_q <= code_init;
     offset_q <= phase_offset;
+    override_q <= override;
+    override_code_q <= override_code;
+    unapplied_size_q <= unapplied_size;
+    quiet_q <= (!z_valid || held) && !escape && f_in_limit;
   end
 
   // EXPECTED VALUES
@@ -113,6 +132,12 @@ module tme_cdr_loop_checker
   assign code_distance = wrap7(target_q - code_q);
   assign code_step = (code_distance > step_limit) ? step_limit
       : (code_distance < -step_limit) ? -step_limit : code_distance;
+  assign fmax = fmax_of(max_step);
+  assign f_in_limit = freq_wide <= fmax && freq_wide >= -fmax;
+  assign target = override ? override_code : phase[PH_W-1-:CODE_W] + phase_offset;
+  assign unapplied_size = size7(target - pi_code);
+  assign settings_still = override == override_q && override_code == override_code_q
+      && phase_offset == offset_q;
 
   // SLEW LIMIT
   a_slew_limit :
@@ -123,6 +148,23 @@ module tme_cdr_loop_checker
   a_code_toward_target :
   assert property (@(posedge clk) started_q && rst_n_q |-> code_change == code_step)
   else $error("code moved by %0d, expected %0d toward the target", code_change, code_step);
+
+  // UNAPPLIED PHASE
+  a_holdover_bound :
+  assert property (@(posedge clk) started_q && rst_n_q && quiet_q && settings_still |->
+      unapplied_size <= unapplied_size_q || unapplied_size <= (CODE_W + 1)'(step_q))
+  else $error("unapplied part grew from %0d to %0d in holdover", unapplied_size_q, unapplied_size);
+
+  a_still_target_applied :
+  assert property (@(posedge clk) started_q && rst_n_q && target == target_q |->
+      unapplied_size == ((unapplied_size_q > (CODE_W + 1)'(step_q)) ?
+      unapplied_size_q - (CODE_W + 1)'(step_q) : '0))
+  else $error("unapplied part %0d after %0d, target still", unapplied_size, unapplied_size_q);
+
+  a_still_target_reached :
+  assert property (@(posedge clk) (started_q && rst_n_q && target == target_q) [* 64] |->
+      unapplied_size == '0)
+  else $error("a target that stood still for 64 cycles is %0d steps away", unapplied_size);
 
   // FREQUENCY REGISTER
   a_f_within_limit :

@@ -174,6 +174,45 @@ module tme_cdr_loop_formal
         && WIDE_W'(freq) < fmax && WIDE_W'(freq) > -fmax;
   end
 
+  // UNAPPLIED PHASE
+  // The part of the target that the code has not reached, wrap7(target - code).
+  // A quiet cycle has no proportional term and no escape, and F lies within
+  // the limit of its own MAX_STEP, as in holdover.
+  logic [  CODE_W:0] unapplied_size;
+  logic [  CODE_W:0] unapplied_size_q;
+  logic [  CODE_W:0] step_size_q;
+  logic [CODE_W-1:0] target_q;
+  logic              quiet_q;
+  logic              override_q;
+  logic [CODE_W-1:0] override_code_q;
+  logic [CODE_W-1:0] phase_offset_q;
+  logic              target_still;
+  logic              settings_still;
+  logic [       6:0] still_cycles;  // saturates at 64
+  logic [       6:0] still_cycles_q = '0;
+
+  assign unapplied_size = (distance < 0) ? (CODE_W + 1)'(-distance) : (CODE_W + 1)'(distance);
+
+  always_ff @(posedge clk) begin
+    unapplied_size_q <= unapplied_size;
+    step_size_q <= (CODE_W + 1)'(max_step);
+    target_q <= target;
+    quiet_q <= (!z_valid || held) && !escape && WIDE_W'(freq) <= fmax && WIDE_W'(freq) >= -fmax;
+    override_q <= override;
+    override_code_q <= override_code;
+    phase_offset_q <= phase_offset;
+  end
+
+  assign target_still = checked && target == target_q;
+  assign settings_still = override == override_q && override_code == override_code_q
+      && phase_offset == phase_offset_q;
+
+  assign still_cycles = !target_still ? '0 : (still_cycles_q == 7'd64) ? 7'd64 : still_cycles_q + 7'd1;
+
+  always_ff @(posedge clk) begin
+    still_cycles_q <= still_cycles;
+  end
+
   // PROPERTIES
   logic signed [WIDE_W-1:0] freq_wide;
   logic signed [  CODE_W:0] code_change;
@@ -190,6 +229,21 @@ module tme_cdr_loop_formal
       assert (freq_wide == f_expected_q);
       assert (phase == ph_expected_q);
       assert (reach_q == reach_expected_q);
+    end
+    // Holdover never lets the unapplied part grow past MAX_STEP.
+    if (checked && quiet_q && settings_still) begin
+      assert (unapplied_size <= unapplied_size_q || unapplied_size <= step_size_q);
+    end
+    // A target that stands still is approached by MAX_STEP a cycle.
+    if (target_still) begin
+      assert (unapplied_size == ((unapplied_size_q > step_size_q) ?
+          unapplied_size_q - step_size_q : '0));
+    end
+    // So a target that stands still is reached within 64 cycles.
+    assert ((CODE_W + 2)'(unapplied_size) + (CODE_W + 2)'(still_cycles) <= (CODE_W + 2)'(64)
+        || unapplied_size == '0);
+    if (still_cycles == 7'd64) begin
+      assert (unapplied_size == '0);
     end
   end
 
