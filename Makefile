@@ -16,7 +16,7 @@ LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
 
-.PHONY: all ci tools-check lint elab formal synth mutants test-units clean lint-mlse-unit synth-mlse-unit \
+.PHONY: all ci tools-check lint elab formal formal-sim-cdr_loop synth mutants test-units clean lint-mlse-unit synth-mlse-unit \
   lint-cdr elab-cdr synth-cdr
 
 all: lint test elab
@@ -194,16 +194,35 @@ mutants:
 # when its status file reads PASS, so a failed or undecided proof fails here.
 FORMAL_PROOFS := dfe_serial:tme_dfe_serial.sby:prove \
   mlse_banks:tme_mlse_banks.sby:bmc \
-  cdr_loop:tme_cdr_loop.sby:prove
+  cdr_loop:tme_cdr_loop.sby:prove \
+  cdr_slew:tme_cdr_slew.sby:bmc \
+  cdr_slew_cover:tme_cdr_slew.sby:cover
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 
 formal:
 	@rm -rf $(BUILD_DIR)/formal; mkdir -p $(BUILD_DIR)/formal
-	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_NAMES)); \
+	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_NAMES)) formal-sim-cdr_loop; \
 	passed=$$(cat $(foreach name,$(FORMAL_NAMES),$(BUILD_DIR)/formal/$(name)/status) 2> /dev/null \
 	  | grep -c "^PASS"); \
-	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed"; \
-	[ $$passed -eq $(words $(FORMAL_NAMES)) ]
+	simulated=$$(cat $(BUILD_DIR)/formal/sim_cdr_loop.status 2> /dev/null || echo MISSING); \
+	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed, loop checker in the simulator $$simulated"; \
+	[ $$passed -eq $(words $(FORMAL_NAMES)) ] && [ "$$simulated" = PASS ]
+
+# The loop's proof properties are also the concurrent assertions of its bound
+# checker, which runs here on random stimulus in the simulator.
+FORMAL_SIM_SOURCES := rtl/tme_cdr_pkg.sv rtl/tme_cdr_cfg_if.sv rtl/tme_cdr_sums_if.sv \
+  rtl/tme_cdr_state_if.sv rtl/tme_cdr_loop.sv dv/checkers/tme_cdr_loop_checker.sv \
+  dv/formal/tb_tme_cdr_loop_sva.sv
+
+formal-sim-cdr_loop:
+	@mkdir -p $(BUILD_DIR)/formal
+	@start=$$(date +%s); log=$(BUILD_DIR)/formal/sim_cdr_loop.log; \
+	$(call SIM_UNIT,tb_tme_cdr_loop_sva,$(FORMAL_SIM_SOURCES)) > $$log 2>&1; status=$$?; \
+	counts=$$(grep -h "^tb_tme_cdr_loop_sva: [0-9]* cycles" $$log); \
+	if [ $$status -eq 0 ] && [ -n "$$counts" ]; then verdict=PASS; else verdict=FAIL; fi; \
+	echo $$verdict > $(BUILD_DIR)/formal/sim_cdr_loop.status; \
+	echo "formal sim_cdr_loop: $$verdict in $$(( $$(date +%s) - start )) s, $${counts#*: }"; \
+	[ $$verdict = PASS ] || { tail -20 $$log; exit 1; }
 
 formal-%:
 	@proof=$(filter $*:%,$(FORMAL_PROOFS)); rest=$${proof#*:}; script=$${rest%%:*}; task=$${rest#*:}; \
