@@ -446,14 +446,74 @@ word order and the exact output cycle. The decision labels exist only in the
 proof. In simulation the testbench compares every decision with its own
 Viterbi model.
 
+Clock-recovery loop
+~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/tme_cdr_loop_formal.sv`` drives ``tme_cdr_loop`` with a free
+timing error, hold, escape and frequency-aid sign, and with free settings in
+the ranges that the register block accepts (``MAX_STEP`` 1 to 4, ``FD_SHIFT``
+up to 24). The loop has no size parameter and its word terms are free, so the
+proof holds at every P. The frequency aid is assumed to give a sign only with
+a word that entered in ``ACQ``. In every cycle after one with ``rst_n`` high
+the harness asserts that:
+
+- ``pi_code`` moved by exactly the step toward the target that the
+  specification gives, so never by more than ``MAX_STEP`` modulo 128,
+- ``F`` equals the specification's saturated sum, computed 48 bits wide, so
+  it stops at ``FMAX`` and never wraps, and the limit event marks the cycle in
+  which it reaches ``FMAX``,
+- ``PH`` follows the specification's update,
+- in holdover (no word term, no escape, ``F`` within the ``FMAX`` of the
+  current ``MAX_STEP``, offset and override unchanged) the unapplied part
+  ``wrap7(target - pi_code)`` grows past neither its previous size nor
+  ``MAX_STEP``,
+- under a target that stands still the unapplied part shrinks by ``MAX_STEP``
+  a cycle down to zero, and a target that has stood still for 64 cycles has
+  been reached.
+
+With a word term the phase can move by more than ``MAX_STEP`` steps in one
+cycle. The unapplied part is then bounded only as the specification says,
+while the proportional steps stay within ``MAX_STEP`` on average, and no
+proof covers that case.
+
+``dv/formal/tme_cdr_slew_formal.sv`` checks the slew limit at the port of the
+whole block at P = 8. Both resets are low in the first cycle, every input is
+free, and the APB environment keeps to the protocol (an access cycle follows a
+setup cycle and holds its address, data and strobes). The harness keeps its
+own ``MAX_STEP`` from the transfers it sees at the port: 4 after ``presetn``,
+and the value of every write to ``SLEW`` that completes without an error. It
+asserts that this value stays in 1 to 4 and that ``pi_code`` never moves by
+more than it in a cycle after one with ``rst_n`` high. The check is bounded,
+at depth 24 from reset, because the harness's copy of the register is not
+tied to the register itself in an arbitrary start state. Its cover task
+reaches a step of two codes at a ``MAX_STEP`` of 2 written by the host.
+
+The same properties, except the 64-cycle helper of the proof, are concurrent
+SVA in ``tme_cdr_loop_checker``, and the 64-cycle bound is written there as a
+repetition of 64 still cycles. ``make formal`` runs that checker in the
+simulator on ``dv/formal/tb_tme_cdr_loop_sva.sv``, 200,000 cycles of random
+episodes of tracking, holdover, override and reset with new settings between
+them. The run fails unless each new property had cycles to check (about
+170,000 cycles without a word, 290 targets that stood still for 64 cycles and
+970 ``F`` limit events with seed 1). The block has no testbench of its own
+yet, so this run is the only simulation of the checker.
+
+Applied to copies of the RTL, two deliberate faults were caught. A phase step
+of ``F >>> 7`` instead of ``F >>> 8`` (with the expected update changed to
+match) fails the holdover property in the proof and in the simulation. A code
+that stops one step short of its target fails the still-target properties in
+the simulation.
+
 Proofs
 ~~~~~~
 
 ``make formal`` runs each proof in its own folder under ``build/formal`` and
-fails when a proof fails or ends undecided. The run times below were measured
-by ``make formal`` on a shared machine with eight cores and a load average of
-about 19, and took 341 s in all. The bounded proof runs faster on a quieter
-machine.
+fails when a proof fails or ends undecided, when a cover is not reached, or
+when the loop checker's simulation fails. The run times below were measured
+by ``make formal`` alone, one proof after another, on a shared machine with
+eight cores and a load average of about 55. The run took 489 s of wall time
+and 419 s of CPU time. Under ``make ci`` the proofs run side by side, so the
+stage takes about as long as ``mlse_banks``.
 
 .. list-table::
    :header-rows: 1
@@ -465,12 +525,28 @@ machine.
    * - ``dfe_serial``
      - ``tme_dfe``, P = 4, ADC_W = 6
      - unbounded, k-induction of depth 10
-     - 79 s
+     - 144 s
    * - ``mlse_banks``
      - ``tme_mlse``, P = 8, MLSE_BLOCK = 2, MLSE_ACQ = 1, MLSE_TB = 1,
        ADC_W = 6
      - bounded, depth 15 from reset
-     - 262 s
+     - 270 s
+   * - ``cdr_loop``
+     - ``tme_cdr_loop``, no size parameter
+     - unbounded, k-induction of depth 4
+     - 38 s
+   * - ``cdr_slew``
+     - ``tme_cdr``, P = 8, SPS = 1, ADC_W = 8
+     - bounded, depth 24 from reset
+     - 30 s
+   * - ``cdr_slew_cover``
+     - the same
+     - cover reached at step 4
+     - 5 s
+   * - ``sim_cdr_loop``
+     - ``tme_cdr_loop`` with its checker in the simulator
+     - 200,000 cycles, no assertion failed
+     - under 1 s
 
 The MLSE proof is bounded. In 15 cycles from reset at most the first three
 words leave the detector, so the proof covers the first bank releases and the
@@ -585,6 +661,123 @@ checkers (``dv/checkers/tme_edc_cover.sv`` and
    * - ``c_output_waits_for_gap``
      - a word is still in the reorder FIFO when input resumes after a gap
        longer than the read delay
+
+Layout and equivalence
+----------------------
+
+``make pnr`` synthesizes and lays out each unit of the equalizer alone, and
+the clock-recovery block whole, at P = 8 on ASAP7 at the WC and BC corners,
+from one layout configuration and one constraint file in ``syn/pnr``. It then
+proves every routed netlist equal to a reference written from the RTL, and
+prints the layout report. The run fails on:
+
+- a missing or unparsed report section,
+- negative setup or hold slack at either corner,
+- a router DRC violation or an unrouted net,
+- a port without both a minimum and a maximum delay (the clock port is
+  exempt),
+- any equivalence result other than a pass, so an undecided check fails,
+- a reference with an undriven net, which is refused before the check.
+
+We checked the failure paths on copies of the routed clock-recovery block. A
+check with a one-second budget ended undecided and failed the target, the
+report failed when ``6_ports.rpt`` was removed, and the FFE shell before the
+fix below was refused for its undriven net.
+
+We ran ``make -j2 pnr PNR_CORES=2`` on the shared machine (slack in ps, as
+the report printed it):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+     - nets routed
+     - ports with both delays
+     - equal to the RTL
+   * - ``tme_dfe``
+     - 12,349
+     - 236.8 / 46.3
+     - 898.0 / 17.1
+     - 0
+     - 13,291 of 13,291
+     - 2,416 of 2,416
+     - proved
+   * - ``tme_ingress``
+     - 3,828
+     - 160.9 / 32.5
+     - 1052.1 / 16.7
+     - 0
+     - 4,471 of 4,471
+     - 2,167 of 2,167
+     - proved
+   * - ``tme_mon_csr``
+     - 29,666
+     - 138.0 / 46.5
+     - 667.4 / 17.1
+     - 0
+     - 31,309 of 31,309
+     - 3,146 of 3,146
+     - proved
+   * - ``tme_ffe``
+     - 36,362
+     - 309.3 / 53.1
+     - 999.0 / 17.7
+     - 0
+     - 43,667 of 43,667
+     - 2,393 of 2,393
+     - proved
+   * - ``tme_adapt``
+     - 43,822
+     - 54.9 / 49.5
+     - 811.0 / 19.9
+     - 0
+     - 48,265 of 48,265
+     - 2,753 of 2,753
+     - proved
+   * - ``tme_slicer``
+     - 154,147
+     - 33.5 / 40.1
+     - 802.6 / 11.9
+     - 0
+     - 166,147 of 166,147
+     - 2,627 of 2,627
+     - proved
+   * - ``tme_mlse``
+     - 43,629
+     - 498.5 / 52.0
+     - 1024.4 / 21.7
+     - 0
+     - 47,943 of 47,943
+     - 2,436 of 2,436
+     - proved
+   * - ``tme_cdr``
+     - 7,647
+     - 164.6 / 43.4
+     - 856.4 / 17.7
+     - 0
+     - 8,526 of 8,526
+     - 247 of 247
+     - proved
+
+The run took 46 minutes. The sizes of each unit are in ``README.md``. The
+clock-recovery block is laid out at P = 8, SPS = 1 and ADC_W = 8, whole, with
+the equalizer's configuration and constraints (400 ps of late and 25 ps of
+early input delay, 400 ps and -10 ps of output delay), and its reset
+``presetn`` is timed as data from the start because the constraints' reset
+pattern names only ``rst_n``.
+
+The routed FFE had twice ended undecided on the release RTL. The reference's
+findings named its coefficient start point as undriven: the FFE layout shell
+did not drive the field that the coefficient interface had gained, so the
+reference held an unknown that reaches the output tag. The check requires the
+netlist to match whatever value such an unknown takes, so it could never
+close.
+The shell now drives it from a port. The check then passed with the same
+settings, with no partition, hint or longer budget.
 
 Netlist simulation
 ------------------
@@ -864,3 +1057,12 @@ passed in 1708 s (28.5 minutes), with 160 minutes of user time:
      - 6 configurations passed
 
 A run on two cores was not made.
+
+The clock-recovery checks that ``make formal`` gained were timed alone on the
+same shared machine, in CPU time: 26 s for ``cdr_slew``, 3 s for its cover,
+about 4 s more for ``cdr_loop`` with its new properties (28 s before, 31 s to
+33 s after) and under 1 s for the loop checker in the simulator.
+``tools-check`` takes under 1 s. Under ``make ci`` these run beside
+``mlse_banks``, the longest proof, so on eight cores they should add CPU
+time but no wall time to the stage. ``make ci`` was not run whole after these
+changes.

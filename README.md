@@ -107,7 +107,7 @@ and count line. A stage whose log has no count line fails.
 | `test` | the C model self-test, the unit testbenches and the top-level suite of `dv/tests/tests.toml` against the bit-exact model |
 | `elab` | the chip rules on six configurations: no latch, loop, undriven or multiply driven net |
 | `mutants` | the deliberate test bugs of `dv/mutants.tsv` |
-| `formal` | the DFE prefix against a serial DFE, and the MLSE table banks, word order and timing |
+| `formal` | the DFE prefix against a serial DFE, the MLSE table banks, word order and timing, and the clock-recovery loop's slew limit and frequency saturation, with its checker in the simulator |
 | `coverage` | line, branch and cover-point coverage of the tests marked for it, in Verilator |
 
 Other targets, outside `make ci`:
@@ -117,8 +117,8 @@ Other targets, outside `make ci`:
 | `make test ONLY="smoke mlse_accept"` | chosen top-level tests |
 | `make test-long` | the 2^18-symbol convergence runs |
 | `make test-verilator` | the tests marked for Verilator |
-| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`) |
-| `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each unit alone at P = 8, then the layout report (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
+| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`), and of the clock-recovery block at P = 100 and P = 8 (`synth-cdr-p100`, `synth-cdr-p8`) |
+| `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each unit alone and of the clock-recovery block whole at P = 8, then the layout report, failing on any check that does not pass (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
 | `make gls` | the P = 8 netlists of both builds in the simulator: two top-level tests on each netlist and on the RTL, and reset from X |
 
 The commands of the simulator, synthesis, the router and the equivalence
@@ -152,8 +152,10 @@ each runs.
 | synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 115 ps to spare by the layout estimate, 370,385 cells | `make synth-p8` |
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells | `make synth-mlse-p100` |
 | synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 42 ps to spare by the layout estimate, 656,486 cells | `make synth-mlse-p8` |
-| layout of each unit alone at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by all seven units, the table below | `make pnr` |
-| routed netlist of each unit equal to its RTL | proved | proved for six units; the FFE undecided twice (known issue) | `make pnr` (`pnr-equiv`) |
+| synthesis, clock-recovery block, P = 100 | 1882 ps | met, 1 ps to spare by the layout estimate, 45,827 cells | `make synth-cdr-p100` |
+| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 27 ps to spare by the layout estimate, 6,947 cells | `make synth-cdr-p8` |
+| layout of each unit alone and of the clock-recovery block at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | met by all seven units and the clock-recovery block, the table below | `make pnr` |
+| routed netlist of each unit equal to its RTL | proved | proved for all seven units and the clock-recovery block | `make pnr` (`pnr-equiv`) |
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
 | MLSE netlist, P = 8, 31 taps, MLSE 4/16/16, against the model | all match | `gls_mlse_table_p8` and `gls_mlse_reconfig_p8` pass, no difference | `make gls` |
 | `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
@@ -190,12 +192,13 @@ at full size is laid out with its own size parameters reduced:
 | unit | parameters | cells after routing | area | WC setup / hold | BC setup / hold | router DRC | nets routed | routed netlist equal to the RTL |
 |---|---|---|---|---|---|---|---|---|
 | tme_ingress | P = 8, full size | 3,828 | 495 | 160.9 / 32.5 | 1052.1 / 16.7 | 0 | 4,471 of 4,471 | proved |
-| tme_ffe | P = 8, 15 taps | 36,209 | 5,139 | 316.5 / 47.4 | 990.9 / 17.3 | 0 | 43,510 of 43,510 | undecided |
+| tme_ffe | P = 8, 15 taps | 36,362 | 5,160 | 309.3 / 53.1 | 999.0 / 17.7 | 0 | 43,667 of 43,667 | proved |
 | tme_dfe | P = 8, full size | 12,349 | 1,778 | 236.8 / 46.3 | 898.0 / 17.1 | 0 | 13,291 of 13,291 | proved |
 | tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 43,629 | 5,912 | 498.5 / 52.0 | 1024.4 / 21.7 | 0 | 47,943 of 47,943 | proved |
 | tme_slicer | P = 8, 6-bit samples | 154,147 | 21,631 | 33.5 / 40.1 | 802.6 / 11.9 | 0 | 166,147 of 166,147 | proved |
-| tme_adapt | P = 8, 15 taps, 2 gradient positions | 43,270 | 5,609 | 47.2 / 47.9 | 813.3 / 17.3 | 0 | 47,756 of 47,756 | proved |
+| tme_adapt | P = 8, 15 taps, 2 gradient positions | 43,822 | 5,636 | 54.9 / 49.5 | 811.0 / 19.9 | 0 | 48,265 of 48,265 | proved |
 | tme_mon_csr | P = 8, full size | 29,666 | 3,737 | 138.0 / 46.5 | 667.4 / 17.1 | 0 | 31,309 of 31,309 | proved |
+| tme_cdr | P = 8, whole block | 7,647 | 1,001 | 164.6 / 43.4 | 856.4 / 17.7 | 0 | 8,526 of 8,526 | proved |
 
 The FFE at 31 taps has 66,172 cells and adaptation at full size 127,669, so
 both drop to 15 taps, and adaptation to two gradient positions. The MLSE
@@ -281,16 +284,20 @@ not figures from a floor plan of the top.
 - The early input delay of each unit is taken from the ideal clock while its
   own clock tree is 100 to 250 ps long, so the router pads input paths for
   hold with several hundred to several thousand buffers per unit.
-- The equivalence checker gave no answer for the routed FFE in two attempts
-  (exit 2, the second with `rst_n` named as the reset), because its search
-  found no relation between the registers of the 15-tap FFE within its
-  budget. The FFE laid out from the RTL before this release's fixes was
-  proved equal to that RTL.
+- After `rst_n` and `presetn` held low together for one cycle from power-up,
+  `pi_code` and the phase accumulator of `tme_cdr` stay unknown in the
+  simulator, because the loop takes `CODE_INIT` and `PHASE_OFFSET` from the
+  register block in the same cycle in which that block is reset. With
+  `rst_n` alone the code is `CODE_INIT`. No test of the block covers it yet.
+- The synthesis constraints of the equalizer top, `syn/tme_edc.sdc`, give no
+  delay to the two observation ports, which joined the top after them, so
+  those outputs are not timed in `make synth`. The layout of each unit alone
+  times every port.
 
 Not run: layout of the whole top or of the MLSE-build forms of the shared
 units, the full-size units at P = 8 past 40,000 cells, layout or netlist
-simulation at P = 100, netlist simulation with timing, and `make ci` on two
-cores.
+simulation at P = 100, netlist simulation with timing, netlist simulation of
+the clock-recovery block, and `make ci` on two cores.
 
 ## Folders
 
