@@ -453,9 +453,9 @@ Clock-recovery loop
 timing error, hold, escape and frequency-aid sign, and with free settings in
 the ranges that the register block accepts (``MAX_STEP`` 1 to 4, ``FD_SHIFT``
 up to 24). The loop has no size parameter and its word terms are free, so the
-proof holds at every P. The frequency aid is assumed to give a sign only with
-a word that entered in ``ACQ``. In every cycle after one with ``rst_n`` high
-the harness asserts that:
+proof holds at every P. The sign of the frequency aid is free in every cycle
+that is not held, whatever the words. In every cycle after one with ``rst_n``
+high the harness asserts that:
 
 - ``pi_code`` moved by exactly the step toward the target that the
   specification gives, so never by more than ``MAX_STEP`` modulo 128,
@@ -1061,7 +1061,7 @@ A run on two cores was not made.
 The clock-recovery checks that ``make formal`` gained were timed alone on the
 same shared machine, in CPU time: 26 s for ``cdr_slew``, 3 s for its cover,
 about 4 s more for ``cdr_loop`` with its new properties (28 s before, 31 s to
-33 s after) and under 1 s for the loop checker in the simulator.
+33 s after, and 31 s once the sign of the frequency aid was freed) and under 1 s for the loop checker in the simulator.
 ``tools-check`` takes under 1 s. Under ``make ci`` these run beside
 ``mlse_banks``, the longest proof, so on eight cores they should add CPU
 time but no wall time to the stage. ``make ci`` was not run whole after these

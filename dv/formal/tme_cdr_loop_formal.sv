@@ -100,10 +100,6 @@ module tme_cdr_loop_formal
     assume (max_step >= STEP_W'(1) && max_step <= STEP_W'(MAX_STEP_LIMIT));
     assume (fd_shift <= FD_SHIFT_W'(FD_SHIFT_MAX));
     assume (fd_sign != -2'sd2);
-    // The frequency aid gives a sign only with a word that entered in ACQ.
-    if (!z_valid || !z_acq || held) begin
-      assume (fd_sign == 2'sd0);
-    end
   end
 
   // NEXT VALUES BY THE ARITHMETIC OF THE SPECIFICATION
@@ -126,6 +122,10 @@ module tme_cdr_loop_formal
     if (z_valid && !held) begin
       pt = (WIDE_W'(z) <<< (z_acq ? kp_acq : kp)) >>> KP_FRAC;
       it = (WIDE_W'(z) <<< (z_acq ? ki_acq : ki)) >>> KI_FRAC;
+    end
+    // The sign of the frequency aid is taken in any cycle that is not held,
+    // so its timing against the words is left free.
+    if (!held) begin
       ft = WIDE_W'(fd_sign) <<< fd_shift;
     end
     fmax  = (WIDE_W'(max_step) <<< 25) - 1;
