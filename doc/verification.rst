@@ -511,8 +511,8 @@ Proofs
 fails when a proof fails or ends undecided, when a cover is not reached, or
 when the loop checker's simulation fails. The run times below were measured
 by ``make formal`` alone, one proof after another, on a shared machine with
-eight cores and a load average of about 55. The run took 489 s of wall time
-and 419 s of CPU time. Under ``make ci`` the proofs run side by side, so the
+eight cores and a load average of about 50. The run took 481 s of wall time
+and 443 s of CPU time. Under ``make ci`` the proofs run side by side, so the
 stage takes about as long as ``mlse_banks``.
 
 .. list-table::
@@ -525,24 +525,24 @@ stage takes about as long as ``mlse_banks``.
    * - ``dfe_serial``
      - ``tme_dfe``, P = 4, ADC_W = 6
      - unbounded, k-induction of depth 10
-     - 144 s
+     - 114 s
    * - ``mlse_banks``
      - ``tme_mlse``, P = 8, MLSE_BLOCK = 2, MLSE_ACQ = 1, MLSE_TB = 1,
        ADC_W = 6
      - bounded, depth 15 from reset
-     - 270 s
+     - 288 s
    * - ``cdr_loop``
      - ``tme_cdr_loop``, no size parameter
      - unbounded, k-induction of depth 4
-     - 38 s
+     - 34 s
    * - ``cdr_slew``
      - ``tme_cdr``, P = 8, SPS = 1, ADC_W = 8
      - bounded, depth 24 from reset
-     - 30 s
+     - 37 s
    * - ``cdr_slew_cover``
      - the same
      - cover reached at step 4
-     - 5 s
+     - 7 s
    * - ``sim_cdr_loop``
      - ``tme_cdr_loop`` with its checker in the simulator
      - 200,000 cycles, no assertion failed
