@@ -16,7 +16,7 @@ LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
 
-.PHONY: all ci tools-check lint elab formal synth mutants test-units clean lint-mlse-unit synth-mlse-unit \
+.PHONY: all ci tools-check lint elab formal formal-sim-cdr_loop synth mutants test-units clean lint-mlse-unit synth-mlse-unit \
   lint-cdr elab-cdr synth-cdr
 
 all: lint test elab
@@ -64,11 +64,31 @@ ci-%:
 	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; \
 	echo "$$? $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.status
 
+# TOOLS
+# Every command that a target runs, by the targets that run it. The simulator,
+# synthesis, the router and the equivalence checker are TOOL_COMMANDS of
+# tools/tools.mk, and the synthesis libraries and the layout flow lie under
+# FLOW_HOME.
+TOOLS_BUILD := python3 nproc realpath
+TOOLS_LINT := verible-verilog-format verilator slang cmp
+TOOLS_TEST := cc perl
+TOOLS_COVERAGE := verilator_coverage gcc c++ awk
+TOOLS_FORMAL := sby yosys yosys-smtbmc bitwuzla
+TOOLS_MUTANTS := shuf git eqy
+# The layout flow merges the GDS with KLayout and times each step with GNU time.
+TOOLS_LAYOUT := klayout time
+ALL_TOOLS := $(sort $(TOOLS_BUILD) $(TOOLS_LINT) $(TOOLS_TEST) $(TOOLS_COVERAGE) $(TOOLS_FORMAL) \
+  $(TOOLS_MUTANTS) $(TOOLS_LAYOUT) $(TOOL_COMMANDS))
+
 tools-check:
-	@for tool in verilator verilator_coverage slang verible-verilog-format python3 cc c++ perl \
-	  sby yosys yosys-smtbmc bitwuzla eqy shuf nproc $(TOOL_COMMANDS); do \
-	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
-	done
+	@missing=; \
+	for tool in $(ALL_TOOLS); do \
+	  command -v $$tool > /dev/null || missing="$$missing $$tool"; \
+	done; \
+	python3 -c 'import numpy' 2> /dev/null || missing="$$missing python3-numpy"; \
+	[ -f "$(FLOW_HOME)/Makefile" ] || missing="$$missing FLOW_HOME"; \
+	[ -z "$$missing" ] || { echo "missing tools:$$missing"; exit 1; }; \
+	echo "tools-check: $(words $(ALL_TOOLS)) commands, NumPy and the layout flow found"
 
 # The MLSE build at the product, the smallest layout and T/2
 MLSE_LINT_CONFIGS := \
@@ -191,16 +211,35 @@ mutants:
 # when its status file reads PASS, so a failed or undecided proof fails here.
 FORMAL_PROOFS := dfe_serial:tme_dfe_serial.sby:prove \
   mlse_banks:tme_mlse_banks.sby:bmc \
-  cdr_loop:tme_cdr_loop.sby:prove
+  cdr_loop:tme_cdr_loop.sby:prove \
+  cdr_slew:tme_cdr_slew.sby:bmc \
+  cdr_slew_cover:tme_cdr_slew.sby:cover
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 
 formal:
 	@rm -rf $(BUILD_DIR)/formal; mkdir -p $(BUILD_DIR)/formal
-	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_NAMES)); \
+	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_NAMES)) formal-sim-cdr_loop; \
 	passed=$$(cat $(foreach name,$(FORMAL_NAMES),$(BUILD_DIR)/formal/$(name)/status) 2> /dev/null \
 	  | grep -c "^PASS"); \
-	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed"; \
-	[ $$passed -eq $(words $(FORMAL_NAMES)) ]
+	simulated=$$(cat $(BUILD_DIR)/formal/sim_cdr_loop.status 2> /dev/null || echo MISSING); \
+	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed, loop checker in the simulator $$simulated"; \
+	[ $$passed -eq $(words $(FORMAL_NAMES)) ] && [ "$$simulated" = PASS ]
+
+# The loop's proof properties are also the concurrent assertions of its bound
+# checker, which runs here on random stimulus in the simulator.
+FORMAL_SIM_SOURCES := rtl/tme_cdr_pkg.sv rtl/tme_cdr_cfg_if.sv rtl/tme_cdr_sums_if.sv \
+  rtl/tme_cdr_state_if.sv rtl/tme_cdr_loop.sv dv/checkers/tme_cdr_loop_checker.sv \
+  dv/formal/tb_tme_cdr_loop_sva.sv
+
+formal-sim-cdr_loop:
+	@mkdir -p $(BUILD_DIR)/formal
+	@start=$$(date +%s); log=$(BUILD_DIR)/formal/sim_cdr_loop.log; \
+	$(call SIM_UNIT,tb_tme_cdr_loop_sva,$(FORMAL_SIM_SOURCES)) > $$log 2>&1; status=$$?; \
+	counts=$$(grep -h "^tb_tme_cdr_loop_sva: [0-9]* cycles" $$log); \
+	if [ $$status -eq 0 ] && [ -n "$$counts" ]; then verdict=PASS; else verdict=FAIL; fi; \
+	echo $$verdict > $(BUILD_DIR)/formal/sim_cdr_loop.status; \
+	echo "formal sim_cdr_loop: $$verdict in $$(( $$(date +%s) - start )) s, $${counts#*: }"; \
+	[ $$verdict = PASS ] || { tail -20 $$log; exit 1; }
 
 formal-%:
 	@proof=$(filter $*:%,$(FORMAL_PROOFS)); rest=$${proof#*:}; script=$${rest%%:*}; task=$${rest#*:}; \
@@ -228,21 +267,26 @@ SYNTH_DECISION_p8 := tme_dfe
 SYNTH_DECISION_mlse-p100 := tme_mlse
 SYNTH_DECISION_mlse-p8 := tme_mlse
 
-synth: $(addprefix synth-,$(SYNTH_CONFIGS))
+synth: $(addprefix synth-,$(SYNTH_CONFIGS)) synth-cdr
 
 synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	$(call SYNTH,$(SYNTH_LIST_$*),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*,$(SYNTH_DECISION_$*))
-	@grep -h "FLOW-040" $(BUILD_DIR)/synth/$*/synth.log || (echo "synth-$*: no timing summary in the log"; exit 1)
+	@$(call SYNTH_CHECK,synth-$*,$(BUILD_DIR)/synth/$*)
 
 # CLOCK RECOVERY
-# The block alone at the product size, its units kept for the cell report.
-CDR_SYNTH_PARAMS := P=100 SPS=1 ADC_W=8
+# The block alone at the product size and at the smallest, its units kept for
+# the cell report.
+CDR_SYNTH_CONFIGS := p100 p8
+CDR_SYNTH_PARAMS_p100 := P=100 SPS=1 ADC_W=8
+CDR_SYNTH_PARAMS_p8 := P=8 SPS=1 ADC_W=8
 
-synth-cdr:
-	@mkdir -p $(BUILD_DIR)/synth/cdr-p100
-	$(call SYNTH_CDR,$(CDR_LIST),$(foreach p,$(CDR_SYNTH_PARAMS),-G $(p)),$(BUILD_DIR)/synth/cdr-p100)
-	@grep -h "FLOW-040" $(BUILD_DIR)/synth/cdr-p100/synth.log || (echo "synth-cdr: no timing summary in the log"; exit 1)
+synth-cdr: $(addprefix synth-cdr-,$(CDR_SYNTH_CONFIGS))
+
+synth-cdr-%:
+	@mkdir -p $(BUILD_DIR)/synth/cdr-$*
+	$(call SYNTH_CDR,$(CDR_LIST),$(foreach p,$(CDR_SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/cdr-$*)
+	@$(call SYNTH_CHECK,synth-cdr-$*,$(BUILD_DIR)/synth/cdr-$*)
 
 # MLSE DETECTOR ALONE
 # The detector has interface ports, so a flat shell is the top for lint and synthesis.
