@@ -428,6 +428,10 @@ again, and a word at that cycle is accepted. The interpolator accepts a jump
 only while the lane is in reset. Registers, ``LOCK_LOST`` and the interrupt
 registers are kept. A read of ``STATUS`` shows ``RESET``.
 
+In a cycle with ``presetn`` low the loop takes ``CODE_INIT`` and
+``PHASE_OFFSET`` at their reset value 0, so a reset of both domains in one
+cycle from power-up leaves a known code.
+
 ``presetn`` resets the APB slave, the ``irq`` output and every read-write
 and write-one-to-clear register of the map. The read-only registers show loop
 state, which ``presetn`` keeps, so ``WINDOW_ERROR`` still holds the last

@@ -375,9 +375,11 @@ module tme_cdr_csr
   assign cfg.ki_acq = ki_acq_q;
   assign cfg.fd_shift = fd_shift_q;
   assign cfg.max_step = max_step_q;
-  assign cfg.phase_offset = phase_offset_q;
+  // Both settings read as their reset value while presetn is low, so that a
+  // reset of both domains in one cycle from power-up loads a known code.
+  assign cfg.phase_offset = presetn ? phase_offset_q : '0;
   assign cfg.override_code = override_code_q;
-  assign cfg.code_init = code_init_q;
+  assign cfg.code_init = presetn ? code_init_q : '0;
   assign cfg.lock_win = lock_win_q;
   assign cfg.thr_lock = thr_lock_q;
   assign cfg.thr_lost = thr_lost_q;

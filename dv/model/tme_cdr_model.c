@@ -426,13 +426,16 @@ static void early_word(struct cdr *m, const int *samples, int acq, int pam4, str
 }
 
 /* ONE CYCLE */
-static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, const int *early_samples, int obs_valid,
+static void loop_cycle(struct cdr *m, int rst_n, int presetn, int restart, int early_valid, const int *early_samples, int obs_valid,
                        const int *obs_samples, const int *obs_decisions, int obs_pam4, int los, uint32_t *events,
                        int *lost_count, int *window_end, int64_t *window_sum)
 {
     struct regs *r = &m->r;
     int64_t fmax = fmax_of(r->max_step);
     int held = held_of(m, los);
+    /* with presetn low the loop sees both settings at their reset value */
+    uint32_t phase_offset = presetn ? r->phase_offset : 0;
+    uint32_t code_init = presetn ? r->code_init : 0;
     int64_t lvi = m->lv >> LV_FRAC;
     int64_t pt = 0, it = 0, ft = 0, esc = 0;
     int64_t f_next, ph_next, lv_next;
@@ -448,9 +451,9 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
     *window_end = 0;
 
     if (!rst_n) {
-        m->ph = (int64_t)(((r->code_init - r->phase_offset) & 127u) << CODE_SHIFT);
+        m->ph = (int64_t)(((code_init - phase_offset) & 127u) << CODE_SHIFT);
         m->f = 0;
-        m->code = (int)r->code_init;
+        m->code = (int)code_init;
         m->track = 0;
         m->early_carry.x = m->early_carry.d = 0;
         m->decided_carry.x = m->decided_carry.d = 0;
@@ -567,7 +570,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
     if (r->ctrl & CTRL_OVERRIDE)
         target = (int)r->override_code;
     else
-        target = (int)(((m->ph >> CODE_SHIFT) + r->phase_offset) & 127);
+        target = (int)(((m->ph >> CODE_SHIFT) + phase_offset) & 127);
     code_next = (m->code + (int)saturate(wrap7(target - m->code), r->max_step)) & 127;
 
     if (have_early) {
@@ -668,7 +671,7 @@ void tme_cdr_model_cycle(int handle, int rst_n, int presetn, int early_valid, co
     /* loop */
     restart_now = m->restart;
     m->restart = 0;
-    loop_cycle(m, rst_n, restart_now, early_valid, early_samples, obs_valid, obs_samples, obs_decisions, obs_pam4, los_now,
+    loop_cycle(m, rst_n, presetn, restart_now, early_valid, early_samples, obs_valid, obs_samples, obs_decisions, obs_pam4, los_now,
                &events, &lost_count, &window_end, &window_sum);
 
     if (!rst_n)
