@@ -162,6 +162,9 @@ test-units:
 	python3 dv/scripts/tme_loop_model.py --self-test > $(BUILD_DIR)/units/loop_model.log 2>&1 \
 	  || { tail -20 $(BUILD_DIR)/units/loop_model.log; exit 1; }
 	@echo "loop model self-test: $$(grep -c '^ok' $(BUILD_DIR)/units/loop_model.log) checks passed"
+	cc -O2 -std=c11 -Wall -Werror dv/model/tme_cdr_model.c dv/model/tme_cdr_model_selftest.c \
+	  -o $(BUILD_DIR)/units/cdr_model_selftest
+	$(BUILD_DIR)/units/cdr_model_selftest
 	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \
 	  > $(BUILD_DIR)/units/dfe_prefix.log 2>&1 || { tail -20 $(BUILD_DIR)/units/dfe_prefix.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/dfe_prefix.log
