@@ -38,6 +38,11 @@ BENCHES = {
     "cdr": {"top": "tb_tme_cdr", "dut": "tme_cdr", "filelist": "dv/tb/tb_cdr.f",
             "sources": ("dv/model/tme_cdr_model.c",), "included": ("dv/model/tme_cdr_model.h",),
             "params": ("P", "SPS", "ADC_W")},
+    "lane": {"top": "tb_tme_lane", "dut": ("tme_edc", "tme_cdr"),
+             "filelists": {"DFE": "dv/tb/tb_lane.f", "MLSE": "dv/tb/tb_lane_mlse.f"},
+             "sources": MODEL_SOURCES + ("dv/model/tme_cdr_model.c",),
+             "included": MODEL_INCLUDED + ("dv/model/tme_cdr_model.h", "dv/model/tme_pi_adc.h"),
+             "params": PARAM_ORDER + ("PI_DELAY",)},
 }
 
 
@@ -143,14 +148,21 @@ def param_value(name, value):
 
 def filelist_of(key):
     bench = bench_of_key(key)
-    return bench.get("filelist") or FILELISTS[dict(key).get("BUILD", "DFE")]
+    return bench.get("filelist") or bench.get("filelists", FILELISTS)[dict(key).get("BUILD", "DFE")]
+
+
+# A bench with two designs starts both of them from a random state.
+def random_init_args(test, name):
+    duts = BENCHES[test["bench"]]["dut"]
+    duts = (duts,) if isinstance(duts, str) else duts
+    return " ".join(os.environ.get(name, "").format(seed=test["seed"], module=dut) for dut in duts)
 
 
 # RECORDS
 # A test names a record of ADC codes (record) or of the received waveform, played
 # by the interpolator model (waveform). Both are made in the same folder, where
 # a waveform record also finds the record of its operating point.
-RECORD_KINDS = {"record": ".rec", "waveform": ".wfm"}
+RECORD_KINDS = {"record": ".rec", "waveform": ".wfm", "waveform_other": ".wfm"}
 
 
 def record_path(build, test, kind="record"):
@@ -198,7 +210,8 @@ def simulator_command(test, build, sources, filelist=None):
     filelist = filelist or filelist_of(config_key(test))
     extra = ""
     if test.get("random_init"):
-        extra = template("TME_SIM_RANDOM_INIT").format(seed=test["seed"], module=bench["dut"])
+        template("TME_SIM_RANDOM_INIT")
+        extra = random_init_args(test, "TME_SIM_RANDOM_INIT")
     return template("TME_SIM").format(
         top=bench["top"], seed=test["seed"], filelist=filelist, sources=" ".join(sources),
         params=" ".join(params), plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)),
@@ -218,7 +231,7 @@ def run_command(test, build):
     bench = BENCHES[test["bench"]]
     extra = ""
     if test.get("random_init"):
-        extra = os.environ.get("TME_RUN_RANDOM_INIT", "").format(seed=test["seed"], module=bench["dut"])
+        extra = random_init_args(test, "TME_RUN_RANDOM_INIT")
     return template("TME_RUN").format(
         top=bench["top"], out=build / "obj" / config_name(config_key(test)), seed=test["seed"], name=test["name"],
         plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)), extra=extra)
