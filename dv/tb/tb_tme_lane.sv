@@ -198,6 +198,14 @@ module tb_tme_lane #(
     for (int k = 0; k < 128; k++) adc.symbol[k] = (k < P) ? int'(tx_symbols[2*k+:2]) : -1;
   end
 
+  // A change of record stands for a far end that changes its modulation.
+  always @(negedge clk) begin
+    if (lane.reopen) begin
+      void'(u_pi_adc.open(lane.reopen_path));
+      lane.reopen = 1'b0;
+    end
+  end
+
   // SLEW LIMIT
   // The code may move by at most MAX_STEP modulo 128 in every cycle that
   // follows a cycle with rst_n high. The limit in force is kept by the test.
@@ -223,6 +231,7 @@ module tb_tme_lane #(
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("waveform=%s", path)) $fatal(1, "no +waveform record given");
+    lane.reopen = 1'b0;
     void'(u_pi_adc.open(path));
     tests = new(adc, apb, cdr, lane, P, NTAPS, ADC_W, COEF_W, SPS, MAX_POS, BUILD, MLSE_BLOCK,
                 MLSE_ACQ, MLSE_TB, PI_DELAY, seed, path);

@@ -9,4 +9,6 @@ interface tme_lane_tb_if (
   longint        first_symbol;  // unwrapped record index of that symbol
   longint        word;
   longint        slew_errors;
+  bit            reopen;        // the testbench opens reopen_path at the next falling edge
+  string         reopen_path;
 endinterface

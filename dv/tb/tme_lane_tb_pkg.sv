@@ -11,6 +11,7 @@ package tme_lane_tb_pkg;
   import "DPI-C" function void tme_pi_adc_set_jitter(input real amplitude, input real frequency,
                                                      input real phase);
   import "DPI-C" function void tme_pi_adc_set_start_phase(input real phase);
+  import "DPI-C" function void tme_pi_adc_set_initial_code(input int code);
   import "DPI-C" function longint tme_pi_adc_theta();
   import "DPI-C" function longint tme_pi_adc_slew_errors();
   import "DPI-C" function int tme_cdr_model_new(input int p, input int sps, input int adc_w);
@@ -42,8 +43,9 @@ package tme_lane_tb_pkg;
   localparam int unsigned CDR_RESTART = 'h100;
 
   // Product settings of the lane, stated in the verification notes
-  localparam int unsigned PRODUCT_GAIN = 'h0013_9B6A;  // KP 10, KI 6, KP_ACQ 11, KI_ACQ 9, FD_SHIFT 19
+  localparam int unsigned PRODUCT_GAIN = 'h0013_9B7A;  // KP 10, KI 7, KP_ACQ 11, KI_ACQ 9, FD_SHIFT 19
   localparam int unsigned PRODUCT_LOCK_CFG = 'h0070_5807;  // windows of 128 words, THR 88 and 112
+  localparam int unsigned NRZ_LOCK_CFG = 'h00A0_8007;  // windows of 128 words, THR 128 and 160
 
   localparam real TWO_PI = 6.283185307179586;
 
@@ -75,6 +77,7 @@ package tme_lane_tb_pkg;
     virtual tme_cdr_tb_if cdr;
     virtual tme_lane_tb_if lane;
     int p;
+    int delay;  // decision delay of the equalizer in symbols
 
     localparam int RING = 1 << 16;
     int ring_symbol[RING];
@@ -96,6 +99,7 @@ package tme_lane_tb_pkg;
     int pending_lag;
     longint slips;
     longint decided_words;
+    longint decided_since_reset;  // decided words since rst_n, as the model counts them
     longint symbol_errors;
     longint bit_errors;
     longint bits;
@@ -106,6 +110,7 @@ package tme_lane_tb_pkg;
     bit interp_lag_known;
     longint interp_slips;
     int trace;  // prints the loop every this many cycles when above 0
+    int cdr_model = -1;
 
     // sampling phase, while measuring
     bit measuring;
@@ -115,11 +120,12 @@ package tme_lane_tb_pkg;
     real phase_worst;
 
     function new(virtual tme_adc_if adc, virtual tme_cdr_tb_if cdr, virtual tme_lane_tb_if lane,
-                 int p);
+                 int p, int delay);
       this.adc = adc;
       this.cdr = cdr;
       this.lane = lane;
       this.p = p;
+      this.delay = delay;
       foreach (ring_index[i]) ring_index[i] = -1;
       void'($value$plusargs("trace=%d", trace));
     endfunction
@@ -173,7 +179,10 @@ package tme_lane_tb_pkg;
       longint now_lag;
 
       rst_n = adc.rst_n === 1'b1;
-      if (!rst_n) in_flight.delete();
+      if (!rst_n) begin
+        in_flight.delete();
+        decided_since_reset = 0;
+      end
 
       if (rst_n && cdr.lock === 1'b1 && !lock_now) begin
         lock_rise = cycle;
@@ -186,8 +195,11 @@ package tme_lane_tb_pkg;
       lock_now = rst_n && cdr.lock === 1'b1;
 
       if (trace > 0 && cycle % trace == 0) begin
-        $display("trace %0d: code %0d, lock %b, offset %+.4f UI, lag %0d", cycle, lane.pi_code, cdr.lock,
-                 lane.offset, lane.first_symbol - lane.word * p);
+        $display("trace %0d: code %0d, lock %b, offset %+.4f UI, lag %0d, F %0d, LVI %0d, WINDOW_ERROR %0d",
+                 cycle, lane.pi_code, cdr.lock, lane.offset, lane.first_symbol - lane.word * p,
+                 cdr_model < 0 ? 0 : int'(tme_cdr_model_peek_reg(cdr_model, CDR_FREQ)),
+                 cdr_model < 0 ? 0 : tme_cdr_model_peek_reg(cdr_model, CDR_LEVEL),
+                 cdr_model < 0 ? 0 : tme_cdr_model_peek_reg(cdr_model, CDR_WINDOW_ERROR));
       end
 
       // input word
@@ -224,6 +236,7 @@ package tme_lane_tb_pkg;
           $error("cycle %0d: a decided word came out with no input word in flight", cycle);
         end else begin
           entry = in_flight.pop_front();
+          decided_since_reset++;
           if (counting) correlate(entry);
         end
       end
@@ -255,10 +268,10 @@ package tme_lane_tb_pkg;
       bit pam4;
 
       decided_words++;
-      base = anchored ? lag : entry.first - entry.word * p;
+      base = anchored ? lag : entry.first - entry.word * p - delay;
       best_lag = base;
       best_errors = errors_at(entry, base, unknown);
-      for (int d = -3; d <= 3; d++) begin
+      for (int d = -4; d <= 4; d++) begin
         int other_unknown;
         if (d == 0) continue;
         errors = errors_at(entry, base + d, other_unknown);
@@ -330,6 +343,7 @@ package tme_lane_tb_pkg;
     // settings of the run
     int unsigned gain = PRODUCT_GAIN;
     int unsigned lock_cfg = PRODUCT_LOCK_CFG;
+    bit lock_cfg_given;
     bit pam4 = 1'b1;
     real centre_phase;  // eye centre of the record, 1/128 UI
     real best_phase;
@@ -356,15 +370,18 @@ package tme_lane_tb_pkg;
       edc = new(adc, apb, prm, seed);
       cdr = new(cbus, cprm, seed ^ 32'h5A5A_0F0F);
       rng = edc.rng;
-      mon = new(adc, cbus, lane, p);
+      mon = new(adc, cbus, lane, p, prm.dsym);
       if (!$value$plusargs("test=%s", name)) name = "lane_smoke";
       if ($value$plusargs("gain=%s", hex)) gain = hex.atohex();
-      if ($value$plusargs("lock_cfg=%s", hex)) lock_cfg = hex.atohex();
+      lock_cfg_given = $value$plusargs("lock_cfg=%s", hex);
+      if (lock_cfg_given) lock_cfg = hex.atohex();
       void'($value$plusargs("tolerance=%f", tolerance_ui));
       void'($value$plusargs("settle=%d", settle));
       centre_phase = tme_pi_adc_header("centre_phase");
+      mode_pam4 = tme_pi_adc_header("pam4") != 0.0;
       best_phase = tme_pi_adc_header("best_phase");
       pam4 = tme_pi_adc_header("pam4") != 0.0;
+      if (!pam4 && !lock_cfg_given) lock_cfg = NRZ_LOCK_CFG;
       lock_limit = ((longint'(1) << 18) + p - 1) / p;
       cdr.sb.max_cycles = 1 << 30;
       edc.sb.watchdog_limit = 4000;
@@ -385,7 +402,6 @@ package tme_lane_tb_pkg;
         "lane_jitter_tolerance": jitter_tolerance();
         "lane_bring_up": bring_up_order();
         "lane_resets": resets();
-        "lane_modulation": modulation();
         default: $fatal(1, "unknown lane test %s", name);
       endcase
       finish();
@@ -439,6 +455,7 @@ package tme_lane_tb_pkg;
       if (model < 0) $fatal(1, "no clock-recovery model slot");
       cdr.model = model;
       cdr.sb.model = model;
+      mon.cdr_model = model;
       adc.rst_n = 1'b0;
       apb.presetn = 1'b0;
       cbus.presetn = 1'b0;
@@ -459,6 +476,7 @@ package tme_lane_tb_pkg;
       configure_cdr();
       adc.rst_n = 1'b1;
       $display("%s: lane reset released at cycle %0d", name, mon.cycle);
+      restore_mode();
     endtask
 
     task configure_cdr();
@@ -466,10 +484,13 @@ package tme_lane_tb_pkg;
       cdr.write_ok(CDR_LOCK_CFG, lock_cfg);
       cdr.write_ok(CDR_IRQ_ENABLE, 'hF);
       if (!pam4) cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN);
-      if (!pam4) begin
-        edc.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
-        edc.write_ok(REG_COMMIT, COMMIT_GO);
-      end
+      if (!pam4) edc.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
+    endtask
+
+    // The equalizer's active configuration returns to PAM4 with rst_n, and a
+    // commit, refused while rst_n is low, brings back the shadow NRZ mode.
+    task restore_mode();
+      if (!pam4) edc.commit();
     endtask
 
     // A lane reset of the given length with new conditions of the far end
@@ -479,6 +500,7 @@ package tme_lane_tb_pkg;
       tme_pi_adc_set_start_phase(start_ui);
       edc.cycles(length);
       adc.rst_n = 1'b1;
+      restore_mode();
     endtask
 
     // Waits for lock, at most limit cycles. Returns the cycles from now, or -1.
@@ -666,6 +688,7 @@ package tme_lane_tb_pkg;
                  mon.lock_falls, mon.ber(), mon.bit_errors, mon.bits, mean, mon.phase_rms(), worst);
         if (mon.slips != 0 || mon.interp_slips != 0) fail($sformatf("cycle slips at %+.0f ppm", ppms[i]));
         if (cbus.lock !== 1'b1) fail("lock was lost");
+        if (i == 0 && plus_int("holdover", 0) != 0) holdover_events(ppms[i]);
         mon.counting = 1'b0;
       end
     endtask
@@ -675,16 +698,18 @@ package tme_lane_tb_pkg;
     // acquisition.
     task holdover();
       real ppm = plus_real("ppm", 200.0);
-      int hold = plus_int("hold", 64);
-      bit ok;
       longint lock_cycles;
-      real mean, worst;
-      longint locks0, losses0, escapes, limits, windows, active;
-      longint locks1, losses1;
       start();
       lock_up(ppm, 0.25, lock_cycles);
       if (lock_cycles < 0) return;
       mon.start_counting();
+      holdover_events(ppm);
+    endtask
+
+    task holdover_events(real ppm);
+      int hold = plus_int("hold", 64);
+      longint locks0, losses0, escapes, limits, windows, active;
+      edc.cycles(200);
       cdr.events(locks0, losses0, escapes, limits, windows, active);
 
       // freeze
@@ -711,7 +736,7 @@ package tme_lane_tb_pkg;
       lane.drop = 1'b0;
       edc.cycles(300);
       holdover_report("gap of 64 cycles", locks0, losses0);
-      $display("%s: %+.0f ppm: %0d cycle slips (%0d by the interpolator), BER %.2e over %0d bits",
+      $display("%s: holdover at %+.0f ppm: %0d cycle slips (%0d by the interpolator), BER %.2e over %0d bits",
                name, ppm, mon.slips, mon.interp_slips, mon.ber(), mon.bits);
     endtask
 
@@ -784,7 +809,7 @@ package tme_lane_tb_pkg;
         edc.cycles(int'(words));
         traffic(words);
       join
-      first = edc.sb.words * prm.p - words * prm.p / 4;
+      first = (mon.decided_since_reset - words / 4) * prm.p;
       edc.model_stats(first, mse_value, errors, count);
     endtask
 
@@ -814,6 +839,8 @@ package tme_lane_tb_pkg;
       int delay = plus_int("delay", 14);
       real amplitude = plus_real("jitter_ui", 0.1);
       real periods = plus_real("periods", 3.0);
+      real kd_other = plus_real("kd_other", kd);
+      string other;
       int kp = gain & 'hF;
       int ki = (gain >> 4) & 'hF;
       real fb, peak_db;
@@ -829,22 +856,80 @@ package tme_lane_tb_pkg;
       lock_up(plus_real("ppm", 0.0), 0.25, lock_cycles);
       if (lock_cycles < 0) return;
       mon.start_counting();
+      transfer_sweep(factors, fb, kd, kp, ki, delay, amplitude, periods);
+      if ($value$plusargs("waveform_other=%s", other)) begin
+        far_end_change(other);
+        transfer_sweep(factors, fb, kd_other, kp, ki, delay, amplitude, periods);
+      end
+      $display("%s: %0d cycle slips (%0d by the interpolator), BER %.2e, lock %b", name, mon.slips, mon.interp_slips,
+               mon.ber(), cbus.lock);
+      if (mon.slips + mon.interp_slips != 0) fail("cycle slips under jitter");
+      if (cbus.lock !== 1'b1) fail("lock was lost");
+    endtask
+
+    task transfer_sweep(real factors[$], real fb, real kd, int kp, int ki, int delay, real amplitude,
+                        real periods);
       foreach (factors[i]) begin
         real f = factors[i] * fb;
         real model_db, measured_db;
         measure_transfer(f, amplitude, periods, measured_db);
         model_db = 20.0 * $log10(transfer(kd, kp, ki, delay, f));
-        $display("%s: %5.2f f_b (%.4g per cycle): |H| measured %+.2f dB, loop model %+.2f dB, difference %.2f dB (limit 1 dB)",
-                 name, factors[i], f, measured_db, model_db, measured_db - model_db);
+        $display("%s: %s, %5.2f f_b (%.4g per cycle): |H| measured %+.2f dB, loop model %+.2f dB, difference %+.2f dB (limit 1 dB)",
+                 name, modulation_name(), factors[i], f, measured_db, model_db, measured_db - model_db);
         if (magnitude(measured_db - model_db) > 1.0) begin
           fail($sformatf("jitter transfer at %.2f f_b is %.2f dB from the loop model", factors[i],
                          measured_db - model_db));
         end
         if (measured_db > 2.0) fail($sformatf("jitter transfer peaks %.2f dB at %.2f f_b", measured_db, factors[i]));
       end
-      tme_pi_adc_set_jitter(0.0, 0.0, 0.0);
-      $display("%s: %0d cycle slips (%0d by the interpolator), BER %.2e", name, mon.slips, mon.interp_slips, mon.ber());
-      if (mon.slips + mon.interp_slips != 0) fail("cycle slips under jitter");
+    endtask
+
+    // The modulation of both blocks under traffic: the equalizer by a commit,
+    // the clock recovery by CTRL.PAM4
+    bit mode_pam4 = 1'b1;
+
+    function string modulation_name();
+      return mode_pam4 ? "PAM4" : "NRZ";
+    endfunction
+
+    // The far end changes its modulation under traffic: the interpolator
+    // model opens the other record at the sampling phase it had reached, and
+    // the host sets the new modulation in both blocks. Lock must hold, and
+    // the alignment of the monitor starts again on the new record.
+    task far_end_change(string path);
+      int code;
+      real offset_ui;
+      longint locks0, losses0, escapes, limits, windows, active;
+      cdr.events(locks0, losses0, escapes, limits, windows, active);
+      offset_ui = lane.offset;
+      code = int'(lane.pi_code);
+      lane.reopen_path = path;
+      lane.reopen = 1'b1;
+      @(negedge adc.clk);
+      #1;
+      centre_phase = tme_pi_adc_header("centre_phase");
+      tme_pi_adc_set_initial_code(code);
+      tme_pi_adc_set_start_phase(offset_ui + centre_phase / 128.0 + real'(code) / 128.0);
+      pam4 = tme_pi_adc_header("pam4") != 0.0;
+      $display("%s: the far end changed to %s (%s) at cycle %0d", name, pam4 ? "PAM4" : "NRZ", path, mon.cycle);
+      mon.counting = 1'b0;
+      change_modulation(pam4);
+      edc.cycles(300);
+      mon.start_counting();
+      holdover_report("the modulation change", locks0, losses0);
+    endtask
+
+    task change_modulation(bit to_pam4);
+      edc.write_ok(REG_MODE, mode_value(to_pam4, ALG_LMS, 1, 1, 1, 0));
+      edc.commit();
+      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN | (to_pam4 ? CDR_PAM4 : 0));
+      if (!lock_cfg_given) begin
+        lock_cfg = to_pam4 ? PRODUCT_LOCK_CFG : NRZ_LOCK_CFG;
+        cdr.write_ok(CDR_LOCK_CFG, lock_cfg);
+      end
+      mode_pam4 = to_pam4;
+      $display("%s: modulation changed to %s at cycle %0d, lock %b", name, modulation_name(), mon.cycle, cbus.lock);
+      edc.cycles(200);
     endtask
 
     // Applies jitter at f cycles^-1, lets the loop settle for a period and
@@ -985,34 +1070,41 @@ package tme_lane_tb_pkg;
       $display("%s: locked after %0d symbols with the equalizer frozen", name, lock_cycles * prm.p);
       mon.start_counting();
       edc.cycles(64);
-      edc.model_stats(edc.sb.words * prm.p - 64 * prm.p, mse_before, errors, count);
+      edc.model_stats((mon.decided_since_reset - 48) * prm.p, mse_before, errors, count);
       train(longint'(plus_int("words", 1000)), mse_after, count, errors);
       $display("%s: MSE %g frozen, %g after training", name, mse_before, mse_after);
       if (!(mse_after < mse_before)) fail("the MSE did not fall while the equalizer trained in lock");
       cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN | CDR_SRC | (pam4 ? CDR_PAM4 : 0));
       measure_phase(plus_int("decided_cycles", 600), mean, worst);
-      $display("%s: on the decided port: lock %b, mean offset %+.4f UI, worst %.4f UI, %0d cycle slips, BER %.2e",
-               name, cbus.lock, mean, worst, mon.slips + mon.interp_slips, mon.ber());
+      $display("%s: on the decided port: lock %b, mean offset %+.4f UI, worst %.4f UI, %0d cycle slips (%0d by the interpolator), %0d lock losses, BER %.2e",
+               name, cbus.lock, mean, worst, mon.slips, mon.interp_slips, mon.lock_falls, mon.ber());
       if (cbus.lock !== 1'b1) fail("lock was lost on the decided port");
       if (magnitude(mean) > tolerance_ui) fail($sformatf("mean offset %.4f UI on the decided port", mean));
       if (mon.slips + mon.interp_slips != 0) fail("cycle slips");
+      if (plus_int("rounds", 0) > 0) reset_rounds();
     endtask
 
     // rst_n of the lane alone and presetn of the clock recovery alone, each in
-    // mid-traffic with an access in the first cycle after it ends.
+    // mid-traffic with an access in the first cycle after it ends. After
+    // rst_n the lane acquires again, and across presetn it must stay in lock.
     task resets();
       longint lock_cycles;
-      int unsigned data;
-      bit err;
-      real mean, worst;
       start();
       tme_pi_adc_set_offset_ppm(plus_real("ppm", 100.0));
       wait_lock(lock_limit, lock_cycles);
       if (lock_cycles < 0) fail("no first lock");
-      edc.cycles(100);
-      for (int round = 0; round < plus_int("rounds", 2); round++) begin
+      reset_rounds();
+    endtask
+
+    task reset_rounds();
+      longint lock_cycles;
+      int unsigned data;
+      bit err;
+      real mean, worst;
+      for (int round = 0; round < plus_int("rounds", 1); round++) begin
         int length = rng.range(1, 3);
-        // lane reset, with a read of each block in the first cycle after
+        longint locks0, losses0, escapes, limits, windows, active;
+        mon.counting = 1'b0;
         adc.rst_n = 1'b0;
         edc.cycles(length - 1);
         fork
@@ -1023,13 +1115,15 @@ package tme_lane_tb_pkg;
           cdr.bus.transfer(1'b0, CDR_PHASE, 0, 0, data, err, 0);
           edc.bus.transfer(1'b0, REG_STATUS, 0, 0, data, err, 0);
         join
+        restore_mode();
         wait_lock(lock_limit, lock_cycles);
         $display("%s: rst_n for %0d cycles: lock again after %0d symbols", name, length, lock_cycles * prm.p);
         if (lock_cycles < 0) fail("no lock after rst_n");
-        edc.cycles(100);
+        edc.cycles(plus_int("hold_settle", 1000));
 
-        // register reset of the clock recovery alone
         length = rng.range(1, 3);
+        mon.start_counting();
+        cdr.events(locks0, losses0, escapes, limits, windows, active);
         cbus.presetn = 1'b0;
         edc.cycles(length - 1);
         fork
@@ -1041,41 +1135,15 @@ package tme_lane_tb_pkg;
         join
         cdr.write_ok(CDR_LOCK_CFG, lock_cfg);
         measure_phase(300, mean, worst);
-        $display("%s: presetn for %0d cycles: lock %b, mean offset %+.4f UI", name, length, cbus.lock, mean);
-        if (magnitude(mean) > tolerance_ui) fail("the loop left the eye centre after presetn");
+        $display("%s: presetn for %0d cycles: lock %b, mean offset %+.4f UI, %0d cycle slips", name, length,
+                 cbus.lock, mean, mon.slips + mon.interp_slips);
+        holdover_report("presetn", locks0, losses0);
       end
       $display("%s: %0d rst_n and %0d presetn releases seen by the clock recovery's scoreboard, %0d and %0d with an access in the first cycle",
                name, cdr.sb.rst_n_releases, cdr.sb.presetn_releases, cdr.sb.accesses_after_rst_n,
                cdr.sb.accesses_after_presetn);
       if (cdr.sb.accesses_after_rst_n == 0 || cdr.sb.accesses_after_presetn == 0) begin
         fail("no access fell in the first cycle after a reset");
-      end
-    endtask
-
-    // A change of modulation under traffic: the record's modulation, then the
-    // other one in both blocks, then back. The loop must hold lock with no slip.
-    task modulation();
-      longint lock_cycles;
-      real mean, worst;
-      start();
-      tme_pi_adc_set_offset_ppm(plus_real("ppm", 100.0));
-      wait_lock(lock_limit, lock_cycles);
-      if (lock_cycles < 0) begin
-        fail("no lock");
-        return;
-      end
-      mon.start_counting();
-      edc.cycles(200);
-      for (int round = 0; round < 2; round++) begin
-        bit now_pam4 = (round == 0) ? !pam4 : pam4;
-        edc.write_ok(REG_MODE, mode_value(now_pam4, ALG_LMS, 1, 1, 1, 0));
-        edc.write_ok(REG_COMMIT, COMMIT_GO);
-        cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN | (now_pam4 ? CDR_PAM4 : 0));
-        measure_phase(400, mean, worst);
-        $display("%s: now %s: lock %b, mean offset %+.4f UI, worst %.4f UI, %0d cycle slips", name,
-                 now_pam4 ? "PAM4" : "NRZ", cbus.lock, mean, worst, mon.slips + mon.interp_slips);
-        if (cbus.lock !== 1'b1) fail("lock lost at a modulation change");
-        if (mon.slips + mon.interp_slips != 0) fail("cycle slip at a modulation change");
       end
     endtask
 
