@@ -124,3 +124,11 @@ coverage-unit-%:
 	  >> $(COVERAGE_BUILD)/$*.log 2>&1; status=$$?; \
 	grep -h "passed\|failed" $(COVERAGE_BUILD)/$*.log | tail -1; \
 	[ $$status -eq 0 ] || { echo "coverage: $* failed (see $(COVERAGE_BUILD)/$*.log)"; exit 1; }
+
+# CLOSED-LOOP LANE
+# The long lane runs: the acquisition grid in both builds, 2^20 symbols of
+# tracking, the whole jitter-transfer sweep and the jitter mask.
+.PHONY: test-lane-long
+
+test-lane-long:
+	$(TEST_RUNNER) --suite lane-long
