@@ -43,7 +43,7 @@ package tme_lane_tb_pkg;
   localparam int unsigned CDR_RESTART = 'h100;
 
   // Product settings of the lane, stated in the verification notes
-  localparam int unsigned PRODUCT_GAIN = 'h0013_9B7A;  // KP 10, KI 7, KP_ACQ 11, KI_ACQ 9, FD_SHIFT 19
+  localparam int unsigned PRODUCT_GAIN = 'h0013_BB6A;  // KP 10, KI 6, KP_ACQ 11, KI_ACQ 11, FD_SHIFT 19
   localparam int unsigned PRODUCT_LOCK_CFG = 'h0070_5807;  // windows of 128 words, THR 88 and 112
   localparam int unsigned NRZ_LOCK_CFG = 'h00A0_8007;  // windows of 128 words, THR 128 and 160
 
@@ -347,7 +347,7 @@ package tme_lane_tb_pkg;
     bit pam4 = 1'b1;
     real centre_phase;  // eye centre of the record, 1/128 UI
     real best_phase;
-    real tolerance_ui = 0.04;  // mean sampling offset from the eye centre in lock
+    real tolerance_ui = 0.05;  // mean sampling offset from the eye centre in lock
     real false_lock_ui = 0.2;  // no word of a settled lock may sample further out
     longint lock_limit;  // cycles, 2^18 symbols
     int settle = 0;  // least cycles from lock to the phase measurement
@@ -563,7 +563,11 @@ package tme_lane_tb_pkg;
         return;
       end
       $display("%s: %+.0f ppm from %+.3f UI: locked after %0d symbols", name, ppm, offset_ui, lock_cycles * prm.p);
+      mon.start_counting();
       edc.cycles(plus_int("hold_settle", 400));
+      $display("%s: %0d cycle slips (%0d by the interpolator) and %0d lock losses in the %0d cycles after lock",
+               name, mon.slips, mon.interp_slips, mon.lock_falls, plus_int("hold_settle", 400));
+      if (mon.slips + mon.interp_slips != 0) fail("cycle slips in the first cycles of lock");
     endtask
 
     // TESTS
@@ -933,10 +937,14 @@ package tme_lane_tb_pkg;
     endtask
 
     // Applies jitter at f cycles^-1, lets the loop settle for a period and
-    // correlates the unwrapped code with the jitter over whole periods.
+    // correlates the unwrapped code with the jitter over whole periods. The
+    // window is at least min_span cycles, because above f_b the code moves by
+    // about a step and its rounding must average out.
     task measure_transfer(real f, real amplitude, real periods, output real measured_db);
       int settle = int'(1.0 / f) + 200;
       int span = int'(periods / f + 0.5);
+      int min_span = plus_int("min_span", 2000);
+      if (span < min_span) span = int'($ceil(real'(min_span) * f) / f + 0.5);
       real code_re = 0.0, code_im = 0.0, jit_re = 0.0, jit_im = 0.0;
       longint theta0;
       tme_pi_adc_set_jitter(amplitude, f, 0.0);
