@@ -848,9 +848,7 @@ package tme_lane_tb_pkg;
       int kp = gain & 'hF;
       int ki = (gain >> 4) & 'hF;
       real fb, peak_db;
-      bit ok;
       longint lock_cycles;
-      real mean, worst;
       plus_list("f_list", "0.1,0.3,1,3,10", factors);
       loop_model(kd, kp, ki, delay, fb, peak_db);
       $display("%s: loop model at Kd %.0f, KP %0d, KI %0d, D %0d: f_b %.4g per cycle (%.3f MHz), peaking %.2f dB (limit 2 dB)",
@@ -941,14 +939,17 @@ package tme_lane_tb_pkg;
     // window is at least min_span cycles, because above f_b the code moves by
     // about a step and its rounding must average out.
     task measure_transfer(real f, real amplitude, real periods, output real measured_db);
-      int settle = int'(1.0 / f) + 200;
+      int lead = int'(1.0 / f) + 200;
       int span = int'(periods / f + 0.5);
       int min_span = plus_int("min_span", 2000);
-      if (span < min_span) span = int'($ceil(real'(min_span) * f) / f + 0.5);
-      real code_re = 0.0, code_im = 0.0, jit_re = 0.0, jit_im = 0.0;
+      real code_re = 0.0;
+      real code_im = 0.0;
+      real jit_re = 0.0;
+      real jit_im = 0.0;
       longint theta0;
+      if (span < min_span) span = int'($ceil(real'(min_span) * f) / f + 0.5);
       tme_pi_adc_set_jitter(amplitude, f, 0.0);
-      edc.cycles(settle);
+      edc.cycles(lead);
       theta0 = tme_pi_adc_theta();
       for (int i = 0; i < span; i++) begin
         real angle;
@@ -1032,9 +1033,7 @@ package tme_lane_tb_pkg;
       int kp = gain & 'hF;
       int ki = (gain >> 4) & 'hF;
       real fb, peak_db;
-      bit ok;
       longint lock_cycles;
-      real mean, worst;
       plus_list("f_list", "0.1,1,10", factors);
       plus_list("a_list", "1,0.2,0.05", amplitudes);
       loop_model(kd, kp, ki, delay, fb, peak_db);
