@@ -152,10 +152,10 @@ def filelist_of(key):
 
 
 # A bench with two designs starts both of them from a random state.
-def random_init_args(test, name):
+def random_init_args(test, pattern):
     duts = BENCHES[test["bench"]]["dut"]
     duts = (duts,) if isinstance(duts, str) else duts
-    return " ".join(os.environ.get(name, "").format(seed=test["seed"], module=dut) for dut in duts)
+    return " ".join(pattern.format(seed=test["seed"], module=dut) for dut in duts)
 
 
 # RECORDS
@@ -210,8 +210,7 @@ def simulator_command(test, build, sources, filelist=None):
     filelist = filelist or filelist_of(config_key(test))
     extra = ""
     if test.get("random_init"):
-        template("TME_SIM_RANDOM_INIT")
-        extra = random_init_args(test, "TME_SIM_RANDOM_INIT")
+        extra = random_init_args(test, template("TME_SIM_RANDOM_INIT"))
     return template("TME_SIM").format(
         top=bench["top"], seed=test["seed"], filelist=filelist, sources=" ".join(sources),
         params=" ".join(params), plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)),
@@ -231,7 +230,7 @@ def run_command(test, build):
     bench = BENCHES[test["bench"]]
     extra = ""
     if test.get("random_init"):
-        extra = random_init_args(test, "TME_RUN_RANDOM_INIT")
+        extra = random_init_args(test, os.environ.get("TME_RUN_RANDOM_INIT", ""))
     return template("TME_RUN").format(
         top=bench["top"], out=build / "obj" / config_name(config_key(test)), seed=test["seed"], name=test["name"],
         plusargs=" ".join(shlex.quote(a) for a in plusargs(test, build)), extra=extra)
