@@ -917,6 +917,382 @@ Known issues:
   at 200 ppm even with the raised gains, so ``cdr_p16_sps2`` prints slips as
   notes.
 
+Closed-loop lane
+----------------
+
+The lane testbench (``dv/tb/tb_tme_lane.sv``, file lists ``dv/tb/tb_lane.f``
+and ``dv/tb/tb_lane_mlse.f``) closes the clock-recovery loop through the
+equalizer. The interpolator and ADC model plays a waveform record into
+``adc_data`` at the phase set by ``pi_code`` of ``tme_cdr`` with a delay of
+``PI_DELAY`` = 4 cycles, ``tme_edc`` equalizes the words, and its two
+observation ports and ``los`` feed ``tme_cdr``. The lane reset ``rst_n``
+drives both blocks and the interpolator model, and each block has its own
+``presetn`` and APB port. The bench runs in both builds (``BUILD``) at
+P = 100, 8 and 16.
+
+Both designs are compared with their bit-exact models every cycle, with the
+loop closed:
+
+- The equalizer's scoreboard of ``dv/tb/tme_tb_pkg.sv`` takes the ADC words
+  that the interpolator model produced and the symbols it reported, and checks
+  every ``rx_bits`` block, both observation ports, ``los``, ``irq``, every APB
+  response and the snapshot readback of the coefficients, taps and levels,
+  which the tests take every 100 to 300 cycles while the equalizer trains. In
+  the MLSE build the untruncated-Viterbi check of the model runs as well.
+- The clock recovery's scoreboard of ``dv/tb/tme_cdr_tb_pkg.sv`` feeds the
+  model with the observation words that the RTL equalizer produced, ``los``
+  and the register traffic, and compares ``pi_code``, ``lock``, ``irq`` and
+  every APB response.
+- An assertion in the testbench checks that the code moves by at most
+  ``MAX_STEP`` modulo 128 in every cycle that follows a cycle with ``rst_n``
+  high, and the interpolator model counts the same rule on its side.
+
+The last WL words of an MLSE run stay inside the detector when the input
+stops, so the MLSE runs end without the drain check of the DFE build.
+
+A monitor follows every input word through the equalizer to the decided port,
+in order, and forgets the words in flight at ``rst_n``. It keeps the
+transmitted symbols that the interpolator model reports by their record index.
+Once a test starts counting, the decided symbols of each word are correlated
+with the record at the alignment found on the first word (the interpolator's
+record offset less the equalizer's decision delay, searched over ±4 symbols).
+A cycle slip is counted when, for two words in a row, the held alignment
+gives more than a quarter of the symbols wrong and another alignment within
+±4 symbols gives fewer than a quarter of those errors. The bit errors are
+counted at the held alignment after Gray mapping. The monitor also counts each
+change of the interpolator model's record offset (the record index of a word's
+first symbol less its symbol number), which is a slip of the sampling phase
+by half a UI past the eye centre, and measures the sampling offset from the
+record's eye centre (``centre_phase``) on every word. The MSE is the
+equalizer model's figure at the slicer input against the transmitted symbols,
+over the last quarter of a training run. The lock time is counted from the
+end of the lane reset to the first cycle with ``lock`` high.
+
+Product settings
+~~~~~~~~~~~~~~~~
+
+The lane tests write these settings before the lane reset ends. The gains
+were chosen with the loop model on ``wf_g05_d0`` and checked by the lane
+tests. The tracking gains give the jitter transfer of the table below, and
+the acquisition gains and ``FD_SHIFT`` = 19 pull in ±200 ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - fields
+   * - ``GAIN``, P = 100
+     - 0x0013BB6A
+     - KP 10, KI 6, KP_ACQ 11, KI_ACQ 11, FD_SHIFT 19
+   * - ``GAIN``, P = 8 and 16
+     - 0x0013CEAD
+     - KP 13, KI 10, KP_ACQ 14, KI_ACQ 12, FD_SHIFT 19
+   * - ``LOCK_CFG``, PAM4
+     - 0x00705807
+     - windows of 128 words, THR_LOCK 88, THR_LOST 112
+   * - ``LOCK_CFG``, NRZ
+     - 0x00A08007
+     - windows of 128 words, THR_LOCK 128, THR_LOST 160
+   * - ``SLEW``, ``CODE_INIT``, ``PHASE_OFFSET``
+     - reset values
+     - MAX_STEP 4, code 0, no offset
+
+The detector gain Z grows with P, so the small words take gains 3 steps
+higher. At the eye centre the window error per word is about 51/256 of
+``P * LVI`` on ``wf_g05_d0`` and about 99/256 on ``wf_nrz_d0``, above THR_LOCK
+88, so the NRZ lane locks only with the higher thresholds.
+
+The loop model (``tme_loop_model.py --kd KD --kp 10 --ki 6 --delay D``) gives
+for the tracking gains:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record, source
+     - Kd
+     - D
+     - f_b
+     - peaking
+   * - ``wf_g05_d0``, early
+     - 7,570
+     - 14
+     - 0.768 MHz (1.445e-3 per cycle)
+     - 0.81 dB
+   * - ``wf_nrz_d0``, early
+     - 7,039
+     - 14
+     - 0.714 MHz
+     - 0.86 dB
+   * - ``wf_g05_d05``, early
+     - 18,554
+     - 14
+     - 2.151 MHz
+     - 0.39 dB
+   * - ``wf_cd_pam4``, early
+     - 23,284
+     - 14
+     - 2.990 MHz
+     - 0.33 dB
+   * - ``wf_g05_d0``, decided, DFE build
+     - 7,596
+     - 29
+     - 0.893 MHz
+     - 0.87 dB
+   * - ``wf_g05_d0``, decided, MLSE build
+     - 7,596
+     - 115
+     - 1.403 MHz
+     - 5.53 dB
+
+In the MLSE build the decided port is 102 cycles late, and the tracking gains
+peak 5.5 dB there, so the MLSE lane tracks on the early port.
+
+Tests
+~~~~~
+
+The records are ``wf_g05_d0`` (PAM4) and ``wf_nrz_d0`` (NRZ), 1 dB above
+their operating points. A run in CI is the short form, and ``make
+test-lane-long`` runs the long forms (suite ``lane-long`` of
+``dv/tests/tests.toml``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what is checked
+   * - ``lane_sign``
+     - With the code held by ``OVERRIDE`` the interpolator model's offset is
+       read at codes 0 and 1, which gives the direction of the code that
+       reduces a late offset. From +0.05 and -0.07 UI, released with the
+       frequency aid off, the code must move that way in 150 cycles.
+   * - ``lane_acquire``, ``lane_acquire_mlse``, ``lane_acquire_grid_*``
+     - Lane resets with start offsets of k/16 UI from the eye centre at 0,
+       ±100 and ±200 ppm. Lock within 2^18 symbols, and over the last 256
+       cycles of those symbols (or the 256 after a later lock) a mean offset
+       within ±0.05 UI of the eye centre and no word beyond ±0.2 UI, which
+       excludes the false stable points near ±0.4 UI. CI runs two offsets at
+       each of ±200 ppm in the DFE build and one in the MLSE build, the long
+       forms the 80 starts of each build.
+   * - ``lane_track``, ``lane_track_long_*``
+     - Lock at ±200 ppm, then 2^15 symbols (2^20 in the long forms) with no
+       cycle slip and no loss of lock. CI adds the holdover events below at
+       +200 ppm.
+   * - ``lane_track`` (holdover), ``lane_holdover_long_m200``
+     - In lock at ±200 ppm: ``CTRL.FREEZE`` for 64 cycles, loss of signal
+       (``LOS_MAG`` 255 committed until ``los`` rises, held 64 cycles, then
+       16), and no ADC word for 64 cycles. After each, lock must be high with
+       no lock, loss or slip since the first.
+   * - ``lane_mse``, ``lane_mse_long``, ``lane_mse_long_mlse``
+     - The equalizer trains for the same number of words twice: with the code
+       of the record's best phase held by ``OVERRIDE``, and after a lane
+       reset in the closed loop from the moment lock is reported. The MSE in
+       lock must be within 0.5 dB of the first.
+   * - ``lane_jitter_transfer``, ``lane_jitter_transfer_long``,
+       ``lane_jitter_transfer_nrz_long``
+     - Sinusoidal jitter of 0.1 UI in lock at 0 ppm. |H| is the ratio of the
+       unwrapped code's component at the jitter frequency to the jitter's,
+       over whole periods and at least 2000 cycles after a settling period.
+       It must be within 1 dB of the loop model at the record's Kd and D = 14
+       and at most 2 dB. The CI test measures 1 and 10 f_b in NRZ, then the
+       far end changes to PAM4 under traffic (the model opens the PAM4 record
+       at the phase it had reached) and the host changes both blocks, which
+       must hold lock with no slip, and measures again in PAM4. The long forms
+       measure 0.1, 0.3, 1, 3 and 10 f_b.
+   * - ``lane_jitter_tolerance``, ``lane_jitter_tolerance_long``
+     - After lock and training, 1 UI at f_b/10, 0.2 UI at f_b and 0.05 UI at
+       10 f_b, f_b the loop model's bandwidth at the product gains. Bit error
+       ratio at most 2.4e-4 and no slip at each point, over 2^14 symbols (2^18
+       in the long form).
+   * - ``lane_bring_up``
+     - The bring-up of the specification: the equalizer's ``CTRL.FREEZE`` is
+       set before ``rst_n`` ends, lock, training from the first cycles of
+       lock (the MSE must fall), then tracking on the decided port with no
+       slip and the mean offset within ±0.05 UI. Then ``rst_n`` of the lane
+       for 1 to 3 cycles with a read of each block in the first cycle after it
+       (lock again within 2^18 symbols), and ``presetn`` of ``tme_cdr`` alone
+       for 1 to 3 cycles with a write of ``GAIN`` in the first cycle after it,
+       across which lock must hold with no slip.
+   * - ``lane_track_p8``, ``lane_track_p16``
+     - Lock and 2^16 symbols of tracking at ±200 ppm at P = 8 and 16.
+   * - ``lane_random_init_p8``
+     - Both designs start from a random state at P = 8, then both resets, lock
+       and the settled phase.
+
+Results
+~~~~~~~
+
+Every run below compared every cycle of both designs with their models and
+found no mismatch, and the slew assertion held in every checked cycle. The
+CI forms run in ``make test``, and the long forms in ``make test-lane-long``.
+Lock times are in symbols from the end of the lane reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - make target (test)
+   * - direction of the code from ±0.06 UI, frequency aid off
+     - the direction the interpolator model gives
+     - +5 steps from +0.052 UI and -7 steps from -0.068 UI in 150 cycles,
+       the model asking up and down
+     - ``make test`` (``lane_sign``)
+   * - acquisition at ±200 ppm from 2 start offsets, DFE build
+     - lock within 2^18 symbols, mean offset within ±0.05 UI, no word beyond
+       ±0.2 UI
+     - 4 of 4, lock after 64,800 to 128,800 symbols, mean offsets -0.039 to
+       -0.006 UI, worst word 0.049 UI
+     - ``make test`` (``lane_acquire``)
+   * - acquisition at -200 ppm from +0.44 UI, MLSE build
+     - same
+     - lock after 77,600 symbols, mean offset +0.016 UI
+     - ``make test`` (``lane_acquire_mlse``)
+   * - acquisition grid, 16 start offsets at 0, ±100 and ±200 ppm, both builds
+     - same
+     - DFE build 77 of 80, MLSE build 74 of 80. Every start locked, at
+       most after 103,200 and 141,600 symbols, and no settled word went
+       beyond 0.072 and 0.111 UI, so none locked at a false point. The misses
+       end with mean offsets of 0.055 to 0.061 UI (DFE) and 0.050 to 0.098
+       UI (MLSE), all at ±100 or ±200 ppm (known issue)
+     - ``make test-lane-long`` (``lane_acquire_grid_*``)
+   * - tracking at +200 and -200 ppm, 2^20 symbols after lock, DFE build
+     - no cycle slip
+     - no slip and no lock loss at either offset, bit error ratio 4.7e-5 and
+       6.5e-5, rms offset 0.017 and 0.028 UI
+     - ``make test-lane-long`` (``lane_track_long_p200``, ``lane_track_long_m200``)
+   * - same, MLSE build
+     - no cycle slip
+     - no slip and no lock loss at either offset, bit error ratio 7.4e-5 and
+       1.6e-4, rms offset 0.022 and 0.037 UI
+     - ``make test-lane-long`` (``lane_track_long_mlse_*``)
+   * - tracking at ±200 ppm, 2^15 symbols after lock
+     - no cycle slip
+     - no slip and no lock loss at either offset, mean offset -0.072 and
+       -0.161 UI over the 2^15 symbols that start 400 cycles after lock
+     - ``make test`` (``lane_track``)
+   * - freeze, loss of signal and a 64-cycle gap in lock at +200 and -200 ppm
+     - no slip, lock held without a new acquisition
+     - no slip, no loss and no new lock after each event at both offsets
+     - ``make test`` (``lane_track``), ``make test-lane-long``
+       (``lane_holdover_long_m200``)
+   * - MSE in lock against the best phase, same training length
+     - within 0.5 dB
+     - +0.05 dB after 600 words (977.1 against 965.3), +0.00 dB after 2,622
+       words (970.9 against 970.8), DFE build
+     - ``make test`` (``lane_mse``), ``make test-lane-long`` (``lane_mse_long``)
+   * - same, MLSE build, 2,622 words
+     - within 0.5 dB
+     - +0.01 dB (962.8 against 961.5)
+     - ``make test-lane-long`` (``lane_mse_long_mlse``)
+   * - jitter transfer, PAM4, 0.1, 0.3, 1, 3 and 10 f_b (f_b 0.768 MHz)
+     - within 1 dB of the loop model, at most 2 dB
+     - +0.56, +0.64, -2.81, -10.70 and -20.94 dB against +0.55, +0.64, -3.01,
+       -10.90 and -21.33 dB, at most 0.40 dB apart, peaking 0.64 dB
+     - ``make test-lane-long`` (``lane_jitter_transfer_long``)
+   * - jitter transfer, NRZ, the same five frequencies (f_b 0.714 MHz)
+     - same
+     - +0.57, +0.71, -3.29, -10.35 and -20.93 dB against +0.55, +0.71,
+       -3.01, -10.95 and -21.35 dB, at most 0.60 dB apart. After the change
+       to PAM4, at most 0.55 dB apart up to 3 f_b and 1.05 dB at 10 f_b
+       (-19.62 against -20.67 dB, known issue). Lock held with no slip
+     - ``make test-lane-long`` (``lane_jitter_transfer_nrz_long``)
+   * - jitter transfer at 1 and 10 f_b in NRZ, then in PAM4 after the far end
+       and both blocks change modulation under traffic
+     - same, lock held with no slip across the change
+     - NRZ -2.10 and -21.03 dB against -3.01 and -21.35 dB (0.91 and 0.32 dB
+       apart), PAM4 -2.44 and -19.95 dB against -2.61 and -20.67 dB, lock held
+       with no slip
+     - ``make test`` (``lane_jitter_transfer``)
+   * - jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b,
+       2^18 symbols each
+     - bit error ratio at most 2.4e-4, no cycle slip
+     - 5.9e-5, 3.2e-4 and 6.9e-5, no slip (known issue)
+     - ``make test-lane-long`` (``lane_jitter_tolerance_long``)
+   * - same, 2^14 symbols each
+     - same
+     - 9.2e-5, 1.2e-4 and 4.3e-4, no slip (known issue)
+     - ``make test`` (``lane_jitter_tolerance``)
+   * - bring-up at +100 ppm: lock, training, decided port
+     - no slip, lock held
+     - lock after 25,900 symbols, a slip 200 cycles later while training, lock
+       lost on the decided port (known issue)
+     - ``make test`` (``lane_bring_up``)
+   * - ``rst_n`` of the lane and ``presetn`` of ``tme_cdr`` in mid-traffic,
+       an access in the first cycle after each
+     - lock again after ``rst_n``, lock held across ``presetn``
+     - lock again after 39,000 symbols, accesses in the first cycle after both
+       resets compared with the models; across ``presetn`` one new lock (known
+       issue, in ``lane_bring_up``)
+     - ``make test`` (``lane_bring_up``)
+   * - lock and tracking at ±200 ppm, P = 8, 2^16 symbols
+     - no cycle slip
+     - lock after 3,136 symbols at both offsets, no slip, bit error ratio
+       1.8e-4 and 7.6e-5
+     - ``make test`` (``lane_track_p8``)
+   * - same, P = 16
+     - no cycle slip
+     - a slip and a lock loss within 400 cycles of the first lock at +200 ppm
+       (known issue), then no slip over 2^16 symbols at either offset
+     - ``make test`` (``lane_track_p16``)
+   * - random start state of both designs, P = 8
+     - both models match after the resets
+     - the bound checkers of ``tme_cdr`` fire at the first edge (known issue)
+     - ``make test`` (``lane_random_init_p8``)
+
+The CI share of the lane tests took 390 s of CPU time (358 s user, 32 s
+system) for its 11 runs, on a machine loaded by other work, so it is above
+the budget of about 5 minutes. Each P = 100 run spends about 20 s compiling.
+
+Known issues
+~~~~~~~~~~~~
+
+- ``lane_bring_up``: at +100 ppm the loop reports lock after 25,900 symbols
+  while ``F`` is 38% short of the offset (26.7e6 against 42.9e6), because the
+  window error stays below THR_LOCK while the phase sweeps through the eye
+  centre. The tracking gains cannot hold that frequency error, so lock is lost
+  about 200 cycles later with a slip, while the equalizer trains. A stricter
+  THR_LOCK of 64 made two of the four CI acquisitions end outside ±0.05 UI
+  and did not remove the loss.
+- ``lane_acquire_grid_*``: at ±100 and ±200 ppm, 3 of 64 starts in the DFE
+  build and 6 of 64 in the MLSE build end the 2^18 symbols with a mean
+  offset beyond ±0.05 UI (up to 0.061 and 0.098 UI). These are locks of the
+  same kind as above, whose remaining frequency error the tracking
+  integrator has not yet removed. At 0 ppm all 32 starts meet the limit.
+- ``lane_track_p16``: the same early lock at P = 16 and +200 ppm gives a slip
+  and a lock loss within 400 cycles of the first lock.
+- ``lane_jitter_tolerance`` and ``lane_jitter_tolerance_long``: 0.2 UI at f_b
+  gives 3.2e-4 over 2^18 symbols, and 0.05 UI at 10 f_b gives 4.3e-4 over
+  2^14 symbols, against 2.4e-4. Both long and short runs also saw one lock
+  loss before the mask points, without a slip of the sampling phase. Tracking
+  gains of KP 10, KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over
+  2^14 symbols.
+- ``lane_jitter_transfer_nrz_long``: after the far end and both blocks
+  change from NRZ to PAM4, |H| at 10 f_b is 1.05 dB above the loop model. The
+  code's response there is about 1.3 steps, and the same frequency measured
+  0.40 dB above the model in ``lane_jitter_transfer_long``, so the rounding of
+  the code is a likely cause, not shown.
+- ``lane_random_init_p8``: with both designs started from a random state, the
+  reset assertions of the loop and register checkers of ``tme_cdr`` fire at
+  the first clock edge, from the checkers' own random state, before a reset
+  cycle has been sampled. Both models match the designs in the rest of the
+  run.
+- ``lane_bring_up`` also saw one new lock across ``presetn`` of ``tme_cdr``
+  in its reset round, where the test requires lock to hold. The loop had
+  locked again 1,000 cycles earlier after ``rst_n``.
+- In ``lane_jitter_tolerance`` the alignment of the decided symbols moved by
+  one symbol while the equalizer trained, with no change of the
+  interpolator's record offset, so the equalizer and not the loop moved. The
+  test counts slips over the mask points only, where none occurred.
+- In the MLSE build the tracking gains peak 5.5 dB on the decided port, so
+  tracking on the decided port is tested in the DFE build only.
+- The tolerance of ±0.05 UI on the mean sampling offset was chosen by us. The
+  Wiener MMSE of ``wf_g05_d0`` changes by 0.04 dB over ±6 steps (±0.047 UI)
+  about its best phase.
+- The P = 16 runs use one sample per symbol, and no lane test runs
+  ``SPS`` = 2.
+
 Formal
 ------
 

@@ -116,6 +116,7 @@ Other targets, outside `make ci`:
 |---|---|
 | `make test ONLY="smoke mlse_accept"` | chosen top-level tests |
 | `make test-long` | the 2^18-symbol convergence runs |
+| `make test-lane-long` | the long runs of the closed-loop lane: the acquisition grid of both builds, 2^20 symbols of tracking, the jitter-transfer sweep and the jitter mask |
 | `make test-verilator` | the tests marked for Verilator |
 | `make records` | the code and waveform records at the product's SPS and ADC_W |
 | `make loop-model` | the clock-recovery loop's detector gain on each waveform record and its linear jitter transfer at the reset gains |
