@@ -1256,8 +1256,8 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
    * - 0x08C
      - ``GEAR_STATUS``
      - RO
-     - [4:0] offset ``o``, [8] armed, [31:16] count ``k``, after the latest
-       published word
+     - [4:0] EXP, the offset ``o``. [8] ARMED. [31:16] COUNT, the count
+       ``k``. All after the latest published word
    * - 0x09C
      - ``ATC_MARGIN`` S
      - RW

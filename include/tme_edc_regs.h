@@ -265,8 +265,8 @@
 #define TME_EDC_GEAR_WORDS_MIN           1u
 
 #define TME_EDC_GEAR_STATUS_OFFSET       0x08Cu
-#define TME_EDC_GEAR_STATUS_OFFSET_MASK  0x0000001Fu  /* exponents above STEP for the next word */
-#define TME_EDC_GEAR_STATUS_OFFSET_SHIFT 0
+#define TME_EDC_GEAR_STATUS_EXP_MASK     0x0000001Fu  /* offset o, exponents above STEP */
+#define TME_EDC_GEAR_STATUS_EXP_SHIFT    0
 #define TME_EDC_GEAR_STATUS_ARMED_MASK   0x00000100u  /* waiting for the first word that adapts */
 #define TME_EDC_GEAR_STATUS_ARMED_SHIFT  8
 #define TME_EDC_GEAR_STATUS_COUNT_MASK   0xFFFF0000u  /* words taken at the offset */

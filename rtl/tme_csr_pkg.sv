@@ -155,7 +155,7 @@ package tme_csr_pkg;
   localparam int GEAR_WORDS_LSB = 8;
   localparam int GEAR_WORDS_W = 16;
   localparam int GEAR_EN_BIT = 31;
-  localparam int GEAR_STATUS_OFFSET_LSB = 0;
+  localparam int GEAR_STATUS_EXP_LSB = 0;
   localparam int GEAR_STATUS_ARMED_BIT = 8;
   localparam int GEAR_STATUS_COUNT_LSB = 16;
   localparam int LEAK_MIN = 8;  // zero turns leakage off

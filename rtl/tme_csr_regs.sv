@@ -450,7 +450,7 @@ module tme_csr_regs
         shadow_register = 1'b1;
       end
       GEAR_STATUS_OFFSET: begin
-        register_value[GEAR_STATUS_OFFSET_LSB+:5] = gear_status[4:0];
+        register_value[GEAR_STATUS_EXP_LSB+:5] = gear_status[4:0];
         register_value[GEAR_STATUS_ARMED_BIT] = gear_status[5];
         register_value[GEAR_STATUS_COUNT_LSB+:16] = gear_status[21:6];
         read_only = 1'b1;

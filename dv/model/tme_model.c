@@ -2169,7 +2169,7 @@ static void resolve_words(long long now)
         {
             struct search_change *change = vector_push(&m.gear_queue);
             change->cycle = w->cycle + AT_PUBLISH;
-            change->value = PLACE(m.gear_offset, TME_EDC_GEAR_STATUS_OFFSET) |
+            change->value = PLACE(m.gear_offset, TME_EDC_GEAR_STATUS_EXP) |
                 PLACE(m.gear_armed, TME_EDC_GEAR_STATUS_ARMED) | PLACE(m.gear_count, TME_EDC_GEAR_STATUS_COUNT);
         }
         if (load >= 0) {

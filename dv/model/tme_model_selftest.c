@@ -1243,7 +1243,7 @@ static void test_step_schedule(void)
     check(status == 0, "schedule: GEAR_STATUS zero while off");
     schedule_run(10, gear, 60, geared, &status);
     check(memcmp(plain, geared, sizeof plain) == 0, "schedule: offset 2 on STEP 10 adapts as STEP 8");
-    check(status == (PLACE(2, TME_EDC_GEAR_STATUS_OFFSET) | PLACE(60, TME_EDC_GEAR_STATUS_COUNT)),
+    check(status == (PLACE(2, TME_EDC_GEAR_STATUS_EXP) | PLACE(60, TME_EDC_GEAR_STATUS_COUNT)),
           "schedule: GEAR_STATUS offset 2 after 60 of 100 words");
     schedule_run(10, PLACE(256, TME_EDC_GEAR_WORDS), 60, slow, &status);
     check(memcmp(slow, geared, sizeof slow) != 0, "schedule: the offset changes adaptation");
