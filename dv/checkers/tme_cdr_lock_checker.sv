@@ -32,7 +32,7 @@ module tme_cdr_lock_checker
 
   localparam int WIDE_W = 64;
 
-  logic              started_q;  // a reset has been seen
+  logic              started_q = 1'b0;  // a reset has been seen
   logic              acq_m;
   logic [      31:0] count_m;
   logic [ WIN_W-1:0] win_m;

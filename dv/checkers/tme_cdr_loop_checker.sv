@@ -46,7 +46,7 @@ module tme_cdr_loop_checker
     return (wrapped < 0) ? (CODE_W + 1)'(-wrapped) : (CODE_W + 1)'(wrapped);
   endfunction
 
-  logic                     started_q;  // a reset has been seen
+  logic                     started_q = 1'b0;  // a reset has been seen
   logic                     rst_n_q;
   logic        [  PH_W-1:0] pt_q;  // the phase wraps
   logic signed [WIDE_W-1:0] it_q;
