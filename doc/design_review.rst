@@ -383,6 +383,11 @@ review's findings and B-2 to B-4 are cases found while testing.
        saturation, driven outside the testbench and not a make target, made
        13 on that record and 45 on ``cd_long_nrz_op`` against 109.
      - high
-     - None yet. The metric range is a specification matter and the RTL
-       follows it. Listed as a known issue.
-     - ``mlse_vs_dfe_nrz_op``, ``mlse_vs_dfe_nrz_long_op`` (known issues)
+     - In NRZ the distance is halved before it is squared, so the metric
+       saturates 512 y units from the entry, beyond the NRZ half spacing of
+       384. ``BM_MAX`` and the 12-bit path metrics are unchanged. The MLSE
+       build then makes 13 against 17 on ``cd_mlse_nrz_op`` and 55 against
+       2,117 on ``cd_long_nrz_op``, and every comparison run still agrees
+       100% with the untruncated Viterbi.
+     - ``mlse_vs_dfe_nrz_op``, ``mlse_vs_dfe_nrz_long_op`` (known issue for
+       the DFE build's count)

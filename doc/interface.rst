@@ -1357,8 +1357,14 @@ Let ``y_m`` be the FFE output of global symbol m (the FFE rules above, with
 belongs to the word that holds its symbols, and it decodes with that word's
 modulation and with the table of that word's output block (see banks below).
 
-- Branch metric of stage s: ``BM[i][j] = min(((y - T[i][j])**2) >> BMS,
-  BM_MAX)`` with ``y`` the stage's symbol.
+- Branch metric of stage s: ``BM[i][j] = min((D**2) >> BMS, BM_MAX)`` with
+  ``D = |y - T[i][j]|`` in PAM4 and ``D = |y - T[i][j]| >> 1`` in NRZ, ``y``
+  being the stage's symbol. The metric saturates at ``D = 2**ADC_W``, which
+  is twice the half spacing of the PAM4 levels (256 y units against 128 at
+  ``ADC_W = 8``). The NRZ levels are three times as far apart, so without the
+  halving the saturation would lie inside their decision region, where the
+  two branches of a sample near the middle of the eye would get equal
+  metrics. Halving puts it at 512 y units, beyond the half spacing of 384.
 - Path metrics ``PM[0..3]`` are unsigned ``PM_W``-bit values, all zero before
   stage 0.
 - Normalization. At the start of every stage, when bit ``PM_W - 1`` is set in

@@ -419,7 +419,8 @@ survivor of the add-compare-select stand-in is the previous stage's label.
 Launch, path registers, traceback, reorder chains, word FIFO and banks are the
 RTL's own. The picked word's decisions must then equal its own labels, and a
 wrong word, lane or bank, or a bank written under a window, changes them. The
-Viterbi arithmetic is left to simulation.
+Viterbi arithmetic is left to simulation, and so is the modulation input of
+the metric, which the stand-in ignores.
 
 The same properties run as concurrent SVA in ``tme_mlse_checker`` during the
 detector's unit testbench: hold counts against the words in flight, the bank

@@ -54,6 +54,7 @@ module tme_mlse_lane
   for (genvar s = 0; s < WIN; s++) begin : g_stage
     logic        [ WIN-s-1:0][Y_W-1:0] row;  // window symbols s and later
     logic        [BANK_W-1:0]          row_bank;
+    logic                              row_pam4;
     logic                              enter_valid;
     logic                              enter_pam4;
     metric_set_t                       enter_metric;
@@ -67,10 +68,12 @@ module tme_mlse_lane
     if (s == 0) begin : g_row_launch
       assign row = launch_window;
       assign row_bank = launch_bank;
+      assign row_pam4 = launch_pam4;
     end else begin : g_row_shift
       always_ff @(posedge clk) begin
         row <= g_stage[s-1].row[WIN-s:1];
         row_bank <= g_stage[s-1].row_bank;
+        row_pam4 <= g_stage[s-1].row_pam4;
       end
     end
 
@@ -80,6 +83,7 @@ module tme_mlse_lane
     ) u_metric (
         .clk   (clk),
         .symbol(row[0]),
+        .pam4  (row_pam4),
         .bank  (row_bank),
         .banks (banks),
         .branch(stage_branch[s])

@@ -7,6 +7,7 @@ module tme_mlse_metric
 ) (
     input  logic                                           clk,
     input  logic        [   Y_W-1:0]                       symbol,
+    input  logic                                           pam4,
     input  logic        [BANK_W-1:0]                       bank,
     input  logic        [ BANKS-1:0][ENTRIES-1:0][Y_W-1:0] banks,
     output branch_set_t                                    branch
@@ -16,7 +17,9 @@ module tme_mlse_metric
   localparam int SHIFT = 2 * ADC_W - 10;  // BMS
 
   // A distance of 2**ADC_W or more saturates the metric, so only the low
-  // ADC_W bits of the magnitude are squared.
+  // ADC_W bits of the magnitude are squared. NRZ halves the distance first,
+  // which puts its saturation at 2**(ADC_W+1) and outside the decision region
+  // of the outer levels.
   if (2 * ADC_W - SHIFT != BM_W) begin : g_bad_shift
     $error("the metric shift must leave BM_W bits");
   end
@@ -42,8 +45,13 @@ module tme_mlse_metric
     assign magnitude  = difference[DIFF_W-1] ? Y_W'(-difference) : Y_W'(difference);
 
     always_ff @(posedge clk) begin
-      magnitude_d[e] <= magnitude[ADC_W-1:0];
-      far_d[e] <= |magnitude[Y_W-1:ADC_W];
+      if (pam4) begin
+        magnitude_d[e] <= magnitude[ADC_W-1:0];
+        far_d[e] <= |magnitude[Y_W-1:ADC_W];
+      end else begin
+        magnitude_d[e] <= magnitude[ADC_W:1];
+        far_d[e] <= |magnitude[Y_W-1:ADC_W+1];
+      end
     end
   end
 

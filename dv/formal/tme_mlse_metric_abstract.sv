@@ -7,6 +7,9 @@ module tme_mlse_metric
 ) (
     input  logic                                           clk,
     input  logic        [   Y_W-1:0]                       symbol,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                           pam4,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [BANK_W-1:0]                       bank,
     input  logic        [ BANKS-1:0][ENTRIES-1:0][Y_W-1:0] banks,
     output branch_set_t                                    branch

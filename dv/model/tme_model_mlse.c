@@ -191,10 +191,16 @@ static void mlse_adapt_table(const struct config *cfg, const int64_t *error, con
 }
 
 /* TRELLIS */
-static int64_t branch_metric(int64_t y, int level)
+/* NRZ halves the distance, so that its saturation lies beyond the decision region. */
+static int64_t branch_metric(int64_t y, int level, int pam4)
 {
     int64_t diff = y - level;
-    int64_t metric = (diff * diff) >> ml.bms;
+    int64_t distance = diff < 0 ? -diff : diff;
+    int64_t metric;
+
+    if (!pam4)
+        distance >>= 1;
+    metric = (distance * distance) >> ml.bms;
     return metric > BM_MAX ? BM_MAX : metric;
 }
 
@@ -241,7 +247,7 @@ static int mlse_window(long long first, int pam4, int table[4][4], int *decision
                 int64_t sum;
                 if (!state_active(pam4, i))
                     continue;
-                sum = pm[i] + branch_metric(y, table[i][j]);
+                sum = pm[i] + branch_metric(y, table[i][j], pam4);
                 if (chosen < 0 || sum < low) {
                     chosen = i;
                     low = sum;
@@ -295,7 +301,7 @@ static void untruncated_symbol(int64_t y, int pam4, int table[4][4], int decisio
                 int64_t sum;
                 if (!state_active(pam4, i) || ml.pm[i] >= UNREACHED)
                     continue;
-                sum = ml.pm[i] + branch_metric(y, table[i][j]);
+                sum = ml.pm[i] + branch_metric(y, table[i][j], pam4);
                 if (sum < low) {
                     chosen = i;
                     low = sum;

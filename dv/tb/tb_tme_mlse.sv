@@ -93,9 +93,12 @@ module tb_tme_mlse;
   endfunction
 
   // BEHAVIOURAL TRELLIS
-  function automatic int branch_metric(input int y, input int level, input int adc_w);
+  function automatic int branch_metric(input int y, input int level, input int adc_w, input bit pam4);
+    longint distance;
     longint square;
-    square = longint'(y - level) * longint'(y - level);
+    distance = (y < level) ? longint'(level - y) : longint'(y - level);
+    if (!pam4) distance = distance >>> 1;
+    square = distance * distance;
     square = square >>> (2 * adc_w - 10);
     return (square > 1023) ? 1023 : int'(square);
   endfunction
@@ -382,7 +385,7 @@ module tb_tme_mlse;
       for (int s = 0; s < WIN; s++) begin
         int y;
         y = (first + s < 0) ? 0 : symbols[first+s];
-        for (int e = 0; e < 16; e++) branch[e] = branch_metric(y, entry[e], ADC_W);
+        for (int e = 0; e < 16; e++) branch[e] = branch_metric(y, entry[e], ADC_W, mode);
         trellis_stage(mode, metric, branch, next, stage_survivor, largest);
         if (largest > PM_LIMIT) report($sformatf("P=%0d: model candidate %0d", P, largest));
         metric = next;

@@ -139,8 +139,8 @@ each runs.
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
 | decision errors over symbols 65,536 to 130,969 after the specified bring-up, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 3 | `make test` (`mlse_vs_dfe`) |
 | same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 63 against 86 | `make test` (`mlse_vs_dfe_op`) |
-| same, `cd_mlse_nrz_op` (26.9 dB) | same | 66 against 17 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
-| same, `cd_long_nrz_op` (27.4 dB) | same | 109 against 2,117, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
+| same, `cd_mlse_nrz_op` (26.9 dB) | same | 13 against 17 | `make test` (`mlse_vs_dfe_nrz_op`) |
+| same, `cd_long_nrz_op` (27.4 dB) | same | 55 against 2,117, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
 | same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 31,543 against 32,431; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
 | MLSE agreement with the untruncated Viterbi on the comparison records | at least 99.99% | 100% in all seven runs | `make test` (`mlse_vs_dfe*`) |
 | `HIST_CTRL.HELD` after a hold request, P = 100, windows of 2^12 | within the specified bound, 65 cycles | 3 to 48 cycles | `make test` (`atc_win12`) |
@@ -233,9 +233,6 @@ not figures from a floor plan of the top.
   FFE takes the channel memory first. The bring-up needs the received outer
   level, which the block does not measure, so the tests take it from the
   record.
-- `mlse_vs_dfe_nrz_op`: in NRZ the MLSE build makes 66 errors against 17. Its
-  branch metric saturates 256 y units from the table entry, which in NRZ lies
-  inside the decision region. A model copy without the saturation made 13.
 - `mlse_vs_dfe_nrz_long_op`: the DFE build, with its levels scaled to the
   received level, is above 1% symbol errors, so the pair cannot pass.
 - `mlse_vs_dfe_strong` and `mlse_vs_dfe_strong_op`: neither build acquires
