@@ -296,9 +296,11 @@ review's findings and B-2 to B-4 are cases found while testing.
        post-cursor for a DFE tap, while the table keeps its values. The
        review's model gave 5.2% to 46.8% symbol errors at the loaded points.
      - medium
-     - None yet. A load would also have to set the table to ``L_j + spb*L_i``.
-       Listed as a known issue.
-     - none
+     - A load also sets the table to ``g*(L_j + spb*L_i)``, with ``g*L_l``
+       taken as row 0 of ``TABLE_INIT`` about the mean of its outer entries,
+       and the table follows the publish and bank rules of any update. From
+       the reset table the search now locks on ``pmd_g05_d075`` at point 2.
+     - ``mlse_search_thresholds_p16``
    * - R4-4
      - ``mlse_vs_dfe_strong`` passed although neither build acquires (61% and
        64% symbol errors), and ``mlse_vs_dfe_nrz`` cannot pass at 0 against 0.

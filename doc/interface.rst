@@ -686,8 +686,10 @@ sets::
     wb  = spb_Q << AF
 
 with the cursor ``c``, ``NACT`` and the table of that word's epoch. The
-levels and thresholds are not changed. The result is published after that
-word like any other update, so it reaches the datapath at a block start
+levels and thresholds are not changed. In the MLSE build ``spb_Q`` sets the
+post-cursor of the MLSE table instead (see Start points in the MLSE build).
+The result is published after that word like any other update, so it
+reaches the datapath at a block start
 under the rules above. Every publish carries the point index of the latest
 load (0 after ``rst_n``), and every word carries the index of the publish
 whose levels it uses (its FFE coefficients in the MLSE build, see Start
@@ -1454,11 +1456,29 @@ the first cycle with ``rst_n`` high, as above.
 Start points in the MLSE build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-There is no DFE tap, so a start-point load sets the FFE taps alone. The
-table is not loaded, and it reaches each word through the table banks below,
-which drop a publish while fewer than two banks are free. A word's table can
-therefore be older than its coefficients, and the point index travels with
-the FFE coefficients instead. ``point(m)`` is the index of the publish whose
+There is no DFE tap, so the DFE tap field of a point gives the post-cursor
+of the table. A load of point Q sets the FFE taps as above and the table
+accumulators to::
+
+    c_l     = sat_Y_W(TI[0][l] - ((TI[0][0] + TI[0][3]) >>> 1))
+    T[i][j] = sat_Y_W(c_j + ((spb_Q * c_i) >>> BF))
+
+with ``TI`` the ``TABLE_INIT`` of the loading word's epoch. This is the
+table ``g*(L_j + b*L_i)`` of the bring-up with ``b = spb_Q / 2**BF``, and the
+block takes the scale ``g`` from ``TABLE_INIT``. Row 0 of a bring-up
+``TABLE_INIT`` is ``g*L_j + g*b*L_0``, whose post-cursor term is the same in
+every entry, so ``c_l``, row 0 about the mean of its outer entries, is
+``g*L_l`` whatever post-cursor the host wrote, for levels symmetric about
+zero (``L_0 = -L_3``, as the reset levels are). The reset ``TABLE_INIT``
+gives ``g = 1``. The load comes after any reload of the same flagged word,
+and the loading word is frozen like every search word.
+
+The point's table is published with the word that loads it, like its FFE
+taps, and reaches each word through the table banks below, which drop a
+publish while fewer than two banks are free and never write a bank that a
+word in flight holds. A word's table can therefore be older than its
+coefficients, by up to the time a bank is held, and the point index travels
+with the FFE coefficients. ``point(m)`` is the index of the publish whose
 coefficients the FFE block of word m uses, by the rule ``t_m + 2`` above, and
 a flagged word keeps the index of the word before it, as it keeps its
 coefficients. A lock thus loads the point whose taps made the decisions that
@@ -1507,7 +1527,8 @@ The FFE adapts by the rules above with this error. There is no DFE tap, and
 
 A commit that reloads the levels (``COMMIT.RELOAD_LVL`` or a modulation
 change) loads the accumulators from ``TABLE_INIT``, and so does ``rst_n``
-with the reset values of ``TABLE_INIT``.
+with the reset values of ``TABLE_INIT``. A start-point load sets them to the
+point's table (see Start points in the MLSE build).
 
 Bring-up
 ~~~~~~~~

@@ -134,8 +134,9 @@ Tests
        ``HOLD_MIN`` and accepted at it and ``LOCK_RUN`` refused one above what
        the hold allows (P = 100, 16 and 8), convergence from the reset
        table at 0.75 and one symbol (long suite), and three of the routines
-       in the MLSE build at P = 16, where the point of a word comes with its
-       FFE coefficients and the clamp takes the word's table diagonal
+       in the MLSE build at P = 16, where a load sets the table's post-cursor
+       from the point's DFE tap field, the point of a word comes with its FFE
+       coefficients and the clamp takes the word's table diagonal
    * - threshold acceptance and labels
      - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
        ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,

@@ -334,7 +334,7 @@ module tme_adapt #(
   // itself arrives frozen.
   logic                                load_25;
   logic [       NTAPS-1:0][COEF_W-1:0] search_coef;
-  // The MLSE build has no DFE tap, so there a start point loads the FFE taps only
+  // The MLSE build has no DFE tap, and there the tap field sets the table's post-cursor
   /* verilator lint_off UNUSEDSIGNAL */
   logic [tme_pkg::B_W-1:0]             search_tap;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -447,17 +447,38 @@ module tme_adapt #(
     logic [ENTRIES-1:0][Y_W-1:0] table_25;
     logic [ENTRIES-1:0][Y_W-1:0] publish_table;
     logic [ENTRIES-1:0][Y_W-1:0] table_init;
+    logic [ENTRIES-1:0][Y_W-1:0] search_table;
     logic update_table_23;
     logic reload_table_23;
+    logic load_23;
+
+    // A start point loads its own table, like its FFE taps.
+    tme_adapt_search_table #(
+        .ADC_W  (ADC_W),
+        .P      (P),
+        .NTAPS  (NTAPS),
+        .COEF_W (COEF_W),
+        .MAX_POS(MAX_POS)
+    ) u_search_table (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .take_18     (take_18),
+        .active_table(cfg.active.table_init),
+        .active_tap  (cfg.active.search_tap),
+        .point_19    (control_q[19].load_point),
+        .table_23    (search_table)
+    );
+
+    assign load_23 = valid_q[23] && control_q[23].load;
 
     always_comb begin
       for (int e = 0; e < ENTRIES; e++) begin
-        table_init[e] = cfg.active.table_init[e][Y_W-1:0];
+        table_init[e] = load_23 ? search_table[e] : cfg.active.table_init[e][Y_W-1:0];
       end
     end
 
     assign update_table_23 = valid_q[23] && !control_q[23].freeze && setting[23].adapt_lvl;
-    assign reload_table_23 = valid_q[23] && control_q[23].reload_lvl;
+    assign reload_table_23 = valid_q[23] && (control_q[23].reload_lvl || control_q[23].load);
 
     tme_adapt_table #(
         .ADC_W      (ADC_W),

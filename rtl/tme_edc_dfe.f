@@ -34,6 +34,7 @@ tme_adapt_ffe_acc.sv
 tme_adapt_level.sv
 tme_adapt_search.sv
 tme_adapt_table.sv
+tme_adapt_search_table.sv
 tme_adapt.sv
 tme_csr_apb.sv
 tme_csr_regs.sv

@@ -2109,6 +2109,8 @@ static void resolve_words(long long now)
                 m.w[j] = d >= -2 && d <= 2 && j < cfg->nact ? shift_left(cfg->sp[load][d + 2], AF) : 0;
             }
             m.wb = shift_left(cfg->spb[load], AF);
+            if (ml.enabled)
+                mlse_load_point(cfg, load);
             m.owner_point = load;
             m.search_loads++;
         }

@@ -161,6 +161,20 @@ static void mlse_load_table(const struct config *cfg)
             ml.wt[i][j] = shift_left(cfg->table_init[i][j], AF);
 }
 
+/* Start point Q: g*L_l is row 0 of TABLE_INIT about the mean of its outer
+   entries, and the tap field of the point is the post-cursor. */
+static void mlse_load_point(const struct config *cfg, int point)
+{
+    int64_t outer = floor_shift((int64_t)cfg->table_init[0][0] + cfg->table_init[0][3], 1);
+    int64_t centre[4];
+
+    for (int l = 0; l < 4; l++)
+        centre[l] = saturate(cfg->table_init[0][l] - outer, m.y_w);
+    for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++)
+            ml.wt[i][j] = shift_left(saturate(centre[j] + floor_shift(cfg->spb[point] * centre[i], BF), m.y_w), AF);
+}
+
 static void mlse_owner_table(int table[4][4])
 {
     for (int i = 0; i < 4; i++)

@@ -69,8 +69,9 @@ and the top parameter `BUILD` selects the decision unit.
 - A start-point search before the first lock: while adaptation is held, the
   five FFE taps around the cursor and the DFE tap step through a table of up
   to eight points, each held for a programmed number of words, and training
-  starts from the point whose decisions locked. The reset table is generated
-  from the channel model by `dv/scripts/tme_start_points.py`.
+  starts from the point whose decisions locked. In the MLSE build a point's
+  DFE tap field sets the post-cursor of the MLSE table. The reset table is
+  generated from the channel model by `dv/scripts/tme_start_points.py`.
 - Threshold control by error-count search, after the lead paper's automatic
   threshold control: two arrays of 64 bins per threshold, for symbols
   labelled above and below it, windows of 2^12 to 2^20 symbols, a pipelined
@@ -240,9 +241,6 @@ not figures from a floor plan of the top.
   2.4e-4 at any OSNR up to 46 dB, so no operating-point record exists.
   `mlse_vs_dfe_nrz` and `mlse_vs_dfe_nrz_long` make no errors in either build
   at 40 dB and do not separate them.
-- The start-point search does not load the MLSE table, and the reset start
-  points were fitted for the DFE build. `mlse_search_thresholds_p16` never
-  locks on `pmd_g05_d075` from the reset table.
 - The bring-up's quarter post-cursor suits positive post-cursors near a
   quarter. No record with a negative post-cursor is in the suite.
 - A flat labelled histogram moves a threshold to the middle of its allowed
