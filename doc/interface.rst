@@ -460,6 +460,9 @@ cycles that follow:
   ``e_b`` the highest. The result e is ``(e_a + e_b)/2`` when the sum is even.
   When it is odd, e is whichever of ``(e_a + e_b - 1)/2`` and
   ``(e_a + e_b + 1)/2`` is nearer 32.
+- Flat estimate. When ``e_a`` is the first allowed edge, ``e_b`` the last
+  allowed edge (both taken within 0 to 63) and edge 32 is allowed and has the
+  lowest value, the tie goes to the current threshold and e is 32.
 - Move ``m = (e - 32)*w``, clamped to ``±ATC.STEP``, and saturate
   ``t_i + m`` to ``Y_W`` bits. The threshold keeps its value (``m = 0``) when
   no edge is allowed or when the threshold's occupied flag is clear.
@@ -469,9 +472,13 @@ current threshold because a short window leaves only a few errors near the
 optimum, so the estimate is flat over several bins there. Taking the edge
 nearest the current threshold would then stop the threshold wherever it first
 enters that flat stretch. Note that the middle is that of the first and the
-last lowest edge, even if higher values lie between them. An empty window
-keeps the threshold, and a flat estimate moves it toward the middle of its
-allowed edges. The search only moves a threshold toward an edge strictly
+last lowest edge, even if higher values lie between them. A stretch that
+covers every allowed edge has no walls, and its middle would depend only on
+where the threshold already is. This happens on a labelled window of an open
+eye, where no symbol lies between the two levels, and on an empty window. So
+a flat or empty estimate keeps the threshold, as long as the threshold lies
+between its levels. A threshold outside them still moves toward the middle of
+its allowed edges. The search only moves a threshold toward an edge strictly
 between its two level targets. In
 PAM4 the three moved thresholds are kept only if each neighbour pair stays at
 least ``w`` apart. Otherwise all three keep their old values. ``ATC.SMOOTH``

@@ -41,7 +41,7 @@ Structure
 Unit testbenches exist only where the top level reaches a corner poorly: the
 DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
 128), the error-count search of threshold control (``tb_tme_slicer_search``,
-allowed edges, margin and ties) and the SNR monitor (``tb_tme_mon_snr``,
+allowed edges, margin, ties, and ties won by the current threshold) and the SNR monitor (``tb_tme_mon_snr``,
 windows of 1 to 16 and of 256 words, zero sums and resets, against the
 integer rule and within 0.14 dB of the exact ratio). Its stimulus at P = 8
 never reaches the clamps of the figure at ±128 dB. The MLSE detector has
@@ -99,12 +99,17 @@ Tests
      - LOS and freeze, saturation without X, the error burst after a forced
        wrong decision
    * - threshold control
-     - ``atc_flat``, ``atc_empty``, ``atc_win12``, ``atc_win20``, ``atc_edge``,
+     - ``atc_flat``, ``atc_empty``, ``atc_flat_labelled``,
+       ``mlse_atc_flat_labelled``, ``atc_win12``, ``atc_win20``, ``atc_edge``,
        ``atc_approach``, ``atc_nrz``, ``atc_commit``, ``atc_freeze``,
        ``atc_asym``
      - bit-exact thresholds at the shortest and longest windows, flat and
        empty histograms, step-limited approach, NRZ, commits around a window
-       close, freeze, and the acceptance against the ideal error-count search
+       close, freeze, and the acceptance against the ideal error-count search.
+       The flat labelled windows carry noiseless PRBS symbols on the level
+       codes with the thresholds 40 y units off the eye centres, labelled by
+       the PRBS generator in the DFE build and by the decisions in the MLSE
+       build, and no threshold may move
    * - training
      - ``train_lock``, ``train_burst``, ``train_relock``, ``train_dd_now``,
        ``train_nrz``, ``train_restart``, ``train_restart_errors``,

@@ -24,6 +24,7 @@ module tme_slicer_search #(
   localparam int SUM_W = COUNT_W + 2;  // a window holds fewer than 2**21 symbols
   localparam int LEVELS = BIN_W;
   localparam int LATENCY = 3 + LEVELS + 4;  // select, difference, prefix, leaves, tree, middle
+  localparam int EDGE_MAX = BINS - 1;
 
   // CONTROL PIPELINE
   logic [LATENCY-1:0]      valid_q;
@@ -111,15 +112,27 @@ module tme_slicer_search #(
 
   // LEAVES
   // An entry is the key (not allowed, then the estimate with its sign bit flipped so that
-  // an unsigned compare orders it) and the lowest and highest edge that reach it.
+  // an unsigned compare orders it), a flag set when the allowed centre reaches it, and the
+  // lowest and highest edge that reach it.
   localparam int KEY_W = 1 + SUM_W;
-  localparam int ENTRY_W = KEY_W + 2 * BIN_W;
+  localparam int ENTRY_W = KEY_W + 1 + 2 * BIN_W;
+  localparam int CENTRE_BIT = 2 * BIN_W;
 
   logic [BINS-1:0][ENTRY_W-1:0] leaf_q;
   logic [15:0] margin_q;
+  logic [3:0][BIN_W-1:0] range_first_q;  // allowed edges inside 0 to 63, one per tree stage
+  logic [3:0][BIN_W-1:0] range_last_q;
 
   always_ff @(posedge clk) begin
     margin_q <= margin;
+  end
+
+  always_ff @(posedge clk) begin
+    range_first_q[0] <= (lowest_q[LEVELS+1] < 0) ? '0 : lowest_q[LEVELS+1][BIN_W-1:0];
+    range_last_q[0] <= (highest_q[LEVELS+1] > EDGE_W'(EDGE_MAX)) ?
+        BIN_W'(EDGE_MAX) : highest_q[LEVELS+1][BIN_W-1:0];
+    range_first_q[3:1] <= range_first_q[2:0];
+    range_last_q[3:1] <= range_last_q[2:0];
   end
 
   for (genvar e = 0; e < BINS; e++) begin : g_leaf
@@ -146,22 +159,28 @@ module tme_slicer_search #(
     ));
 
     always_ff @(posedge clk) begin
-      leaf_q[e] <= {!allowed, ~value[SUM_W-1], value[SUM_W-2:0], BIN_W'(e), BIN_W'(e)};
+      leaf_q[e] <= {
+        !allowed, ~value[SUM_W-1], value[SUM_W-2:0], allowed && (e == CENTRE), BIN_W'(e), BIN_W'(e)
+      };
     end
   end
 
   // COMPARE TREE
   // Entries meet in edge order, four per register stage, 64 to 16 to 4 to 1. Equal keys
-  // merge into one span, so the root holds the first and the last edge of the minimum.
+  // merge into one span, so the root holds the first and the last edge of the minimum and
+  // whether the centre is one of them.
   function automatic logic [ENTRY_W-1:0] lower(input logic [ENTRY_W-1:0] left,
                                                input logic [ENTRY_W-1:0] right);
     logic [KEY_W-1:0] left_key;
     logic [KEY_W-1:0] right_key;
-    left_key  = left[ENTRY_W-1:2*BIN_W];
-    right_key = right[ENTRY_W-1:2*BIN_W];
+    left_key  = left[ENTRY_W-1:CENTRE_BIT+1];
+    right_key = right[ENTRY_W-1:CENTRE_BIT+1];
     if (right_key < left_key) return right;
     else if (left_key < right_key) return left;
-    else return {left[ENTRY_W-1:BIN_W], right[BIN_W-1:0]};
+    else
+      return {
+        left_key, left[CENTRE_BIT] || right[CENTRE_BIT], left[2*BIN_W-1:BIN_W], right[BIN_W-1:0]
+      };
   endfunction
 
   function automatic logic [ENTRY_W-1:0] lowest_of_four(input logic [3:0][ENTRY_W-1:0] entry);
@@ -189,20 +208,24 @@ module tme_slicer_search #(
   end
 
   // MIDDLE OF THE MINIMUM
-  // An odd span rounds toward the centre edge.
+  // An odd span rounds toward the centre edge. A minimum over every allowed edge is flat,
+  // and then the centre keeps the threshold.
   logic [BIN_W:0] span_sum;
   logic [BIN_W-1:0] half_down;
   logic [BIN_W-1:0] middle;
+  logic flat;
   logic found_q;
   logic [BIN_W-1:0] middle_q;
 
   assign span_sum = (BIN_W + 1)'(best_q[2*BIN_W-1:BIN_W]) + (BIN_W + 1)'(best_q[BIN_W-1:0]);
   assign half_down = span_sum[BIN_W:1];
   assign middle = (span_sum[0] && (half_down < BIN_W'(CENTRE))) ? half_down + BIN_W'(1) : half_down;
+  assign flat = best_q[CENTRE_BIT] && (best_q[2*BIN_W-1:BIN_W] == range_first_q[3])
+      && (best_q[BIN_W-1:0] == range_last_q[3]);
 
   always_ff @(posedge clk) begin
     found_q  <= !best_q[ENTRY_W-1];
-    middle_q <= middle;
+    middle_q <= flat ? BIN_W'(CENTRE) : middle;
   end
 
   assign found = found_q;

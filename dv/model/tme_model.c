@@ -1414,6 +1414,8 @@ static int edge_search(const struct config *cfg, int i, const int *thr, const in
     int width = 1 << cfg->atc_bin;
     int64_t estimate = 0, best_value = 0;
     int first = -1, last = -1, best;
+    int first_allowed = -1, last_allowed = -1;
+    int64_t centre_value = INT64_MAX;
     int64_t move;
 
     if (!m.occupied[i])
@@ -1424,6 +1426,11 @@ static int edge_search(const struct config *cfg, int i, const int *thr, const in
         if (e == BIN_COUNT / 2)
             value -= cfg->atc_margin;
         if (edge > level[lo] && edge < level[hi]) {
+            if (first_allowed < 0)
+                first_allowed = e;
+            last_allowed = e;
+            if (e == BIN_COUNT / 2)
+                centre_value = value;
             if (first < 0 || value < best_value) {
                 first = e;
                 last = e;
@@ -1437,10 +1444,13 @@ static int edge_search(const struct config *cfg, int i, const int *thr, const in
     if (first < 0)
         return thr[i];
 
-    /* middle of the first and last lowest edge, an odd sum rounded toward 32 */
+    /* middle of the first and last lowest edge, an odd sum rounded toward 32,
+       except that a flat minimum over every allowed edge keeps the threshold */
     best = (first + last) / 2;
     if ((first + last) % 2 != 0 && abs(best + 1 - BIN_COUNT / 2) < abs(best - BIN_COUNT / 2))
         best++;
+    if (first == first_allowed && last == last_allowed && centre_value == best_value)
+        best = BIN_COUNT / 2;
     move = (int64_t)(best - BIN_COUNT / 2) * width;
     if (move > cfg->atc_step)
         move = cfg->atc_step;

@@ -29,6 +29,7 @@ module tb_tme_slicer_search;
   int not_found = 0;
   int off_centre = 0;
   int wide_span = 0;
+  int centre_tie = 0;
 
   tme_slicer_search #(
       .EDGE_W(EDGE_W)
@@ -53,8 +54,9 @@ module tb_tme_slicer_search;
   // REFERENCE
   // Errors at edge e are the above-labelled symbols left of it plus the below-labelled
   // symbols right of it. Of the allowed edges with the fewest errors, the result is the
-  // middle of the first and the last, an odd span rounding toward the centre. Returns -1
-  // when no edge is allowed.
+  // middle of the first and the last, an odd span rounding toward the centre. When the
+  // fewest are at every allowed edge, including the first, the last and the centre, the
+  // result is the centre. Returns -1 when no edge is allowed.
   function automatic int expected_edge(input bins_t low_side, input bins_t high_side,
                                        input int lowest, input int highest, input int slack);
     longint errors[BINS];
@@ -79,6 +81,11 @@ module tb_tme_slicer_search;
       if (e >= lowest && e <= highest && errors[e] == fewest) last = e;
     end
     if (last != first) wide_span++;
+    if (CENTRE >= lowest && CENTRE <= highest && errors[CENTRE] == fewest &&
+        first == ((lowest < 0) ? 0 : lowest) && last == ((highest >= BINS) ? BINS - 1 : highest)) begin
+      if (last != first) centre_tie++;
+      return CENTRE;
+    end
     if ((first + last) % 2 == 0) return (first + last) / 2;
     else if ((first + last) / 2 >= CENTRE) return (first + last) / 2;
     else return (first + last) / 2 + 1;
@@ -216,11 +223,11 @@ module tb_tme_slicer_search;
         @(posedge clk);
       end
     end
-    $display("tb_tme_slicer_search: %0d with no allowed edge, %0d off the centre, %0d tied spans",
-             not_found, off_centre, wide_span);
+    $display("tb_tme_slicer_search: %0d with no allowed edge, %0d off the centre, %0d tied spans, %0d flat spans kept at the centre",
+             not_found, off_centre, wide_span, centre_tie);
     $display("tb_tme_slicer_search: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tme_slicer_search: %0d searches differ", failed);
-    if (not_found == 0 || off_centre < CASES || wide_span < CASES / 4)
+    if (not_found == 0 || off_centre < CASES || wide_span < CASES / 4 || centre_tie < CASES / 20)
       $fatal(1, "tb_tme_slicer_search: corners not reached");
     $finish;
   end

@@ -151,7 +151,7 @@ package tme_tb_pkg;
   class tme_word_source;
     tme_tb_params prm;
     tme_rng rng;
-    string kind = "pam4";  // record, zero, fullscale, random, pam4, nrz, flat, spread
+    string kind = "pam4";  // record, zero, fullscale, random, pam4, nrz, flat, spread, prbs
     string path;
     int fd;
     bit record_pam4;
@@ -159,6 +159,7 @@ package tme_tb_pkg;
     int passes;
     longint symbols_out;
     int fullscale_style;
+    bit [30:0] prbs_source = 31'h2AAA_5555;  // last 31 bits, latest in bit 0
 
     function new(tme_tb_params prm, tme_rng rng);
       this.prm = prm;
@@ -301,6 +302,19 @@ package tme_tb_pkg;
           end
           "pam4", "nrz": begin
             symbol = (kind == "pam4") ? rng.range(0, 3) : 3 * rng.range(0, 1);
+            symbols[k] = symbol;
+            for (int s = 0; s < prm.sps; s++) samples[k * prm.sps + s] = level_code(symbol);
+          end
+          // PAM4 from PRBS31 (x^31 + x^28 + 1, the reset PRBS_POLY), Gray-mapped
+          // and placed on the level codes without noise.
+          "prbs": begin
+            bit first;
+            bit second;
+            first = prbs_source[30] ^ prbs_source[27];
+            prbs_source = {prbs_source[29:0], first};
+            second = prbs_source[30] ^ prbs_source[27];
+            prbs_source = {prbs_source[29:0], second};
+            symbol = first ? (second ? 2 : 3) : (second ? 1 : 0);
             symbols[k] = symbol;
             for (int s = 0; s < prm.sps; s++) samples[k * prm.sps + s] = level_code(symbol);
           end

@@ -56,6 +56,7 @@ package tme_tb_tests_pkg;
         "atc_asym": atc_asym();
         "atc_label_switch": atc_label_switch();
         "atc_empty": atc_empty();
+        "atc_flat_labelled": atc_flat_labelled();
         "atc_track": atc_track();
         "atc_approach": atc_approach();
         "atc_edge": atc_edge();
@@ -1059,6 +1060,36 @@ package tme_tb_tests_pkg;
       if (windows < 3) sb.fail($sformatf("only %0d threshold windows closed", windows));
       if (high_field(values[3]) != high_field(reset_field(REG_THR01))) begin
         sb.fail($sformatf("the flat estimate moved t_1 to %0d", high_field(values[3])));
+      end
+    endtask
+
+    // Labelled windows of noiseless PRBS symbols on the level codes, with the
+    // thresholds 40 y units off the eye centres. Every symbol sits on its level,
+    // so each estimate is flat over the edges between the two levels, and no
+    // threshold may move. The labels come from the locked PRBS generator in the
+    // DFE build and from the decisions in the MLSE build.
+    task atc_flat_labelled();
+      longint closes;
+      longint labelled_closes;
+      longint switches;
+      longint counted;
+      int kind;
+      int start[3];
+      int offset = 40;
+      env.words.source.use_pattern("prbs");
+      env.write_ok(REG_DC, dc_value(0, 12));
+      atc_windows(1'b1, 1'b0, 12, 2, 1, 8, 4, offset, 0, 0, 1'b1, 1'b0);
+      env.atc_stats(closes, labelled_closes, switches, counted, kind);
+      $display("%s: %0d windows closed in the model, %0d labelled", name, closes, labelled_closes);
+      if (closes == 0 || labelled_closes != closes) sb.fail("the windows were not all labelled");
+      for (int i = 0; i < 3; i++) start[i] = threshold_reset(i) + ((i == 1) ? offset : -offset);
+      foreach (thr_history[w]) begin
+        for (int i = 0; i < 3; i++) begin
+          if (thr_history[w][i] != start[i]) begin
+            sb.fail($sformatf("window %0d: a flat labelled estimate moved t_%0d from %0d to %0d", w + 1, i,
+                              start[i], thr_history[w][i]));
+          end
+        end
       end
     endtask
 

@@ -166,6 +166,11 @@ Measured below the Wiener figure means the adapted inner levels and DFE tap do
 better than the fixed nominal levels the Wiener path assumes. The threshold
 acceptance uses bins of 4 y units and a step limit of 8.
 
+The synthesis, layout, netlist, coverage and CI figures were measured on the
+release RTL. They have not been measured again since the start-point search
+began to load the MLSE table, the NRZ branch metric was halved and a flat
+estimate began to keep its threshold.
+
 Cells per unit (`make synth`, units kept as modules):
 
 | unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
