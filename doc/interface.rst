@@ -603,6 +603,9 @@ cycles that follow:
   ``e_b`` the highest. The result e is ``(e_a + e_b)/2`` when the sum is even.
   When it is odd, e is whichever of ``(e_a + e_b - 1)/2`` and
   ``(e_a + e_b + 1)/2`` is nearer 32.
+- Flat estimate. When ``e_a`` is the first allowed edge, ``e_b`` the last
+  allowed edge (both taken within 0 to 63) and edge 32 is allowed and has the
+  lowest value, the tie goes to the current threshold and e is 32.
 - Move ``m = (e - 32)*w``, clamped to ``±ATC.STEP``, and saturate
   ``t_i + m`` to ``Y_W`` bits. The threshold keeps its value (``m = 0``) when
   no edge is allowed or when the threshold's occupied flag is clear.
@@ -612,9 +615,13 @@ current threshold because a short window leaves only a few errors near the
 optimum, so the estimate is flat over several bins there. Taking the edge
 nearest the current threshold would then stop the threshold wherever it first
 enters that flat stretch. Note that the middle is that of the first and the
-last lowest edge, even if higher values lie between them. An empty window
-keeps the threshold, and a flat estimate moves it toward the middle of its
-allowed edges. The search only moves a threshold toward an edge strictly
+last lowest edge, even if higher values lie between them. A stretch that
+covers every allowed edge has no walls, and its middle would depend only on
+where the threshold already is. This happens on a labelled window of an open
+eye, where no symbol lies between the two levels, and on an empty window. So
+a flat or empty estimate keeps the threshold, as long as the threshold lies
+between its levels. A threshold outside them still moves toward the middle of
+its allowed edges. The search only moves a threshold toward an edge strictly
 between its two level targets. In
 PAM4 the three moved thresholds are kept only if each neighbour pair stays at
 least ``w`` apart. Otherwise all three keep their old values. ``ATC.SMOOTH``
@@ -829,8 +836,10 @@ sets::
     wb  = spb_Q << AF
 
 with the cursor ``c``, ``NACT`` and the table of that word's epoch. The
-levels and thresholds are not changed. The result is published after that
-word like any other update, so it reaches the datapath at a block start
+levels and thresholds are not changed. In the MLSE build ``spb_Q`` sets the
+post-cursor of the MLSE table instead (see Start points in the MLSE build).
+The result is published after that word like any other update, so it
+reaches the datapath at a block start
 under the rules above. Every publish carries the point index of the latest
 load (0 after ``rst_n``), and every word carries the index of the publish
 whose levels it uses (its FFE coefficients in the MLSE build, see Start
@@ -1588,8 +1597,14 @@ Let ``y_m`` be the FFE output of global symbol m (the FFE rules above, with
 belongs to the word that holds its symbols, and it decodes with that word's
 modulation and with the table of that word's output block (see banks below).
 
-- Branch metric of stage s: ``BM[i][j] = min(((y - T[i][j])**2) >> BMS,
-  BM_MAX)`` with ``y`` the stage's symbol.
+- Branch metric of stage s: ``BM[i][j] = min((D**2) >> BMS, BM_MAX)`` with
+  ``D = |y - T[i][j]|`` in PAM4 and ``D = |y - T[i][j]| >> 1`` in NRZ, ``y``
+  being the stage's symbol. The metric saturates at ``D = 2**ADC_W``, which
+  is twice the half spacing of the PAM4 levels (256 y units against 128 at
+  ``ADC_W = 8``). The NRZ levels are three times as far apart, so without the
+  halving the saturation would lie inside their decision region, where the
+  two branches of a sample near the middle of the eye would get equal
+  metrics. Halving puts it at 512 y units, beyond the half spacing of 384.
 - Path metrics ``PM[0..3]`` are unsigned ``PM_W``-bit values, all zero before
   stage 0.
 - Normalization. At the start of every stage, when bit ``PM_W - 1`` is set in
@@ -1679,11 +1694,29 @@ the first cycle with ``rst_n`` high, as above.
 Start points in the MLSE build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-There is no DFE tap, so a start-point load sets the FFE taps alone. The
-table is not loaded, and it reaches each word through the table banks below,
-which drop a publish while fewer than two banks are free. A word's table can
-therefore be older than its coefficients, and the point index travels with
-the FFE coefficients instead. ``point(m)`` is the index of the publish whose
+There is no DFE tap, so the DFE tap field of a point gives the post-cursor
+of the table. A load of point Q sets the FFE taps as above and the table
+accumulators to::
+
+    c_l     = sat_Y_W(TI[0][l] - ((TI[0][0] + TI[0][3]) >>> 1))
+    T[i][j] = sat_Y_W(c_j + ((spb_Q * c_i) >>> BF))
+
+with ``TI`` the ``TABLE_INIT`` of the loading word's epoch. This is the
+table ``g*(L_j + b*L_i)`` of the bring-up with ``b = spb_Q / 2**BF``, and the
+block takes the scale ``g`` from ``TABLE_INIT``. Row 0 of a bring-up
+``TABLE_INIT`` is ``g*L_j + g*b*L_0``, whose post-cursor term is the same in
+every entry, so ``c_l``, row 0 about the mean of its outer entries, is
+``g*L_l`` whatever post-cursor the host wrote, for levels symmetric about
+zero (``L_0 = -L_3``, as the reset levels are). The reset ``TABLE_INIT``
+gives ``g = 1``. The load comes after any reload of the same flagged word,
+and the loading word is frozen like every search word.
+
+The point's table is published with the word that loads it, like its FFE
+taps, and reaches each word through the table banks below, which drop a
+publish while fewer than two banks are free and never write a bank that a
+word in flight holds. A word's table can therefore be older than its
+coefficients, by up to the time a bank is held, and the point index travels
+with the FFE coefficients. ``point(m)`` is the index of the publish whose
 coefficients the FFE block of word m uses, by the rule ``t_m + 2`` above, and
 a flagged word keeps the index of the word before it, as it keeps its
 coefficients. A lock thus loads the point whose taps made the decisions that
@@ -1732,7 +1765,8 @@ The FFE adapts by the rules above with this error. There is no DFE tap, and
 
 A commit that reloads the levels (``COMMIT.RELOAD_LVL`` or a modulation
 change) loads the accumulators from ``TABLE_INIT``, and so does ``rst_n``
-with the reset values of ``TABLE_INIT``.
+with the reset values of ``TABLE_INIT``. A start-point load sets them to the
+point's table (see Start points in the MLSE build).
 
 Bring-up
 ~~~~~~~~

@@ -42,7 +42,7 @@ Structure
 Unit testbenches exist only where the top level reaches a corner poorly: the
 DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
 128), the error-count search of threshold control (``tb_tme_slicer_search``,
-allowed edges, margin and ties) and the SNR monitor (``tb_tme_mon_snr``,
+allowed edges, margin, ties, and ties won by the current threshold) and the SNR monitor (``tb_tme_mon_snr``,
 windows of 1 to 16 and of 256 words, zero sums and resets, against the
 integer rule and within 0.14 dB of the exact ratio). Its stimulus at P = 8
 never reaches the clamps of the figure at ±128 dB. The MLSE detector has
@@ -100,12 +100,17 @@ Tests
      - LOS and freeze, saturation without X, the error burst after a forced
        wrong decision
    * - threshold control
-     - ``atc_flat``, ``atc_empty``, ``atc_win12``, ``atc_win20``, ``atc_edge``,
+     - ``atc_flat``, ``atc_empty``, ``atc_flat_labelled``,
+       ``mlse_atc_flat_labelled``, ``atc_win12``, ``atc_win20``, ``atc_edge``,
        ``atc_approach``, ``atc_nrz``, ``atc_commit``, ``atc_freeze``,
        ``atc_asym``
      - bit-exact thresholds at the shortest and longest windows, flat and
        empty histograms, step-limited approach, NRZ, commits around a window
-       close, freeze, and the acceptance against the ideal error-count search
+       close, freeze, and the acceptance against the ideal error-count search.
+       The flat labelled windows carry noiseless PRBS symbols on the level
+       codes with the thresholds 40 y units off the eye centres, labelled by
+       the PRBS generator in the DFE build and by the decisions in the MLSE
+       build, and no threshold may move
    * - training
      - ``train_lock``, ``train_burst``, ``train_relock``, ``train_dd_now``,
        ``train_nrz``, ``train_restart``, ``train_restart_errors``,
@@ -147,8 +152,9 @@ Tests
        ``HOLD_MIN`` and accepted at it and ``LOCK_RUN`` refused one above what
        the hold allows (P = 100, 16 and 8), convergence from the reset
        table at 0.75 and one symbol (long suite), and three of the routines
-       in the MLSE build at P = 16, where the point of a word comes with its
-       FFE coefficients and the clamp takes the word's table diagonal
+       in the MLSE build at P = 16, where a load sets the table's post-cursor
+       from the point's DFE tap field, the point of a word comes with its FFE
+       coefficients and the clamp takes the word's table diagonal
    * - threshold acceptance and labels
      - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
        ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
@@ -1600,7 +1606,8 @@ survivor of the add-compare-select stand-in is the previous stage's label.
 Launch, path registers, traceback, reorder chains, word FIFO and banks are the
 RTL's own. The picked word's decisions must then equal its own labels, and a
 wrong word, lane or bank, or a bank written under a window, changes them. The
-Viterbi arithmetic is left to simulation.
+Viterbi arithmetic is left to simulation, and so is the modulation input of
+the metric, which the stand-in ignores.
 
 The same properties run as concurrent SVA in ``tme_mlse_checker`` during the
 detector's unit testbench: hold counts against the words in flight, the bank

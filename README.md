@@ -75,8 +75,9 @@ and the top parameter `BUILD` selects the decision unit.
 - A start-point search before the first lock: while adaptation is held, the
   five FFE taps around the cursor and the DFE tap step through a table of up
   to eight points, each held for a programmed number of words, and training
-  starts from the point whose decisions locked. The reset table is generated
-  from the channel model by `dv/scripts/tme_start_points.py`.
+  starts from the point whose decisions locked. In the MLSE build a point's
+  DFE tap field sets the post-cursor of the MLSE table. The reset table is
+  generated from the channel model by `dv/scripts/tme_start_points.py`.
 - Threshold control by error-count search, after the lead paper's automatic
   threshold control: two arrays of 64 bins per threshold, for symbols
   labelled above and below it, windows of 2^12 to 2^20 symbols, a pipelined
@@ -182,6 +183,11 @@ Measured below the Wiener figure means the adapted inner levels and DFE tap do
 better than the fixed nominal levels the Wiener path assumes. The threshold
 acceptance uses bins of 4 y units and a step limit of 8.
 
+The synthesis, layout, netlist, coverage and CI figures were measured on the
+release RTL. They have not been measured again since the start-point search
+began to load the MLSE table, the NRZ branch metric was halved and a flat
+estimate began to keep its threshold.
+
 Cells per unit (`make synth`, units kept as modules):
 
 | unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
@@ -274,10 +280,6 @@ not figures from a floor plan of the top.
   measurement instead (at word 322 of 1,310 in the MLSE build), the MLSE
   build was still converging in the counted half, and `mlse_vs_dfe_op` lost
   172 against 154. That run was made once and is not kept as a test.
-- `mlse_vs_dfe_nrz_op`: in NRZ the MLSE build makes 69 errors against 17. Its
-  branch metric saturates 256 y units from the table entry, which in NRZ lies
-  inside the decision region. A model copy without the saturation made 13,
-  when the bring-up level was still taken from the record.
 - `mlse_vs_dfe_nrz_long_op`: the DFE build, with its levels scaled to the
   received level, is above 1% symbol errors (911 of 65,434), so the pair
   cannot pass.
@@ -286,9 +288,6 @@ not figures from a floor plan of the top.
   2.4e-4 at any OSNR up to 46 dB, so no operating-point record exists.
   `mlse_vs_dfe_nrz` and `mlse_vs_dfe_nrz_long` make no errors in either build
   at 40 dB and do not separate them.
-- The start-point search does not load the MLSE table, and the reset start
-  points were fitted for the DFE build. `mlse_search_thresholds_p16` never
-  locks on `pmd_g05_d075` from the reset table.
 - The bring-up's quarter post-cursor suits positive post-cursors near a
   quarter. No record with a negative post-cursor is in the suite.
 - A flat labelled histogram moves a threshold to the middle of its allowed
