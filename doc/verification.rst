@@ -989,17 +989,23 @@ the acquisition gains and ``FD_SHIFT`` = 19 pull in ±200 ppm.
      - 0x0013CEAD
      - KP 13, KI 10, KP_ACQ 14, KI_ACQ 12, FD_SHIFT 19
    * - ``LOCK_CFG``, PAM4
-     - 0x00705807
-     - windows of 128 words, THR_LOCK 88, THR_LOST 112
+     - 0x00705808
+     - windows of 256 words, THR_LOCK 88, THR_LOST 112
    * - ``LOCK_CFG``, NRZ
-     - 0x00A08007
-     - windows of 128 words, THR_LOCK 128, THR_LOST 160
+     - 0x00A08008
+     - windows of 256 words, THR_LOCK 128, THR_LOST 160
    * - ``SLEW``, ``CODE_INIT``, ``PHASE_OFFSET``
      - reset values
      - MAX_STEP 4, code 0, no offset
 
 The detector gain Z grows with P, so the small words take gains 3 steps
-higher. At the eye centre the window error per word is about 51/256 of
+higher. The lock windows are 256 words long because with 128 words the loop
+reported lock at +100 ppm while ``F`` was still 38% short of the offset
+(26.7e6 against 42.9e6), as the phase swept slowly through the eye centre.
+Lock was then lost about 200 cycles later with a slip (``lane_bring_up``),
+and at P = 16 and +200 ppm within 400 cycles of the first lock
+(``lane_track_p16``). A lower THR_LOCK of 64 with 128 words did not remove the
+loss and moved two of the four CI acquisitions outside ±0.05 UI. At the eye centre the window error per word is about 51/256 of
 ``P * LVI`` on ``wf_g05_d0`` and about 99/256 on ``wf_nrz_d0``, above THR_LOCK
 88, so the NRZ lane locks only with the higher thresholds.
 
@@ -1134,7 +1140,7 @@ Lock times are in symbols from the end of the lane reset.
      - target
      - measured
      - make target (test)
-   * - direction of the code from ±0.06 UI, frequency aid off
+   * - direction of the code from about ±0.06 UI, frequency aid off
      - the direction the interpolator model gives
      - +5 steps from +0.052 UI and -7 steps from -0.068 UI in 150 cycles,
        the model asking up and down
@@ -1142,8 +1148,8 @@ Lock times are in symbols from the end of the lane reset.
    * - acquisition at ±200 ppm from 2 start offsets, DFE build
      - lock within 2^18 symbols, mean offset within ±0.05 UI, no word beyond
        ±0.2 UI
-     - 4 of 4, lock after 64,800 to 128,800 symbols, mean offsets -0.039 to
-       -0.006 UI, worst word 0.049 UI
+     - 4 of 4, lock after 77,600 to 128,800 symbols, mean offsets -0.039 to
+       0.000 UI, worst word 0.048 UI
      - ``make test`` (``lane_acquire``)
    * - acquisition at -200 ppm from +0.44 UI, MLSE build
      - same
@@ -1151,56 +1157,59 @@ Lock times are in symbols from the end of the lane reset.
      - ``make test`` (``lane_acquire_mlse``)
    * - acquisition grid, 16 start offsets at 0, ±100 and ±200 ppm, both builds
      - same
-     - DFE build 77 of 80, MLSE build 74 of 80. Every start locked, at
-       most after 103,200 and 141,600 symbols, and no settled word went
-       beyond 0.072 and 0.111 UI, so none locked at a false point. The misses
-       end with mean offsets of 0.055 to 0.061 UI (DFE) and 0.050 to 0.098
-       UI (MLSE), all at ±100 or ±200 ppm (known issue)
+     - DFE build 73 of 80, MLSE build 78 of 80. Every start locked, at most
+       after 128,800 symbols in either build, and no settled word went beyond
+       0.107 UI, so none settled at a false lock point. The misses (2 at
+       +100 ppm, 3 at +200 ppm and 2 at -200 ppm in the DFE build, 2 at
+       -200 ppm in the MLSE build) end with mean offsets of 0.055 to 0.092 UI
+       (known issue)
      - ``make test-lane-long`` (``lane_acquire_grid_*``)
    * - tracking at +200 and -200 ppm, 2^20 symbols after lock, DFE build
      - no cycle slip
-     - no slip and no lock loss at either offset, bit error ratio 4.7e-5 and
-       6.5e-5, rms offset 0.017 and 0.028 UI
+     - no slip and no lock loss at either offset, bit error ratio 4.6e-5 and
+       6.5e-5, rms offset 0.019 and 0.028 UI
      - ``make test-lane-long`` (``lane_track_long_p200``, ``lane_track_long_m200``)
    * - same, MLSE build
      - no cycle slip
      - no slip and no lock loss at either offset, bit error ratio 7.4e-5 and
        1.6e-4, rms offset 0.022 and 0.037 UI
-     - ``make test-lane-long`` (``lane_track_long_mlse_*``)
+     - ``make test-lane-long`` (``lane_track_long_mlse_p200``,
+       ``lane_track_long_mlse_m200``)
    * - tracking at ±200 ppm, 2^15 symbols after lock
      - no cycle slip
-     - no slip and no lock loss at either offset, mean offset -0.072 and
-       -0.161 UI over the 2^15 symbols that start 400 cycles after lock
+     - no slip and no lock loss at either offset. The mean offset was -0.072
+       and -0.077 UI over the 2^15 symbols that start 400 cycles after lock
      - ``make test`` (``lane_track``)
    * - freeze, loss of signal and a 64-cycle gap in lock at +200 and -200 ppm
      - no slip, lock held without a new acquisition
      - no slip, no loss and no new lock after each event at both offsets
      - ``make test`` (``lane_track``), ``make test-lane-long``
        (``lane_holdover_long_m200``)
-   * - MSE in lock against the best phase, same training length
+   * - MSE in lock against the best phase, same training length, DFE build
      - within 0.5 dB
-     - +0.05 dB after 600 words (977.1 against 965.3), +0.00 dB after 2,622
-       words (970.9 against 970.8), DFE build
+     - +0.07 dB after 600 words (980.0 against 965.3), +0.00 dB after 2,622
+       words (971.0 against 970.8)
      - ``make test`` (``lane_mse``), ``make test-lane-long`` (``lane_mse_long``)
    * - same, MLSE build, 2,622 words
      - within 0.5 dB
-     - +0.01 dB (962.8 against 961.5)
+     - +0.02 dB (965.2 against 961.5)
      - ``make test-lane-long`` (``lane_mse_long_mlse``)
    * - jitter transfer, PAM4, 0.1, 0.3, 1, 3 and 10 f_b (f_b 0.768 MHz)
      - within 1 dB of the loop model, at most 2 dB
-     - +0.56, +0.64, -2.81, -10.70 and -20.94 dB against +0.55, +0.64, -3.01,
-       -10.90 and -21.33 dB, at most 0.40 dB apart, peaking 0.64 dB
+     - +0.56, +0.65, -2.81, -10.69 and -20.86 dB against +0.55, +0.64, -3.01,
+       -10.90 and -21.33 dB, at most 0.47 dB apart, peaking 0.65 dB
      - ``make test-lane-long`` (``lane_jitter_transfer_long``)
-   * - jitter transfer, NRZ, the same five frequencies (f_b 0.714 MHz)
-     - same
-     - +0.57, +0.71, -3.29, -10.35 and -20.93 dB against +0.55, +0.71,
+   * - jitter transfer, NRZ, the same five frequencies (f_b 0.714 MHz), then
+       PAM4 after the far end and both blocks change modulation under traffic
+     - same, lock held with no slip across the change
+     - NRZ +0.57, +0.71, -3.29, -10.35 and -20.93 dB against +0.55, +0.71,
        -3.01, -10.95 and -21.35 dB, at most 0.60 dB apart. After the change
        to PAM4, at most 0.55 dB apart up to 3 f_b and 1.05 dB at 10 f_b
        (-19.62 against -20.67 dB, known issue). Lock held with no slip
      - ``make test-lane-long`` (``lane_jitter_transfer_nrz_long``)
-   * - jitter transfer at 1 and 10 f_b in NRZ, then in PAM4 after the far end
-       and both blocks change modulation under traffic
-     - same, lock held with no slip across the change
+   * - jitter transfer at 1 and 10 f_b in NRZ, then in PAM4 after the
+       modulation change
+     - same
      - NRZ -2.10 and -21.03 dB against -3.01 and -21.35 dB (0.91 and 0.32 dB
        apart), PAM4 -2.44 and -19.95 dB against -2.61 and -20.67 dB, lock held
        with no slip
@@ -1208,83 +1217,72 @@ Lock times are in symbols from the end of the lane reset.
    * - jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b,
        2^18 symbols each
      - bit error ratio at most 2.4e-4, no cycle slip
-     - 5.9e-5, 3.2e-4 and 6.9e-5, no slip (known issue)
+     - 5.9e-5, 5.0e-4 and 7.1e-5, no slip (known issue)
      - ``make test-lane-long`` (``lane_jitter_tolerance_long``)
    * - same, 2^14 symbols each
      - same
-     - 9.2e-5, 1.2e-4 and 4.3e-4, no slip (known issue)
+     - 0, 1.2e-4 and 9.2e-5, no slip
      - ``make test`` (``lane_jitter_tolerance``)
    * - bring-up at +100 ppm: lock, training, decided port
-     - no slip, lock held
-     - lock after 25,900 symbols, a slip 200 cycles later while training, lock
-       lost on the decided port (known issue)
+     - no slip, lock held, mean offset within ±0.05 UI
+     - lock after 51,500 symbols, MSE 1194 frozen and 969 after 600 words of
+       training, on the decided port mean offset +0.023 UI, no slip, no lock
+       loss
      - ``make test`` (``lane_bring_up``)
    * - ``rst_n`` of the lane and ``presetn`` of ``tme_cdr`` in mid-traffic,
        an access in the first cycle after each
      - lock again after ``rst_n``, lock held across ``presetn``
-     - lock again after 39,000 symbols, accesses in the first cycle after both
-       resets compared with the models; across ``presetn`` one new lock (known
-       issue, in ``lane_bring_up``)
+     - lock again after 77,400 symbols, lock held across ``presetn`` with no
+       slip and no new lock, both first-cycle accesses compared with the
+       models
      - ``make test`` (``lane_bring_up``)
-   * - lock and tracking at ±200 ppm, P = 8, 2^16 symbols
+   * - lock and tracking at ±200 ppm, P = 8 and P = 16, 2^16 symbols
      - no cycle slip
-     - lock after 3,136 symbols at both offsets, no slip, bit error ratio
-       1.8e-4 and 7.6e-5
-     - ``make test`` (``lane_track_p8``)
-   * - same, P = 16
-     - no cycle slip
-     - a slip and a lock loss within 400 cycles of the first lock at +200 ppm
-       (known issue), then no slip over 2^16 symbols at either offset
-     - ``make test`` (``lane_track_p16``)
+     - lock after 4,160 symbols (P = 8) and 16,512 to 24,704 symbols
+       (P = 16), no slip and no lock loss, bit error ratio 5.3e-5 to 6.9e-5
+     - ``make test`` (``lane_track_p8``, ``lane_track_p16``)
    * - random start state of both designs, P = 8
      - both models match after the resets
      - the bound checkers of ``tme_cdr`` fire at the first edge (known issue)
      - ``make test`` (``lane_random_init_p8``)
 
-The CI share of the lane tests took 390 s of CPU time (358 s user, 32 s
-system) for its 11 runs, on a machine loaded by other work, so it is above
-the budget of about 5 minutes. Each P = 100 run spends about 20 s compiling.
+The CI share of the lane tests took 412 s of CPU time (382 s user, 30 s
+system) for its 11 runs, about 20 s of it compiling each P = 100 run, so it is
+above the budget of about 5 minutes. The two waveform records take about
+140 s more to make, once.
 
 Known issues
 ~~~~~~~~~~~~
 
-- ``lane_bring_up``: at +100 ppm the loop reports lock after 25,900 symbols
-  while ``F`` is 38% short of the offset (26.7e6 against 42.9e6), because the
-  window error stays below THR_LOCK while the phase sweeps through the eye
-  centre. The tracking gains cannot hold that frequency error, so lock is lost
-  about 200 cycles later with a slip, while the equalizer trains. A stricter
-  THR_LOCK of 64 made two of the four CI acquisitions end outside ±0.05 UI
-  and did not remove the loss.
-- ``lane_acquire_grid_*``: at ±100 and ±200 ppm, 3 of 64 starts in the DFE
-  build and 6 of 64 in the MLSE build end the 2^18 symbols with a mean
-  offset beyond ±0.05 UI (up to 0.061 and 0.098 UI). These are locks of the
-  same kind as above, whose remaining frequency error the tracking
-  integrator has not yet removed. At 0 ppm all 32 starts meet the limit.
-- ``lane_track_p16``: the same early lock at P = 16 and +200 ppm gives a slip
-  and a lock loss within 400 cycles of the first lock.
-- ``lane_jitter_tolerance`` and ``lane_jitter_tolerance_long``: 0.2 UI at f_b
-  gives 3.2e-4 over 2^18 symbols, and 0.05 UI at 10 f_b gives 4.3e-4 over
-  2^14 symbols, against 2.4e-4. Both long and short runs also saw one lock
-  loss before the mask points, without a slip of the sampling phase. Tracking
-  gains of KP 10, KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over
-  2^14 symbols.
+- ``lane_acquire_grid_*``: every start locked within 2^18 symbols and none
+  settled near a false lock point, but at ±100 and ±200 ppm 7 of 64 starts in
+  the DFE build and 2 of 64 in the MLSE build end the 2^18 symbols with a mean
+  offset beyond ±0.05 UI, up to 0.092 and 0.090 UI. The phase is still
+  approaching the centre at the end of the 2^18 symbols, because the tracking
+  integrator takes over the frequency error left at lock. With windows of 128 words, 3 of 64 such starts in the DFE build and 6
+  of 64 in the MLSE build missed, by up to 0.061 and 0.098 UI. At 0 ppm all 32
+  starts meet the limit.
+- ``lane_jitter_tolerance_long``: 0.2 UI at f_b gives a bit error ratio of
+  5.0e-4 over 2^18 symbols, against 2.4e-4 (3.2e-4 with windows of 128
+  words). The CI form over 2^14 symbols gave 1.2e-4. Tracking gains of KP 10,
+  KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over 2^14 symbols.
 - ``lane_jitter_transfer_nrz_long``: after the far end and both blocks
-  change from NRZ to PAM4, |H| at 10 f_b is 1.05 dB above the loop model. The
-  code's response there is about 1.3 steps, and the same frequency measured
-  0.40 dB above the model in ``lane_jitter_transfer_long``, so the rounding of
-  the code is a likely cause, not shown.
+  change from NRZ to PAM4, |H| at 10 f_b is 1.05 dB above the loop model
+  (-19.62 against -20.67 dB). The code's response there is about 1.3 steps,
+  and the same frequency measured 0.47 dB above the model in
+  ``lane_jitter_transfer_long``, so the rounding of the code is a likely cause,
+  not shown.
 - ``lane_random_init_p8``: with both designs started from a random state, the
   reset assertions of the loop and register checkers of ``tme_cdr`` fire at
   the first clock edge, from the checkers' own random state, before a reset
   cycle has been sampled. Both models match the designs in the rest of the
-  run.
-- ``lane_bring_up`` also saw one new lock across ``presetn`` of ``tme_cdr``
-  in its reset round, where the test requires lock to hold. The loop had
-  locked again 1,000 cycles earlier after ``rst_n``.
-- In ``lane_jitter_tolerance`` the alignment of the decided symbols moved by
-  one symbol while the equalizer trained, with no change of the
-  interpolator's record offset, so the equalizer and not the loop moved. The
-  test counts slips over the mask points only, where none occurred.
+  run. That the simulator took the random start for both modules named to it
+  was not checked separately.
+- With windows of 128 words, one run of ``lane_jitter_tolerance`` saw the
+  alignment of the decided symbols move by one symbol while the equalizer
+  trained, with no change of the interpolator's record offset, so the
+  equalizer and not the loop moved. The test counts slips over the mask
+  points only.
 - In the MLSE build the tracking gains peak 5.5 dB on the decided port, so
   tracking on the decided port is tested in the DFE build only.
 - The tolerance of ±0.05 UI on the mean sampling offset was chosen by us. The
