@@ -119,6 +119,18 @@ Tests
      - ``regs_reset``, ``regs_access``, ``regs_pending``
      - reset values, read and write, byte strobes, illegal values, unmapped
        addresses, shadow writes and GO while a commit is pending
+   * - ingress level monitor
+     - ``level_monitor``, ``mlse_level_monitor``, ``level_monitor_max_p8``,
+       ``mlse_level_monitor_max_p8``, ``level_monitor_t2``, and
+       ``cov_level_monitor`` and ``cov_mlse_level_monitor`` for coverage
+     - ``LEVEL_MON`` against the model at reads a few cycles apart, in both
+       builds and at two samples per symbol: all-zero input (``MEAN`` 0),
+       windows of one word, random valid gaps and a pause inside a window,
+       changes of ``WIN`` and ``EN`` in mid-window, a write that keeps both
+       fields, ``presetn`` and ``rst_n`` in mid-window (``LEVEL_MON`` reads
+       zero just after each, ``LEVEL_MON_CFG`` survives ``rst_n``), windows of
+       2^12 words at P = 8, and full scale with DC removal off, where
+       ``MEAN/P`` must lie between 4 times 127 and 4 times 128
    * - start-point search
      - ``search_last_point``, ``search_none``, ``search_short_hold``,
        ``search_relock``, ``search_commit``, ``search_reset_datapath``,
@@ -148,6 +160,22 @@ Tests
        without decision-directed windows, and the histogram readback, where
        every hold request must show ``HELD`` within the specified bound for
        the test's P and window length
+   * - step schedule
+     - ``gear_halving``, ``gear_train``, ``gear_commit``, ``gear_los``,
+       ``gear_reset``, ``gear_illegal``, ``mlse_gear_train``,
+       ``gear_commit_p16_sps2``
+     - ``GEAR_STATUS`` read every few cycles and compared with the model in
+       its cycle. The offset must start at ``GEAR.START`` and fall one at a
+       time to zero: from the flagged word without training, and after the
+       lock with the search and training, where the search loads keep the
+       schedule armed (also in the MLSE build at P = 16). A commit of a new
+       ``STEP`` and one of a new ``ALG`` in mid-schedule must leave the offset
+       where it was, and a commit of a new ``GEAR`` must start again. Under
+       LOS the status must not move and the schedule must go on after it.
+       The commit routine also runs at P = 16 with two samples per symbol.
+       After ``rst_n`` the status must read zero until a commit arms the
+       schedule again. ``START`` above 16, ``WORDS`` of zero and a write of
+       ``GEAR_STATUS`` are refused, and reserved bits are dropped
    * - monitors
      - ``monitor_snr``, ``monitor_snr_record``, ``monitor_counters``,
        ``monitor_counters_p8``, ``monitor_counter_merge``,
@@ -293,18 +321,100 @@ the Wiener figure, which has no DC term, takes the wander as error.
 
 The records are ``op_g05_d0``, ``op_g05_d05``, ``op_g05_d075``, ``op_g05_d1``
 and ``op_g05_d1_b`` (a second noise seed and PRBS state at one symbol). Their
-tests, ``converge_op_*``, bring the link up as a host would:
+tests, ``converge_op_*``, bring the link up as a host would, with one bring-up
+for every record. Every register keeps its reset value except the following,
+and then ``COMMIT.GO`` is written:
 
-- every register at its reset value except ``TRAIN`` (``TRAIN_EN`` set,
-  ``TRAIN_WORDS`` 1500), ``SEARCH.EN`` and the lock interrupts, with the
-  reset start-point table, then ``COMMIT.GO``;
-- the start-point search holds adaptation until a point locks the PRBS
-  checker, training adapts against the reference for 1500 words, and
-  adaptation is decision-directed after that.
+.. list-table::
+   :header-rows: 1
 
-At one symbol of delay, ``converge_op_d1_fast`` and ``converge_op_d1_b_fast``
-repeat the bring-up with training for the reset ``TRAIN_WORDS`` (4096, longer
-than the run) and FFE and DFE tap steps of 2^-8.
+   * - register
+     - value
+   * - ``TRAIN``
+     - ``TRAIN_EN`` and ``HOLD`` set, ``LOCK_RUN`` 64, ``TRAIN_WORDS`` 1500
+   * - ``SEARCH``
+     - ``EN`` set, ``POINTS`` 6 (the reset table), ``HOLD`` 27
+   * - ``GEAR``
+     - ``EN`` set, ``START`` 4, ``WORDS`` 350
+   * - ``IRQ_ENABLE``
+     - PRBS lock and lock lost
+
+``STEP`` stays at 2^-10 for the FFE, the DFE tap and the levels. The search
+holds adaptation until a point locks the PRBS checker. Its loads arm the step
+schedule, and the first trained word starts it at 2^-6, so the step halves
+every 350 words and reaches 2^-10 1400 words after the lock. Training adapts
+against the reference for 1500 words, and adaptation is decision-directed
+after that. With the lock before symbol 52,000 on every record, the schedule
+has ended before the measured quarter starts at symbol 196,650, and training
+ends within the first 2,000 symbols of it.
+
+We chose the values as follows:
+
+- ``HOLD`` 27 is ``HOLD_MIN`` for a ``LOCK_RUN`` of 64 at P = 100. The checker
+  cannot lock in the 512 cycles after the restart, and at the reset hold of
+  64 the one-symbol point 5 next comes up only after a second pass through
+  the table. At 27 the whole table takes 162 words, and point 5 comes up again
+  soon after the 512 cycles.
+- ``START`` 4 is the largest start that stays stable. A start of 5 (2^-5)
+  diverged on both one-symbol records.
+- ``WORDS`` 350 ends the schedule before the measured quarter on every record,
+  so the quarter is measured at the steps of ``STEP``.
+- ``TRAIN_WORDS`` stays at 1500. Training for the whole run made no material
+  difference at one symbol.
+
+These choices come from runs of the ``converge_train`` routine on the two
+one-symbol records with its plusargs set by hand (``+hold``, ``+gear_start``,
+``+gear_words``, ``+train_words``). Starts of 3 and 4 with 200 words per
+halving, and a start of 4 with 300 to 500 words, were tried before the values
+above. Only the runs of the table below count as results.
+
+The five records with this bring-up were run by ``make test
+ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1
+converge_op_d1_b" TEST_JOBS=2``, and the long suite (``make test-long``)
+holds the same tests. The first lock at the reset hold of 64 comes from the same tests
+with the bring-up of release 1.0, on the same RTL with the schedule off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - first lock, symbol (hold 64, then 27)
+     - start point
+     - MSE above the Wiener MMSE
+     - symbol error ratio, last quarter
+   * - ``converge_op_d0``
+     - 45,200, then 50,800
+     - 0
+     - 0.01 dB
+     - 7.3e-4
+   * - ``converge_op_d05``
+     - 41,700, then 41,600
+     - 2
+     - 0.06 dB
+     - 6.0e-4
+   * - ``converge_op_d075``
+     - 53,400, then 41,400
+     - 2
+     - 0.09 dB
+     - 9.2e-4
+   * - ``converge_op_d1``
+     - 72,400, then 47,900
+     - 5
+     - 0.66 dB
+     - 3.0e-3
+   * - ``converge_op_d1_b``
+     - 72,300, then 47,700
+     - 5
+     - 0.80 dB
+     - 4.0e-3
+
+Every run's Wiener bit error ratio lay inside the record window (2.3e-4 to
+2.4e-4).
+
+``converge_op_d1_fast`` and ``converge_op_d1_b_fast`` keep the bring-up of
+release 1.0 at one symbol without the schedule: the reset hold of 64,
+training for the reset ``TRAIN_WORDS`` (4096, longer than the run) and FFE and
+DFE tap steps of 2^-8.
 
 Each test prints the Wiener bit error ratio of the run it made and fails when
 it lies outside 1e-4 to 5e-4, so the record rule is checked on every run. It
@@ -332,10 +442,10 @@ symbol sequence, so a record played in a loop has no seam at its wrap. Each
 record holds 2^16 symbols (8 MB at 32 points per UI), and a test longer than
 that plays it again from the start. The symbols are the first 2^16 of the
 case's PRBS (``prbs_taps``, ``prbs_state``), and they are stored with the
-waveform. The waveform has no seam at the wrap, but the PRBS does, because
-2^16 is no multiple of its period. A PRBS checker in the equalizer therefore
-sees a break once per pass, and the lane tests count errors against the
-symbols that the interpolator model returns.
+waveform. The symbol sequence itself breaks at the wrap, because 2^16 is no
+multiple of the PRBS period. A PRBS checker in the equalizer therefore sees a
+break once per pass, and the lane tests count errors against the symbols that
+the interpolator model returns.
 
 A file holds a text header of ``# key value`` lines ending with ``# end``,
 then the symbols as one byte each and the waveform as little-endian 32-bit
@@ -466,14 +576,16 @@ in UI from the record's reference, where δ is the frequency offset (ppm·1e-6),
 φ0 a static start phase in UI, Θ(w) the unwrapped code in force for word w,
 and the last term a sinusoidal jitter of amplitude A in UI at f cycles^-1 (a
 frequency in Hz divided by 531.25 MHz). A larger code therefore samples
-earlier. With ``SPS`` = 2 the samples of symbol k are lanes 2k (at t) and
-2k + 1 (at t + 0.5 UI).
+earlier, and with no offset, jitter or start phase the code
+(−round(``centre_phase``)) mod 128 samples at the eye centre. With ``SPS`` = 2
+the samples of symbol k are lanes 2k (at t) and 2k + 1 (at t + 0.5 UI).
 
 The code and the delay follow these rules:
 
 - At every rising clock edge the wrapper samples ``pi_code``, ``rst_n`` and
   ``drop`` and drives the word of the next cycle, with ``adc_valid`` low when
-  ``drop`` was high.
+  ``drop`` was high. The testbench must therefore change ``rst_n`` and
+  ``drop`` from registers or at the falling edge.
 - The code in force for word w is the code sampled at the edge that ends
   cycle w − ``PI_DELAY`` (1 to 64, default 4). Until then it is the initial
   code (``set_initial_code``, 0 by default).
@@ -595,9 +707,9 @@ open loop is
 and the jitter transfer is H = G/(1 + G), the code's phase over a sinusoidal
 jitter of the sampling instant (the jitter of the interpolator model). The
 model ignores the code's quantization to 1/128 UI, the slew limit and the
-detector noise. It gives |H| at any frequency (by default 0.1, 0.3, 1, 3 and
-10 times f_b), the peaking (the largest |H| on a logarithmic grid from 1e-7
-to 0.5 per cycle), the bandwidth f_b (where |H| first falls to -3 dB above
+detector noise. It gives ``|H|`` at any frequency (by default 0.1, 0.3, 1, 3 and
+10 times f_b), the peaking (the largest ``|H|`` on a logarithmic grid from 1e-7
+to 0.5 per cycle), the bandwidth f_b (where ``|H|`` first falls to -3 dB above
 the peak) and the stability from the closed-loop poles.
 
 D is the early port's latency, 6 cycles in ``tme_cdr`` and ``PI_DELAY``. The
@@ -720,13 +832,67 @@ transfer on ``wf_g05_d0`` and ``wf_nrz_d0`` in both states. With the Kd of
 instead of 7 gives 1.38 dB at D = 14 and 2.09 dB at D = 115 (the MLSE build's
 decided port), and KI 6 gives 2.34 dB at D = 14.
 
-``make test`` runs the model's self-test (``--self-test``, 19 checks). It
+To see how far the linear model can be trusted, the script also closes the
+loop behaviourally (``--closed-loop AMPLITUDE``). It runs the loop arithmetic
+of the specification in tracking (``PH``, ``F``, ``PT``, ``IT``, the code
+with the slew limit of 4 and the saturation of ``F``) with the own slicer on
+the early port, through the interpolator model with sinusoidal jitter, and
+takes ``|H|`` from the unwrapped code over at least 2^15 words of whole periods.
+This loop is no reference for the RTL, whose bit-exact model is separate. At
+the reset gains, ``make loop-model`` (0.05 UI of jitter) gave these
+differences from the linear model, at 0.1, 0.3, 1, 3 and 10 times f_b:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - 0.1 f_b
+     - 0.3 f_b
+     - f_b
+     - 3 f_b
+     - 10 f_b
+   * - ``wf_g05_d0``
+     - +0.00 dB
+     - +0.02 dB
+     - -0.02 dB
+     - -0.24 dB
+     - -1.59 dB
+   * - ``wf_g05_d05``
+     - -0.00 dB
+     - -0.02 dB
+     - -0.02 dB
+     - +0.28 dB
+     - +2.96 dB
+   * - ``wf_cd_pam4``
+     - -0.02 dB
+     - -0.07 dB
+     - -0.18 dB
+     - -0.13 dB
+     - +2.35 dB
+   * - ``wf_nrz_d0``
+     - +0.00 dB
+     - +0.02 dB
+     - +0.10 dB
+     - +0.00 dB
+     - +0.18 dB
+
+Up to 3 f_b the two agree within 0.3 dB. At 10 f_b ``|H|`` is about -21 to
+-27 dB, so the code moves by less than one step and its quantization
+decides the figure, and the difference reaches 3 dB. A jitter transfer
+compared with the linear model within 1 dB therefore needs its frequencies at
+or below about 3 f_b. With 0.1 UI of jitter ``wf_g05_d0`` is 0.47 dB above
+the linear model at f_b, and ``wf_cd_pam4`` 3.6 dB below it, where the own
+slicer on the closed eye loses gain as the phase error grows.
+
+``make test`` runs the model's self-test (``--self-test``, 21 checks). It
 compares H with the difference equations of the loop simulated cycle by
 cycle under sinusoidal jitter (within 2e-3 of the complex ratio at three gain
-sets and three frequencies), checks |H| = 1 at low frequency and -3 dB at f_b, the
+sets and three frequencies), checks ``|H|`` = 1 at low frequency and -3 dB at f_b, the
 bandwidth gp/2π of a first-order loop without delay, the stability from the
 poles against a diverging time response, the gain units, and ``Z`` of known
-PAM4, acquisition and NRZ words.
+PAM4, acquisition and NRZ words. On ``wf_clean_pam4`` at ``SPS`` = 2 it also
+checks that ``Z`` falls with late sampling and that the behavioural loop is
+within 0.5 dB of the linear model at 0.3 f_b.
 
 MLSE build
 ----------
@@ -793,18 +959,79 @@ the same record (``dfe_vs_mlse``, ``dfe_vs_mlse_strong``, ``dfe_vs_mlse_nrz``
 and ``dfe_vs_mlse_nrz_long``). Both runs bring the receiver up by the
 sequence of the specification with a post-cursor of one quarter, in
 ``TABLE_INIT`` or in ``TAP_INIT``, and with the table or the levels and
-thresholds scaled to the received outer level. The test takes that level from
-the first 8192 symbols of the record (half the distance between the mean
-samples of symbols 3 and 0), where a host would take it from the front end,
-so the estimate itself is not tested. Both runs play the whole record without
-gaps, and print their decision errors against the transmitted symbols from
+thresholds scaled to the received outer level. Each run measures that level
+as a host would: it plays the record from the first word under the reset
+settings, waits 164 words for the DC loop, writes ``LEVEL_MON_CFG`` with a
+window of 64 words, polls ``LEVEL_MON`` until ``VALID`` is set and takes
+``A = 1.5 * MEAN / P`` (PAM4) or ``MEAN / P`` (NRZ). It then stops the
+record, pulses ``rst_n``, writes the table, or the levels, thresholds and tap,
+and commits with both reloads before the record plays again from its first
+symbol, so that both builds adapt over the whole record as before. No run
+takes a level from the record. For comparison the
+log also prints half the distance between the mean samples of symbols 3 and
+0 over the first 8192 symbols, which the earlier runs used. Both runs play
+the whole record without gaps, and print their decision errors against the transmitted symbols from
 the middle of the record to the last symbol that both builds decide. The entry's
 ``fewer_errors_than`` key makes the runner read both counts after the runs.
 It fails the MLSE test unless both runs passed, both printed a count over the
 same symbols, both counts are below 1% of the counted symbols (so that both
 builds have acquired) and the MLSE count is the lower. Both runs are still
 compared with the model word by word, and the MLSE run checks its agreement
-with the untruncated Viterbi. The model self-test adds a known ISI channel with a matching
+with the untruncated Viterbi.
+
+The measured level, and the label estimate that the tests used before the
+level monitor existed, were (``make test``, ``mlse_vs_dfe*`` and their
+partners, MLSE run, in y units):
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - ``A`` from ``LEVEL_MON``
+     - label estimate
+     - decision errors, MLSE against DFE
+   * - ``cd_mlse_pam4``
+     - 327.1
+     - 329.1
+     - 0 against 1 (0 against 3 before)
+   * - ``cd_mlse_pam4_op``
+     - 323.7
+     - 322.6
+     - 62 against 88 (63 against 86)
+   * - ``cd_strong_pam4``
+     - 181.8
+     - 134.3
+     - 32,139 against 32,845 (31,543 against 32,431)
+   * - ``cd_mlse_nrz``
+     - 335.5
+     - 352.4
+     - 0 against 0 (0 against 0)
+   * - ``cd_mlse_nrz_op``
+     - 307.7
+     - 305.8
+     - 69 against 17 (66 against 17)
+   * - ``cd_long_nrz``
+     - 192.5
+     - 198.1
+     - 0 against 0 (0 against 0)
+   * - ``cd_long_nrz_op``
+     - 196.2
+     - 169.5
+     - 99 against 911 (109 against 2,117)
+
+Where the noisy or dispersed samples cross zero the mean magnitude rises, so
+``A`` lies 16% above the label estimate on ``cd_long_nrz_op`` and 35% above on
+``cd_strong_pam4``. The pairs keep their status: ``mlse_vs_dfe`` and
+``mlse_vs_dfe_op`` pass, and the others stay known issues.
+
+We first let the record run on after the measurement and committed in
+mid-record, as the specified sequence allows. The commit then came at word 322
+in the MLSE build and word 267 to 271 in the DFE build, and the MLSE build was
+still converging in the counted half. ``mlse_vs_dfe`` passed at 3 against 4,
+while ``mlse_vs_dfe_op`` failed at 172 against 154. That is why the routine
+now replays the record after ``rst_n``.
+
+The model self-test adds a known ISI channel with a matching
 ``TABLE_INIT``, whose decisions must equal the transmitted symbols, and the
 commit rule of this build with idle input.
 
@@ -816,8 +1043,8 @@ Clock recovery
 cycle based. Every cycle it takes the port inputs (both resets, both
 observation words with their valids, ``obs_pam4``, ``los`` and the APB
 signals) and returns ``pi_code``, ``lock``, ``irq`` and the APB response of
-that cycle. It also gives ``PH``, ``F``, the state, ``LVI`` and the lock
-window for reports. A handle per instance lets the closed-loop lane
+that cycle. It also gives ``PH``, ``F``, the state, ``LVI``, the lock
+window and the run of good windows for reports. A handle per instance lets the closed-loop lane
 testbench run it beside the equalizer's model and feed it the observation
 words that the equalizer RTL produced.
 
@@ -825,8 +1052,8 @@ The model self-test (``dv/model/tme_cdr_model_selftest.c``, run by ``make
 test`` before the top-level tests) works through cases by hand at P = 8:
 
 - the sign chain: a late word gives Z = -156, PT = IT = -4992, FD = -1,
-  ``F`` = 70528 after the word, and the code steps from 0 to 1 exactly 465
-  cycles after the word,
+  ``F`` = 529280 after the word at ``FD_SHIFT`` 19, and the code steps from
+  0 to 1 exactly 67 cycles after the word,
 - the NRZ scaling (Z0 = -156 gives -88), and the acquisition filter on a word
   of inner and outer symbols (Z = -24 in ``ACQ``) against the decided port in
   ``TRACK`` (Z = -252),
@@ -840,8 +1067,19 @@ test`` before the top-level tests) works through cases by hand at P = 8:
   ``rst_n``,
 - the lock threshold on a window of E = 16 per word at ``LVI`` = 79, where
   ``THR`` 6 keeps ``ACQ`` and 7 locks (16384 against 4 × THR × 8 × 79),
-- every refusal of the register map, byte strobes merged before the check,
-  and ``presetn`` in the completion cycle of a transfer.
+- the run of good windows at ``LOCK_RUN`` 3: two good windows do not lock, a
+  window with one rough word (same level, ``S`` = 312) clears the run and
+  counts one toward the escape, and the third good window of the next run
+  locks with ``TRACK`` from the next cycle,
+- at ``LOCK_RUN`` 15 and ``ACQ_WINDOWS`` 2, good windows leave the escape
+  count alone, so the escape comes at the second window that is not good,
+  after five good windows before the first and three between,
+- ``LVI`` kept at 79 over a ``los`` pulse of zero words in lock, including
+  the word entered four cycles before the pulse, with the lock kept after
+  it, against ``LVI`` 69 after one zero word without ``los``,
+- every refusal of the register map (``LOCK_RUN`` 0 among them, also by
+  strobe), byte strobes merged before the check, and ``presetn`` in the
+  completion cycle of a transfer.
 
 The testbench ``dv/tb/tb_tme_cdr.sv`` (file list ``dv/tb/tb_cdr.f``) drives
 the top alone. Its observation words are samples of PAM4 or NRZ symbols
@@ -865,11 +1103,15 @@ of ``dv/tests/tests.toml``.
    * - test
      - what is driven
    * - ``cdr_smoke``
-     - P = 100, 0 ppm, from 0.2 UI, product settings, lock and eye centre checked
+     - P = 100, 0 ppm, from 0.2 UI, product settings, lock and eye centre
+       checked, then ``los`` pulses of up to 16 cycles in lock with the
+       samples gone, after which lock and eye centre are checked again
    * - ``cdr_regs``
-     - every register, illegal values, strobes, unmapped and unaligned
-       addresses, reads in ``ACQ``, ``TRACK``, freeze, override, disable,
-       ``los`` and ``rst_n`` low
+     - every register, illegal values (``LOCK_RUN`` 0 among them), strobes,
+       unmapped and unaligned addresses, reads in ``ACQ``, ``TRACK``,
+       freeze, override, disable, ``los`` and ``rst_n`` low, lock after
+       restarts at ``LOCK_RUN`` 1, 15 and 4, and at 2 after six restarts
+       that cut the run
    * - ``cdr_resets``
      - ``rst_n`` alone and ``presetn`` alone, 1 to 3 cycles, with an access in
        the first cycle after each, and ``presetn`` in a completion cycle
@@ -882,19 +1124,31 @@ of ``dv/tests/tests.toml``.
    * - ``cdr_nrz``
      - NRZ at -100 ppm, tracking on the decided port, then a change to PAM4
    * - ``cdr_override_freeze_gap``
-     - freeze, a 64-cycle observation gap, ``los`` and override at +200 ppm
+     - freeze, a 64-cycle observation gap, ``los`` with the samples gone and
+       override at +200 ppm
+   * - ``cdr_track_ppm_reset_lock``, ``cdr_acquire_reset_lock``
+     - the runs of ``cdr_track_ppm`` and ``cdr_acquire`` with ``LOCK_CFG`` at
+       reset
    * - ``cdr_p8``, ``cdr_p16_sps2``
      - P = 8, and P = 16 with two samples per symbol and 6-bit samples
 
 Slips, lock times and the distance from the eye centre are printed as notes,
 and fail only the tests run with ``+strict=1`` (``cdr_smoke`` and the two
-``_strict`` tests), so that a loop figure never hides a comparison. The tests
-at ±200 ppm write ``FD_SHIFT`` 19 and windows of 128 words before they
-start. At the reset settings (``FD_SHIFT`` 16, windows of 32 words) the model
-locked at +200 ppm after about 2,600 cycles while the phase still slipped,
-then slipped on in ``TRACK``. The small-word tests raise the gains by 3 and
-by 2 steps (``+gain``), because Z grows with P and with the square of the
-sample amplitude.
+``_strict`` and ``_reset_lock`` tests), so that a loop figure never hides a
+comparison. The tests at ±200 ppm write windows of 128 words before they
+start, and take the other settings at reset (``FD_SHIFT`` 19, ``THR_LOCK``
+112, ``THR_LOST`` 128, ``LOCK_RUN`` 4). With ``LOCK_CFG`` left at reset
+(windows of 32 words), ``cdr_track_ppm_reset_lock`` passes with no slip and
+at most 0.174 UI (+200 ppm) and 0.238 UI (-200 ppm) from the eye centre
+(``make test``), and ``cdr_acquire_reset_lock`` fails, as listed below. The
+small-word tests raise the gains by 3 and by 2 steps (``+gain``), because Z
+grows with P and with the square of the sample amplitude.
+
+In the samples of a ``los`` pulse the testbench drives zero only where the
+sums still arrive while ``los`` is high, as with a detector that releases
+``los`` a little late. The override of ``cdr_override_freeze_gap`` lasts 4
+cycles, because the phase must move less than 64 steps between the read of
+``PHASE`` and the release.
 
 Where the specification leaves a choice, the model takes these readings:
 
@@ -905,17 +1159,28 @@ Where the specification leaves a choice, the model takes these readings:
 - In a cycle with ``rst_n`` low no window ends and no event is raised.
 - Any accepted write of ``LOCK_LOST`` clears it, whatever its strobes.
 - ``irq`` is cleared by ``presetn``.
+- ``WINDOW_ERROR`` is loop state, like ``PH`` and ``F``: ``rst_n`` clears
+  it and ``presetn`` keeps it, although ``presetn`` is said to reset every
+  register of the map.
 
 Known issues:
 
-- ``cdr_acquire_strict``: from +0.10 UI at -200 ppm the model locked after
-  671 cycles and was 0.39 UI from the eye centre 300 cycles later. The same
-  phase and offset ended 0.02 UI from the centre on the seed of
-  ``cdr_acquire``, so acquisition at 200 ppm depends on the noise. The figure
-  was measured on the model behind the top's ports.
-- At P = 16 with 6-bit samples the loop slipped about once every 900 cycles
-  at 200 ppm even with the raised gains, so ``cdr_p16_sps2`` prints slips as
-  notes.
+- ``cdr_acquire_strict``: 300 cycles after lock the sampling was 0.273 UI
+  from the eye centre from +0.50 UI at 0 ppm, 0.152 UI from -0.20 UI at
+  +200 ppm and 0.194 UI from +0.10 UI at -200 ppm, against the test's limit
+  of 0.15 UI, with the design equal to the model in every cycle
+  (``make test``). On the seed of ``cdr_acquire`` the same starts ended
+  within the limit, so the distance after lock depends on the noise.
+- ``cdr_acquire_reset_lock``: with windows of 32 words the sampling was
+  0.218 UI from the eye centre 300 cycles after lock from +0.45 UI at
+  -100 ppm, and at -200 ppm it ended 0.386 UI from the eye centre, with one
+  loss of lock and one escape over the run (``make test``). A run of four short
+  windows is therefore not enough at large offsets, and the tests there keep
+  windows of 128 words.
+- At 200 ppm with the raised gains the loop still slipped 25 times in
+  ``cdr_p16_sps2`` (P = 16, 6-bit samples, 14085 cycles, 5 losses of lock)
+  and not at all in ``cdr_p8`` (10740 cycles, ``make test``), so these
+  tests print slips as notes.
 
 Closed-loop lane
 ----------------
@@ -1342,14 +1607,74 @@ word order and the exact output cycle. The decision labels exist only in the
 proof. In simulation the testbench compares every decision with its own
 Viterbi model.
 
+Clock-recovery loop
+~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/tme_cdr_loop_formal.sv`` drives ``tme_cdr_loop`` with a free
+timing error, hold, escape and frequency-aid sign, and with free settings in
+the ranges that the register block accepts (``MAX_STEP`` 1 to 4, ``FD_SHIFT``
+up to 24). The loop has no size parameter and its word terms are free, so the
+proof holds at every P. The sign of the frequency aid is free in every cycle
+that is not held, whatever the words. In every cycle after one with ``rst_n``
+high the harness asserts that:
+
+- ``pi_code`` moved by exactly the step toward the target that the
+  specification gives, so never by more than ``MAX_STEP`` modulo 128,
+- ``F`` equals the specification's saturated sum, computed 48 bits wide, so
+  it stops at ``FMAX`` and never wraps, and the limit event marks the cycle in
+  which it reaches ``FMAX``,
+- ``PH`` follows the specification's update,
+- in holdover (no word term, no escape, ``F`` within the ``FMAX`` of the
+  current ``MAX_STEP``, offset and override unchanged) the unapplied part
+  ``wrap7(target - pi_code)`` grows past neither its previous size nor
+  ``MAX_STEP``,
+- under a target that stands still the unapplied part shrinks by ``MAX_STEP``
+  a cycle down to zero, and a target that has stood still for 64 cycles has
+  been reached.
+
+With a word term the phase can move by more than ``MAX_STEP`` steps in one
+cycle. The unapplied part is then bounded only as the specification says,
+while the proportional steps stay within ``MAX_STEP`` on average, and no
+proof covers that case.
+
+``dv/formal/tme_cdr_slew_formal.sv`` checks the slew limit at the port of the
+whole block at P = 8. Both resets are low in the first cycle, every input is
+free, and the APB environment keeps to the protocol (an access cycle follows a
+setup cycle and holds its address, data and strobes). The harness keeps its
+own ``MAX_STEP`` from the transfers it sees at the port: 4 after ``presetn``,
+and the value of every write to ``SLEW`` that completes without an error. It
+asserts that this value stays in 1 to 4 and that ``pi_code`` never moves by
+more than it in a cycle after one with ``rst_n`` high. The check is bounded,
+at depth 24 from reset, because the harness's copy of the register is not
+tied to the register itself in an arbitrary start state. Its cover task
+reaches a step of two codes at a ``MAX_STEP`` of 2 written by the host.
+
+The same properties, except the 64-cycle helper of the proof, are concurrent
+SVA in ``tme_cdr_loop_checker``, and the 64-cycle bound is written there as a
+repetition of 64 still cycles. ``make formal`` runs that checker in the
+simulator on ``dv/formal/tb_tme_cdr_loop_sva.sv``, 200,000 cycles of random
+episodes of tracking, holdover, override and reset with new settings between
+them. The run fails unless each new property had cycles to check (about
+170,000 cycles without a word, 290 targets that stood still for 64 cycles and
+970 ``F`` limit events with seed 1). The block has no testbench of its own
+yet, so this run is the only simulation of the checker.
+
+Applied to copies of the RTL, two deliberate faults were caught. A phase step
+of ``F >>> 7`` instead of ``F >>> 8`` (with the expected update changed to
+match) fails the holdover property in the proof and in the simulation. A code
+that stops one step short of its target fails the still-target properties in
+the simulation.
+
 Proofs
 ~~~~~~
 
 ``make formal`` runs each proof in its own folder under ``build/formal`` and
-fails when a proof fails or ends undecided. The run times below were measured
-by ``make formal`` on a shared machine with eight cores and a load average of
-about 19, and took 341 s in all. The bounded proof runs faster on a quieter
-machine.
+fails when a proof fails or ends undecided, when a cover is not reached, or
+when the loop checker's simulation fails. The run times below were measured
+by ``make formal`` alone, one proof after another, on a shared machine with
+eight cores and a load average of about 50. The run took 481 s of wall time
+and 443 s of CPU time. Under ``make ci`` the proofs run side by side, so the
+stage takes about as long as ``mlse_banks``.
 
 .. list-table::
    :header-rows: 1
@@ -1361,12 +1686,28 @@ machine.
    * - ``dfe_serial``
      - ``tme_dfe``, P = 4, ADC_W = 6
      - unbounded, k-induction of depth 10
-     - 79 s
+     - 114 s
    * - ``mlse_banks``
      - ``tme_mlse``, P = 8, MLSE_BLOCK = 2, MLSE_ACQ = 1, MLSE_TB = 1,
        ADC_W = 6
      - bounded, depth 15 from reset
-     - 262 s
+     - 288 s
+   * - ``cdr_loop``
+     - ``tme_cdr_loop``, no size parameter
+     - unbounded, k-induction of depth 4
+     - 34 s
+   * - ``cdr_slew``
+     - ``tme_cdr``, P = 8, SPS = 1, ADC_W = 8
+     - bounded, depth 24 from reset
+     - 37 s
+   * - ``cdr_slew_cover``
+     - the same
+     - cover reached at step 4
+     - 7 s
+   * - ``sim_cdr_loop``
+     - ``tme_cdr_loop`` with its checker in the simulator
+     - 200,000 cycles, no assertion failed
+     - under 1 s
 
 The MLSE proof is bounded. In 15 cycles from reset at most the first three
 words leave the detector, so the proof covers the first bank releases and the
@@ -1387,9 +1728,12 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds 35 deliberate test bugs, one line each, drawn
-with ``shuf`` across the units (half in control logic) by
-``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
+``dv/mutants.tsv`` holds 37 deliberate test bugs, one line each, with the
+test that catches each. 35 were drawn with ``shuf`` across the units (half in
+control logic) by ``dv/scripts/mutants.py``. M37 and M38 were written by hand
+for the ingress level monitor: a restart that leaves ``LEVEL_MON`` standing,
+and every sample counted in place of the on-time samples, which only a build
+at two samples per symbol can show. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved
 equivalent by an eqy run (``dv/formal/tme_slicer_equiv.eqy``, at P = 4, with
 threshold control and training as black boxes because both copies share those
@@ -1481,6 +1825,123 @@ checkers (``dv/checkers/tme_edc_cover.sv`` and
    * - ``c_output_waits_for_gap``
      - a word is still in the reorder FIFO when input resumes after a gap
        longer than the read delay
+
+Layout and equivalence
+----------------------
+
+``make pnr`` synthesizes and lays out each unit of the equalizer alone, and
+the clock-recovery block whole, at P = 8 on ASAP7 at the WC and BC corners,
+from one layout configuration and one constraint file in ``syn/pnr``. It then
+proves every routed netlist equal to a reference written from the RTL, and
+prints the layout report. The run fails on:
+
+- a missing or unparsed report section,
+- negative setup or hold slack at either corner,
+- a router DRC violation or an unrouted net,
+- a port without both a minimum and a maximum delay (the clock port is
+  exempt),
+- any equivalence result other than a pass, so an undecided check fails,
+- a reference with an undriven net, which is refused before the check.
+
+We checked the failure paths on copies of the routed clock-recovery block. A
+check with a one-second budget ended undecided and failed the target, the
+report failed when ``6_ports.rpt`` was removed, and the FFE shell before the
+fix below was refused for its undriven net.
+
+We ran ``make -j2 pnr PNR_CORES=2`` on the shared machine (slack in ps, as
+the report printed it):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+     - nets routed
+     - ports with both delays
+     - equal to the RTL
+   * - ``tme_dfe``
+     - 12,349
+     - 236.8 / 46.3
+     - 898.0 / 17.1
+     - 0
+     - 13,291 of 13,291
+     - 2,416 of 2,416
+     - proved
+   * - ``tme_ingress``
+     - 3,828
+     - 160.9 / 32.5
+     - 1052.1 / 16.7
+     - 0
+     - 4,471 of 4,471
+     - 2,167 of 2,167
+     - proved
+   * - ``tme_mon_csr``
+     - 29,666
+     - 138.0 / 46.5
+     - 667.4 / 17.1
+     - 0
+     - 31,309 of 31,309
+     - 3,146 of 3,146
+     - proved
+   * - ``tme_ffe``
+     - 36,362
+     - 309.3 / 53.1
+     - 999.0 / 17.7
+     - 0
+     - 43,667 of 43,667
+     - 2,393 of 2,393
+     - proved
+   * - ``tme_adapt``
+     - 43,822
+     - 54.9 / 49.5
+     - 811.0 / 19.9
+     - 0
+     - 48,265 of 48,265
+     - 2,753 of 2,753
+     - proved
+   * - ``tme_slicer``
+     - 154,147
+     - 33.5 / 40.1
+     - 802.6 / 11.9
+     - 0
+     - 166,147 of 166,147
+     - 2,627 of 2,627
+     - proved
+   * - ``tme_mlse``
+     - 43,629
+     - 498.5 / 52.0
+     - 1024.4 / 21.7
+     - 0
+     - 47,943 of 47,943
+     - 2,436 of 2,436
+     - proved
+   * - ``tme_cdr``
+     - 7,647
+     - 164.6 / 43.4
+     - 856.4 / 17.7
+     - 0
+     - 8,526 of 8,526
+     - 247 of 247
+     - proved
+
+The run took 46 minutes. The sizes of each unit are in ``README.md``. The
+clock-recovery block is laid out at P = 8, SPS = 1 and ADC_W = 8, whole, with
+the equalizer's configuration and constraints (400 ps of late and 25 ps of
+early input delay, 400 ps and -10 ps of output delay), and its reset
+``presetn`` is timed as data from the start because the constraints' reset
+pattern names only ``rst_n``.
+
+The routed FFE had twice ended undecided on the release RTL. The reference's
+findings named its coefficient start point as undriven: the FFE layout shell
+did not drive the field that the coefficient interface had gained, so the
+reference held an unknown that reaches the output tag. The check requires the
+netlist to match whatever value such an unknown takes, so it could never
+close.
+The shell now drives it from a port. The check then passed with the same
+settings, with no partition, hint or longer budget.
 
 Netlist simulation
 ------------------
@@ -1760,3 +2221,12 @@ passed in 1708 s (28.5 minutes), with 160 minutes of user time:
      - 6 configurations passed
 
 A run on two cores was not made.
+
+The clock-recovery checks that ``make formal`` gained were timed alone on the
+same shared machine, in CPU time: 26 s for ``cdr_slew``, 3 s for its cover,
+about 4 s more for ``cdr_loop`` with its new properties (28 s before, 31 s to
+33 s after, and 31 s once the sign of the frequency aid was freed) and under 1 s for the loop checker in the simulator.
+``tools-check`` takes under 1 s. Under ``make ci`` these run beside
+``mlse_banks``, the longest proof, so on eight cores they should add CPU
+time but no wall time to the stage. ``make ci`` was not run whole after these
+changes.

@@ -45,6 +45,8 @@ module tme_csr_regs
     input logic [       7:0] search_tried,
     input logic              search_word,
 
+    input logic [tme_pkg::GEAR_STATUS_W-1:0] gear_status,
+
     input  logic [IRQ_W-1:0] irq_status,
     input  logic [IRQ_W-1:0] irq_enable,
     output logic [IRQ_W-1:0] irq_clear,
@@ -70,7 +72,13 @@ module tme_csr_regs
     output logic                    hist_hold,
     input  logic                    hist_held,
     input  logic [      DATA_W-1:0] hist_data,
-    input  logic [16*(ADC_W+4)-1:0] snap_table
+    input  logic [16*(ADC_W+4)-1:0] snap_table,
+
+    output logic                    level_en,
+    output logic [ LEVEL_WIN_W-1:0] level_win,
+    output logic                    level_restart,  // the level monitor restarts at this edge
+    input  logic                    level_valid,
+    input  logic [LEVEL_MEAN_W-1:0] level_mean
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -219,6 +227,25 @@ module tme_csr_regs
     assign table_init_hit = 1'b0;
     assign table_rb_hit   = 1'b0;
   end
+
+  // LEVEL MONITOR SETTINGS
+  // Every accepted write restarts the monitor, even one that keeps both fields.
+  logic                   level_en_q;
+  logic [LEVEL_WIN_W-1:0] level_win_q;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      level_en_q  <= 1'b1;
+      level_win_q <= LEVEL_WIN_W'(LEVEL_WIN_RESET);
+    end else if (write_accept && (address == LEVEL_MON_CFG_OFFSET)) begin
+      level_en_q  <= merged[LEVEL_EN_BIT];
+      level_win_q <= merged[LEVEL_WIN_LSB+:LEVEL_WIN_W];
+    end
+  end
+
+  assign level_en = level_en_q;
+  assign level_win = level_win_q;
+  assign level_restart = !presetn || (write_accept && (address == LEVEL_MON_CFG_OFFSET));
 
   // READ VALUES AND ACCESS CLASS
   always_comb begin
@@ -435,11 +462,32 @@ module tme_csr_regs
       end
       PE_ERRORS_OFFSET: register_value = pe_errors;
       PE_BITS_OFFSET: register_value = pe_bits;
+      LEVEL_MON_CFG_OFFSET: begin
+        register_value[LEVEL_EN_BIT] = level_en_q;
+        register_value[LEVEL_WIN_LSB+:LEVEL_WIN_W] = level_win_q;
+      end
+      LEVEL_MON_OFFSET: begin
+        register_value[LEVEL_MEAN_LSB+:LEVEL_MEAN_W] = level_mean;
+        register_value[LEVEL_VALID_BIT] = level_valid;
+        read_only = 1'b1;
+      end
       SEARCH_OFFSET: begin
         register_value[SEARCH_EN_BIT] = shadow_q.search_en;
         register_value[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] = shadow_q.search_points;
         register_value[SEARCH_HOLD_LSB+:SEARCH_HOLD_W] = shadow_q.search_hold;
         shadow_register = 1'b1;
+      end
+      GEAR_OFFSET: begin
+        register_value[GEAR_START_LSB+:GEAR_START_W] = shadow_q.gear_start;
+        register_value[GEAR_WORDS_LSB+:GEAR_WORDS_W] = shadow_q.gear_words;
+        register_value[GEAR_EN_BIT] = shadow_q.gear_en;
+        shadow_register = 1'b1;
+      end
+      GEAR_STATUS_OFFSET: begin
+        register_value[GEAR_STATUS_EXP_LSB+:5] = gear_status[4:0];
+        register_value[GEAR_STATUS_ARMED_BIT] = gear_status[5];
+        register_value[GEAR_STATUS_COUNT_LSB+:16] = gear_status[21:6];
+        read_only = 1'b1;
       end
       SEARCH_STATUS_OFFSET: begin
         register_value[SEARCH_POINT_LSB+:3] = search_point;
@@ -583,9 +631,14 @@ module tme_csr_regs
             hold_covers(shadow_q.search_hold, merged[TRAIN_LOCK_RUN_LSB+:TRAIN_LOCK_RUN_W]);
       end
       SNR_CFG_OFFSET: legal = (int'(merged[SNR_WIN_LSB+:SNR_WIN_W]) <= SNR_WIN_MAX);
+      LEVEL_MON_CFG_OFFSET: legal = (int'(merged[LEVEL_WIN_LSB+:LEVEL_WIN_W]) <= LEVEL_WIN_MAX);
       PE_MARGIN_OFFSET: legal = (int'(merged[FIELD_LOW_LSB+:FIELD_W]) <= ETH_MAX);
       PRBS_POLY_OFFSET: legal = (merged[PRBS_POLY_LSB+:PRBS_POLY_W] != '0);
       RELOCK_OFFSET: legal = (merged[RELOCK_WIN_LSB+:RELOCK_WIN_W] != '0);
+      GEAR_OFFSET: begin
+        legal = (int'(merged[GEAR_START_LSB+:GEAR_START_W]) <= GEAR_START_MAX)
+            && (merged[GEAR_WORDS_LSB+:GEAR_WORDS_W] != '0);
+      end
       SEARCH_OFFSET: begin
         legal = (merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W] != '0)
             && (int'(merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W]) <= tme_pkg::SEARCH_POINTS)
@@ -705,6 +758,11 @@ module tme_csr_regs
           shadow_q.snr_win <= merged[SNR_WIN_LSB+:SNR_WIN_W];
         end
         PE_MARGIN_OFFSET: shadow_q.pe_margin <= merged[FIELD_LOW_LSB+:FIELD_W];
+        GEAR_OFFSET: begin
+          shadow_q.gear_start <= merged[GEAR_START_LSB+:GEAR_START_W];
+          shadow_q.gear_words <= merged[GEAR_WORDS_LSB+:GEAR_WORDS_W];
+          shadow_q.gear_en <= merged[GEAR_EN_BIT];
+        end
         SEARCH_OFFSET: begin
           shadow_q.search_en <= merged[SEARCH_EN_BIT];
           shadow_q.search_points <= merged[SEARCH_POINTS_LSB+:SEARCH_POINTS_W];

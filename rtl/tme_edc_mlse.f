@@ -14,6 +14,7 @@ tme_mon_if.sv
 tme_hist_if.sv
 tme_ram_1r1w.sv
 tme_ingress.sv
+tme_ingress_level.sv
 tme_ffe_tree.sv
 tme_ffe.sv
 tme_mlse_metric.sv
@@ -39,6 +40,7 @@ tme_adapt_gradient.sv
 tme_adapt_ffe_acc.sv
 tme_adapt_level.sv
 tme_adapt_search.sv
+tme_adapt_gear.sv
 tme_adapt_table.sv
 tme_adapt.sv
 tme_csr_apb.sv

@@ -112,11 +112,10 @@ struct regs {
     uint32_t kp, ki, kp_acq, ki_acq, fd_shift;
     uint32_t max_step;
     uint32_t phase_offset, override_code, code_init;
-    uint32_t lock_win, thr_lock, thr_lost;
+    uint32_t lock_win, thr_lock, thr_lost, lock_run;
     uint32_t acq_windows;
     uint32_t lock_lost;
     uint32_t irq_status, irq_enable;
-    uint32_t window_error;
 };
 
 struct cdr {
@@ -153,8 +152,10 @@ struct cdr {
     int window_words;
     int window_count;
     int64_t window_sum;
-    int window_thr_lock, window_thr_lost;
+    int window_thr_lock, window_thr_lost, window_lock_run;
+    int run_count;  /* good windows in a row */
     int escape_count;
+    uint32_t window_error;  /* loop state: cleared by rst_n, kept by presetn */
 
     /* debug */
     int64_t last_z, last_e, last_pt, last_it, last_ft;
@@ -175,14 +176,15 @@ static void reset_registers(struct cdr *m)
     memset(&m->r, 0, sizeof m->r);
     m->r.ctrl = CTRL_ENABLE | CTRL_PAM4 | CTRL_FD_EN;
     m->r.kp = 9;
-    m->r.ki = 7;
+    m->r.ki = 5;
     m->r.kp_acq = 11;
     m->r.ki_acq = 9;
-    m->r.fd_shift = 16;
+    m->r.fd_shift = 19;
     m->r.max_step = 4;
     m->r.lock_win = 5;
-    m->r.thr_lock = 88;
-    m->r.thr_lost = 112;
+    m->r.thr_lock = 112;
+    m->r.thr_lost = 128;
+    m->r.lock_run = 4;
     m->r.acq_windows = 16;
     m->restart = 0;
     m->irq_line = 0;
@@ -255,13 +257,13 @@ static int read_register(const struct cdr *m, int addr, int rst_n, int los, uint
     case REG_PHASE_OFFSET: *value = r->phase_offset; break;
     case REG_OVERRIDE_CODE: *value = r->override_code; break;
     case REG_CODE_INIT: *value = r->code_init; break;
-    case REG_LOCK_CFG: *value = r->lock_win | r->thr_lock << 8 | r->thr_lost << 16; break;
+    case REG_LOCK_CFG: *value = r->lock_win | r->thr_lock << 8 | r->thr_lost << 16 | r->lock_run << 24; break;
     case REG_ACQ_CFG: *value = r->acq_windows; break;
     case REG_STATUS: *value = status_of(m, rst_n, los); break;
     case REG_FREQ: *value = (uint32_t)(int32_t)m->f; break;
     case REG_PHASE: *value = (uint32_t)m->ph | (uint32_t)m->code << 24; break;
     case REG_LEVEL: *value = lvi & 0xFFFFu; break;
-    case REG_WINDOW_ERROR: *value = r->window_error; break;
+    case REG_WINDOW_ERROR: *value = m->window_error; break;
     case REG_LOCK_LOST: *value = r->lock_lost; break;
     case REG_IRQ_STATUS: *value = r->irq_status; break;
     case REG_IRQ_ENABLE: *value = r->irq_enable; break;
@@ -313,7 +315,8 @@ static int write_refused(const struct cdr *m, int addr, uint32_t data, int strb,
     case REG_SLEW:
         return (merged & 7) < 1 || (merged & 7) > 4;
     case REG_LOCK_CFG:
-        return (merged & 0xF) < 2 || (merged & 0xF) > 10 || ((merged >> 16) & 0xFF) < ((merged >> 8) & 0xFF);
+        return (merged & 0xF) < 2 || (merged & 0xF) > 10 || ((merged >> 16) & 0xFF) < ((merged >> 8) & 0xFF) ||
+               ((merged >> 24) & 0xF) == 0;
     case REG_ACQ_CFG:
         return (merged & 0xFF) == 0;
     default:
@@ -354,6 +357,7 @@ static void apply_write(struct cdr *m, int addr, uint32_t data, int strb, uint32
         r->lock_win = merged & 0xF;
         r->thr_lock = (merged >> 8) & 0xFF;
         r->thr_lost = (merged >> 16) & 0xFF;
+        r->lock_run = (merged >> 24) & 0xF;
         break;
     case REG_ACQ_CFG: r->acq_windows = merged & 0xFF; break;
     case REG_LOCK_LOST: *lost_clear = 1; break;
@@ -422,13 +426,16 @@ static void early_word(struct cdr *m, const int *samples, int acq, int pam4, str
 }
 
 /* ONE CYCLE */
-static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, const int *early_samples, int obs_valid,
+static void loop_cycle(struct cdr *m, int rst_n, int presetn, int restart, int early_valid, const int *early_samples, int obs_valid,
                        const int *obs_samples, const int *obs_decisions, int obs_pam4, int los, uint32_t *events,
                        int *lost_count, int *window_end, int64_t *window_sum)
 {
     struct regs *r = &m->r;
     int64_t fmax = fmax_of(r->max_step);
     int held = held_of(m, los);
+    /* with presetn low the loop sees both settings at their reset value */
+    uint32_t phase_offset = presetn ? r->phase_offset : 0;
+    uint32_t code_init = presetn ? r->code_init : 0;
     int64_t lvi = m->lv >> LV_FRAC;
     int64_t pt = 0, it = 0, ft = 0, esc = 0;
     int64_t f_next, ph_next, lv_next;
@@ -444,9 +451,9 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
     *window_end = 0;
 
     if (!rst_n) {
-        m->ph = (int64_t)(((r->code_init - r->phase_offset) & 127u) << CODE_SHIFT);
+        m->ph = (int64_t)(((code_init - phase_offset) & 127u) << CODE_SHIFT);
         m->f = 0;
-        m->code = (int)r->code_init;
+        m->code = (int)code_init;
         m->track = 0;
         m->early_carry.x = m->early_carry.d = 0;
         m->decided_carry.x = m->decided_carry.d = 0;
@@ -458,6 +465,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
         m->window_fresh = 1;
         m->window_count = 0;
         m->window_sum = 0;
+        m->run_count = 0;
         m->escape_count = 0;
         return;
     }
@@ -491,7 +499,8 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
     /* level, error history */
     lv_next = m->lv;
     if (have_early) {
-        lv_next = m->lv + floor_shift((arriving->a << LV_FRAC) - m->lv, LV_SHIFT);
+        if (!held)
+            lv_next = m->lv + floor_shift((arriving->a << LV_FRAC) - m->lv, LV_SHIFT);
         m->last_e = arriving->e;
     }
 
@@ -501,6 +510,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
             m->window_words = 1 << r->lock_win;
             m->window_thr_lock = (int)r->thr_lock;
             m->window_thr_lost = (int)r->thr_lost;
+            m->window_lock_run = (int)r->lock_run;
             m->window_count = 0;
             m->window_sum = 0;
             m->window_fresh = 0;
@@ -514,21 +524,27 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
             *window_sum = m->window_sum;
             m->windows++;
             if (!m->track) {
-                if (below) {
+                if (below && m->run_count + 1 >= m->window_lock_run) {
                     track_next = 1;
+                    m->run_count = 0;
                     m->escape_count = 0;
                     *events |= IRQ_LOCK;
                     m->locks++;
+                } else if (below) {
+                    m->run_count++;
                 } else if (m->escape_count + 1 >= (int)r->acq_windows) {
+                    m->run_count = 0;
                     esc = ESCAPE_STEP;
                     m->escape_count = 0;
                     *events |= IRQ_ESCAPE;
                     m->escapes++;
                 } else {
+                    m->run_count = 0;
                     m->escape_count++;
                 }
             } else if (!below) {
                 track_next = 0;
+                m->run_count = 0;
                 m->escape_count = 0;
                 *lost_count = 1;
                 *events |= IRQ_LOCK_LOST;
@@ -540,6 +556,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
     if (restart) {
         track_next = 0;
         window_next_fresh = 1;
+        m->run_count = 0;
         m->escape_count = 0;
     }
 
@@ -553,7 +570,7 @@ static void loop_cycle(struct cdr *m, int rst_n, int restart, int early_valid, c
     if (r->ctrl & CTRL_OVERRIDE)
         target = (int)r->override_code;
     else
-        target = (int)(((m->ph >> CODE_SHIFT) + r->phase_offset) & 127);
+        target = (int)(((m->ph >> CODE_SHIFT) + phase_offset) & 127);
     code_next = (m->code + (int)saturate(wrap7(target - m->code), r->max_step)) & 127;
 
     if (have_early) {
@@ -654,8 +671,13 @@ void tme_cdr_model_cycle(int handle, int rst_n, int presetn, int early_valid, co
     /* loop */
     restart_now = m->restart;
     m->restart = 0;
-    loop_cycle(m, rst_n, restart_now, early_valid, early_samples, obs_valid, obs_samples, obs_decisions, obs_pam4, los_now,
+    loop_cycle(m, rst_n, presetn, restart_now, early_valid, early_samples, obs_valid, obs_samples, obs_decisions, obs_pam4, los_now,
                &events, &lost_count, &window_end, &window_sum);
+
+    if (!rst_n)
+        m->window_error = 0;
+    else if (window_end)
+        m->window_error = window_sum > 0xFFFFFFFFLL ? 0xFFFFFFFFu : (uint32_t)window_sum;
 
     /* register updates at the end of the cycle */
     if (!presetn) {
@@ -669,10 +691,6 @@ void tme_cdr_model_cycle(int handle, int rst_n, int presetn, int early_valid, co
             m->r.lock_lost = 0;
         if (lost_count && m->r.lock_lost < 0xFFFFu)
             m->r.lock_lost++;
-        if (!rst_n)
-            m->r.window_error = 0;
-        else if (window_end)
-            m->r.window_error = window_sum > 0xFFFFFFFFLL ? 0xFFFFFFFFu : (uint32_t)window_sum;
         m->irq_line = enabled != 0;
         if (m->judged) {
             m->judged = 0;
@@ -740,4 +758,9 @@ unsigned int tme_cdr_model_peek_reg(int handle, int addr)
     uint32_t value = 0;
     (void)read_register(model_of(handle), addr & 0xFFC, 1, 0, &value);
     return value;
+}
+
+int tme_cdr_model_run_count(int handle)
+{
+    return model_of(handle)->run_count;
 }

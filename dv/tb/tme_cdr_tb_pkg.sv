@@ -47,8 +47,8 @@ package tme_cdr_tb_pkg;
   localparam int unsigned CTRL_FD_EN = 'h20;
   localparam int unsigned CTRL_RESTART = 'h100;
   localparam int unsigned CTRL_RESET = 'h31;
-  localparam int unsigned GAIN_RESET = 'h0010_9B79;
-  localparam int unsigned LOCK_CFG_RESET = 'h0070_5805;
+  localparam int unsigned GAIN_RESET = 'h0013_9B59;
+  localparam int unsigned LOCK_CFG_RESET = 'h0480_7005;
 
   function automatic int wrap7(int value);
     return ((value + 64) & 127) - 64;
@@ -227,6 +227,10 @@ package tme_cdr_tb_pkg;
     int last_code = -1;
     int max_step_seen;
 
+    // +show=FIRST:LAST prints the inputs and expected outputs of those cycles
+    longint show_first = -1;
+    longint show_last = -2;
+
     // first cycles after a reset ends
     bit last_rst_n;
     bit last_presetn;
@@ -236,8 +240,10 @@ package tme_cdr_tb_pkg;
     int accesses_after_presetn;
 
     function new(virtual tme_cdr_tb_if vif, cdr_params prm);
+      string range;
       this.vif = vif;
       this.prm = prm;
+      if ($value$plusargs("show=%s", range)) void'($sscanf(range, "%d:%d", show_first, show_last));
     endfunction
 
     // The cycle before the first edge is sampled too, as cycle -1, so that the
@@ -306,6 +312,16 @@ package tme_cdr_tb_pkg;
                           int'(vif.obs_pam4 === 1'b1), int'(vif.los === 1'b1), psel, penable, pwrite,
                           int'(vif.paddr), vif.pwdata, int'(vif.pstrb), e_code, e_lock, e_irq,
                           e_pready, e_prdata, e_pslverr);
+
+      if (cycle >= show_first && cycle <= show_last) begin
+        int ph, f, track, lvi, count, words_in, escapes;
+        longint sum;
+        tme_cdr_model_state(model, ph, f, track, lvi, count, words_in, sum, escapes);
+        $display("show %0d: rst_n %0d presetn %0d early %b decided %b los %b apb %0d%0d%0d 0x%03h 0x%08h %b | code %0d lock %0d irq %0d pready %0d prdata 0x%08h pslverr %0d | next: track %0d window %0d of %0d sum %0d",
+                 cycle, rst_n, presetn, vif.obs_early_valid, vif.obs_valid, vif.los, psel, penable, pwrite,
+                 vif.paddr, vif.pwdata, vif.pstrb, e_code, e_lock, e_irq, e_pready, e_prdata, e_pslverr, track,
+                 count, words_in, sum);
+      end
 
       // loop outputs
       if (known[0]) begin
@@ -384,6 +400,7 @@ package tme_cdr_tb_pkg;
     int decision_error_permille;
     int los_permille;
     int los_max = 6;
+    bit los_quiet;  // zero samples during los pulses
     bit pause;  // no early word while set
 
     longint cycle;
@@ -450,6 +467,17 @@ package tme_cdr_tb_pkg;
       while (theta_history.size() > code_delay + 1) void'(theta_history.pop_front());
       signal.word(cycle, theta_history[0], samples, decisions, tau_now);
 
+      // loss of signal pulses
+      if (los_left == 0 && rng.chance_permille(los_permille)) los_left = rng.range(1, los_max);
+      vif.los = los_left > 0;
+      if (los_left > 0) begin
+        los_left--;
+        los_cycles++;
+        // The samples are gone only where their sums still arrive under los,
+        // as with a detector that releases los a little late.
+        if (los_quiet && los_left >= 4) samples = '{default: 0};
+      end
+
       // early port
       valid = !pause && gap_left == 0;
       if (valid) begin
@@ -493,14 +521,6 @@ package tme_cdr_tb_pkg;
         vif.obs_valid = 1'b0;
         for (int i = 0; i < 64; i++) vif.obs_samples[32*i+:32] = rng.next();
         vif.obs_pam4 = rng.next() & 1;
-      end
-
-      // loss of signal pulses
-      if (los_left == 0 && rng.chance_permille(los_permille)) los_left = rng.range(1, los_max);
-      vif.los = los_left > 0;
-      if (los_left > 0) begin
-        los_left--;
-        los_cycles++;
       end
     endfunction
 
