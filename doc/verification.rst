@@ -1254,23 +1254,23 @@ the acquisition gains and ``FD_SHIFT`` = 19 pull in ±200 ppm.
      - 0x0013CEAD
      - KP 13, KI 10, KP_ACQ 14, KI_ACQ 12, FD_SHIFT 19
    * - ``LOCK_CFG``, PAM4
-     - 0x00705808
-     - windows of 256 words, THR_LOCK 88, THR_LOST 112
+     - 0x04705807
+     - windows of 128 words, THR_LOCK 88, THR_LOST 112, LOCK_RUN 4
    * - ``LOCK_CFG``, NRZ
-     - 0x00A08008
-     - windows of 256 words, THR_LOCK 128, THR_LOST 160
+     - 0x04A08007
+     - windows of 128 words, THR_LOCK 128, THR_LOST 160, LOCK_RUN 4
    * - ``SLEW``, ``CODE_INIT``, ``PHASE_OFFSET``
      - reset values
      - MAX_STEP 4, code 0, no offset
 
 The detector gain Z grows with P, so the small words take gains 3 steps
-higher. The lock windows are 256 words long because with 128 words the loop
-reported lock at +100 ppm while ``F`` was still 38% short of the offset
-(26.7e6 against 42.9e6), as the phase swept slowly through the eye centre.
-Lock was then lost about 200 cycles later with a slip (``lane_bring_up``),
-and at P = 16 and +200 ppm within 400 cycles of the first lock
-(``lane_track_p16``). A lower THR_LOCK of 64 with 128 words did not remove the
-loss and moved two of the four CI acquisitions outside ±0.05 UI. At the eye centre the window error per word is about 51/256 of
+higher. Lock takes a run of four good windows. On the RTL before
+``LOCK_RUN``, a single good window of 128 words locked the loop at +100 ppm
+while ``F`` was still 38% short of the offset (26.7e6 against 42.9e6), as the
+phase swept slowly through the eye centre. Lock was then lost about 200 cycles
+later with a slip (``lane_bring_up``), and at P = 16 and +200 ppm within 400
+cycles of the first lock (``lane_track_p16``). Single windows of 256 words
+removed both, and a lower THR_LOCK of 64 with 128 words did not. At the eye centre the window error per word is about 51/256 of
 ``P * LVI`` on ``wf_g05_d0`` and about 99/256 on ``wf_nrz_d0``, above THR_LOCK
 88, so the NRZ lane locks only with the higher thresholds.
 
