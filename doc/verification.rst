@@ -1254,23 +1254,28 @@ the acquisition gains and ``FD_SHIFT`` = 19 pull in ±200 ppm.
      - 0x0013CEAD
      - KP 13, KI 10, KP_ACQ 14, KI_ACQ 12, FD_SHIFT 19
    * - ``LOCK_CFG``, PAM4
-     - 0x04705807
-     - windows of 128 words, THR_LOCK 88, THR_LOST 112, LOCK_RUN 4
+     - 0x01705808
+     - windows of 256 words, THR_LOCK 88, THR_LOST 112, LOCK_RUN 1
    * - ``LOCK_CFG``, NRZ
-     - 0x04A08007
-     - windows of 128 words, THR_LOCK 128, THR_LOST 160, LOCK_RUN 4
+     - 0x01A08008
+     - windows of 256 words, THR_LOCK 128, THR_LOST 160, LOCK_RUN 1
    * - ``SLEW``, ``CODE_INIT``, ``PHASE_OFFSET``
      - reset values
      - MAX_STEP 4, code 0, no offset
 
 The detector gain Z grows with P, so the small words take gains 3 steps
-higher. Lock takes a run of four good windows. On the RTL before
-``LOCK_RUN``, a single good window of 128 words locked the loop at +100 ppm
-while ``F`` was still 38% short of the offset (26.7e6 against 42.9e6), as the
-phase swept slowly through the eye centre. Lock was then lost about 200 cycles
-later with a slip (``lane_bring_up``), and at P = 16 and +200 ppm within 400
-cycles of the first lock (``lane_track_p16``). Single windows of 256 words
-removed both, and a lower THR_LOCK of 64 with 128 words did not. At the eye centre the window error per word is about 51/256 of
+higher. Lock takes one good window of 256 words. A single good window of 128
+words locked the loop at +100 ppm while ``F`` was still 38% short of the
+offset (26.7e6 against 42.9e6), as the phase swept slowly through the eye
+centre. Lock was then lost about 200 cycles later with a slip
+(``lane_bring_up``), and at P = 16 and +200 ppm within 400 cycles of the first
+lock (``lane_track_p16``). Windows of 256 words removed both, and a lower
+THR_LOCK of 64 with 128 words did not. A run of four windows of 128 words
+(``LOCK_RUN`` 4) failed four of the CI lane tests: two of the four CI
+acquisitions ended 0.062 UI from the centre, |H| in NRZ at f_b was 1.47 dB
+above the loop model, the mean offset on the decided port in
+``lane_bring_up`` was -0.073 UI, and ``lane_track_p8`` slipped twice at
++200 ppm. With windows of 256 words all of them passed. At the eye centre the window error per word is about 51/256 of
 ``P * LVI`` on ``wf_g05_d0`` and about 99/256 on ``wf_nrz_d0``, above THR_LOCK
 88, so the NRZ lane locks only with the higher thresholds.
 
@@ -1394,7 +1399,10 @@ Results
 ~~~~~~~
 
 Every run below compared every cycle of both designs with their models and
-found no mismatch, and the slew assertion held in every checked cycle. The
+found no mismatch, and the slew assertion held in every checked cycle. The CI
+figures were measured on the RTL with ``LOCK_RUN``. The long figures were
+measured before that field was added, when one good window locked, with the
+same settings otherwise, and were not run again. The
 CI forms run in ``make test``, and the long forms in ``make test-lane-long``.
 Lock times are in symbols from the end of the lane reset.
 
@@ -1407,7 +1415,7 @@ Lock times are in symbols from the end of the lane reset.
      - make target (test)
    * - direction of the code from about ±0.06 UI, frequency aid off
      - the direction the interpolator model gives
-     - +5 steps from +0.052 UI and -7 steps from -0.068 UI in 150 cycles,
+     - +5 steps from +0.052 UI and -8 steps from -0.068 UI in 150 cycles,
        the model asking up and down
      - ``make test`` (``lane_sign``)
    * - acquisition at ±200 ppm from 2 start offsets, DFE build
@@ -1511,7 +1519,7 @@ Lock times are in symbols from the end of the lane reset.
      - the bound checkers of ``tme_cdr`` fire at the first edge (known issue)
      - ``make test`` (``lane_random_init_p8``)
 
-The CI share of the lane tests took 412 s of CPU time (382 s user, 30 s
+The CI share of the lane tests took 385 s of CPU time (358 s user, 28 s
 system) for its 11 runs, about 20 s of it compiling each P = 100 run, so it is
 above the budget of about 5 minutes. The two waveform records take about
 140 s more to make, once.
@@ -1538,9 +1546,9 @@ Known issues
   ``lane_jitter_transfer_long``, so the rounding of the code is a likely cause,
   not shown.
 - ``lane_random_init_p8``: with both designs started from a random state, the
-  reset assertions of the loop and register checkers of ``tme_cdr`` fire at
-  the first clock edge, from the checkers' own random state, before a reset
-  cycle has been sampled. Both models match the designs in the rest of the
+  reset assertions ``a_lock_run_reset`` and ``a_irq_reset`` of the register
+  checker of ``tme_cdr`` fire at the first clock edge, where ``$past(!presetn)``
+  reads the random state before a reset cycle has been sampled. Both models match the designs in the rest of the
   run. That the simulator took the random start for both modules named to it
   was not checked separately.
 - With windows of 128 words, one run of ``lane_jitter_tolerance`` saw the

@@ -44,8 +44,8 @@ package tme_lane_tb_pkg;
 
   // Product settings of the lane, stated in the verification notes
   localparam int unsigned PRODUCT_GAIN = 'h0013_BB6A;  // KP 10, KI 6, KP_ACQ 11, KI_ACQ 11, FD_SHIFT 19
-  localparam int unsigned PRODUCT_LOCK_CFG = 'h0470_5807;  // windows of 128 words, THR 88 and 112, runs of 4
-  localparam int unsigned NRZ_LOCK_CFG = 'h04A0_8007;  // windows of 128 words, THR 128 and 160, runs of 4
+  localparam int unsigned PRODUCT_LOCK_CFG = 'h0170_5808;  // windows of 256 words, THR 88 and 112, runs of 1
+  localparam int unsigned NRZ_LOCK_CFG = 'h01A0_8008;  // windows of 256 words, THR 128 and 160, runs of 1
 
   localparam real TWO_PI = 6.283185307179586;
 
