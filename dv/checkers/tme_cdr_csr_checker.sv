@@ -37,6 +37,7 @@ module tme_cdr_csr_checker
 );
 
   logic                write_done;
+  logic                past_valid = 1'b0;  // a previous edge has been sampled
   logic [IRQ_BITS-1:0] events;
   logic [IRQ_BITS-1:0] cleared;
 
@@ -107,7 +108,7 @@ module tme_cdr_csr_checker
   else $error("LOCK_CFG write with LOCK_RUN 0 accepted");
 
   a_lock_run_reset :
-  assert property (@(posedge clk) $past(!presetn) |-> lock_run == RUN_W'(LOCK_RUN_RESET))
+  assert property (@(posedge clk) past_valid && $past(!presetn) |-> lock_run == RUN_W'(LOCK_RUN_RESET))
   else $error("LOCK_RUN is %0d after presetn", lock_run);
 
   a_restart_pulse :
@@ -140,7 +141,7 @@ module tme_cdr_csr_checker
   else $error("irq is not the registered OR of the enabled status bits");
 
   a_irq_reset :
-  assert property (@(posedge clk) $past(!presetn) |-> irq_status == '0 && !irq && irq_enable == '0)
+  assert property (@(posedge clk) past_valid && $past(!presetn) |-> irq_status == '0 && !irq && irq_enable == '0)
   else $error("interrupt registers not cleared by presetn");
 
   // LOCK LOSSES
@@ -159,6 +160,8 @@ module tme_cdr_csr_checker
       lock_lost
   )))) ? LOST_W'(1) : '0)))
   else $error("lock-lost count %0d does not follow its losses and writes", lock_lost);
+
+  always_ff @(posedge clk) past_valid <= 1'b1;
 
 endmodule
 
