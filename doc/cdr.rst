@@ -579,5 +579,10 @@ needs a usable eye at unity taps.
 - Optionally set ``CTRL.SRC`` to track on the equalized decisions, with the
   tracking gains of the decided source.
 
-The product gains for both sources and both builds are given in the
-verification notes with the measured jitter transfer.
+At P = 100 the product settings are ``GAIN`` 0x0013BB6A (``KP`` 10, ``KI``
+6, ``KP_ACQ`` 11, ``KI_ACQ`` 11, ``FD_SHIFT`` 19) and ``LOCK_CFG`` 0x01705808
+in PAM4 or 0x01A08008 in NRZ (single windows of 256 words, with the NRZ
+thresholds raised because its slicer error at the eye centre is about twice
+that of PAM4 relative to the level unit). They differ from the reset values,
+so the host writes them before ``CTRL.RESTART``. The verification notes give
+the settings at P = 8 and 16 and the measured jitter transfer.

@@ -101,6 +101,54 @@ The ports, registers, arithmetic and every update delay are specified in
 `include/tme_edc_regs.h`. The design review table is `doc/design_review.rst`
 and the verification notes are `doc/verification.rst`.
 
+## Clock recovery
+
+`tme_cdr` is the lane's clock-recovery block, a companion of the equalizer on
+the same clock with its own APB4 port. It takes the equalizer's observation
+words, runs a Mueller-Müller timing detector over every symbol of each word,
+filters the timing error in a second-order loop and drives the 7-bit code of
+the phase interpolator that sets the ADC sampling phase.
+
+```
+            ┌──────────── pi_code (128 steps per UI) ◄──────────────────┐
+            ▼                                                           │
+   PI and ADC ──► tme_edc ──────────► rx_bits                           │
+   (outside)       │ early port: ingress word                           │
+                   │ decided port: ingress word and decisions           │
+                   └────► tme_cdr_ted ──► tme_cdr_loop ─────────────────┘
+                          own slicer,      PT, IT, F, phase,
+                          detector, sums   slew limit, holdover
+                               │     ▲            ▲
+                               ▼     │            │
+                          tme_cdr_freq   tme_cdr_lock ◄──► tme_cdr_csr ◄──► APB4
+                          frequency aid  windows, escape    registers, irq
+```
+
+- Parameters P, SPS and ADC_W, equal to those of the equalizer it serves.
+- The detector takes its decisions from its own slicer on the early port,
+  whose thresholds follow the mean sample magnitude, or from the equalizer's
+  decisions on the decided port. Acquisition counts only transitions between
+  the outer levels, which removes the false stable points near ±0.4 UI of
+  decision-directed Mueller-Müller at unity taps, and NRZ sums are scaled by
+  9/16 so that one set of gains serves both modulations.
+- A rotational frequency aid pairs the sign of the timing error with the
+  sign of the change of the slicer error and steps the frequency register
+  until the loop can pull in.
+- A second-order loop with power-of-two gains, a saturating frequency
+  register that adds to the phase every cycle (holdover through freeze, LOS,
+  override and gaps), a phase accumulator that wraps modulo one UI, and a
+  code that moves at most 1 to 4 steps per cycle without losing phase. From
+  an observation word to the code takes 6 cycles.
+- Lock on a run of windows of low slicer error, lock-lost detection, and a
+  half-UI escape when acquisition does not lock.
+- APB4 registers with refusal of illegal values, interrupts and a lock-lost
+  counter, and two independent resets.
+
+Its specification is `doc/cdr.rst`, its register header
+`include/tme_cdr_regs.h`, and its file list `rtl/tme_cdr.f`. The lane tests
+close the loop through a testbench model of the interpolator and the ADC,
+which plays oversampled waveform records at any frequency offset and jitter.
+
 ## Running
 
 `make ci` is the test command, and `.ci/run` calls it. Its six stages run
