@@ -203,12 +203,27 @@ each runs.
 | `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
 | decision errors over symbols 65,536 to 130,969 after the specified bring-up with the level from `LEVEL_MON`, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 1 | `make test` (`mlse_vs_dfe`) |
 | same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 62 against 88 | `make test` (`mlse_vs_dfe_op`) |
-| same, `cd_mlse_nrz_op` (26.9 dB) | same | 69 against 17 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
-| same, `cd_long_nrz_op` (27.4 dB) | same | 99 against 911, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
-| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 32,139 against 32,845; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
+| same, `cd_mlse_nrz_op` (26.9 dB) | same | 13 against 17 | `make test` (`mlse_vs_dfe_nrz_op`) |
+| same, `cd_long_nrz_op` (27.4 dB) | same | 57 against 911, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
+| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 32,139 against 32,845; 0 against 0; 0 against 0 (known issues), measured before the NRZ branch metric was halved | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
 | MLSE agreement with the untruncated Viterbi on the comparison records | at least 99.99% | 100% in all seven runs | `make test` (`mlse_vs_dfe*`) |
 | `HIST_CTRL.HELD` after a hold request, P = 100, windows of 2^12 | within the specified bound, 65 cycles | 3 to 48 cycles | `make test` (`atc_win12`) |
 | `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
+| flat labelled histogram, both builds | threshold kept | no threshold moves | `make test` (`atc_flat_labelled`, `mlse_atc_flat_labelled`) |
+| MLSE start-point search from the reset table on `pmd_g05_d075`, P = 16 | locks | locks at point 2 after 10 points | `make test` (`mlse_search_thresholds_p16`) |
+| observation ports against the model, both builds, P = 8 and 100, PAM4 and NRZ, gaps and `rst_n` | every word matches | every word matches; early port at `t_n + 4`, decided port at `t_n + 19` (DFE) and `s_n + 2` (MLSE, 102 cycles at P = 100 without gaps) | `make test` (`obs_ports*`, `mlse_obs_ports*`) |
+| clock recovery: codes, lock, irq and registers against its model, open loop and in the closed lane | all match | all match in every cycle of every `cdr_*` and `lane_*` run | `make test` |
+| clock recovery: latency from an observation word to the code | at most 6 cycles | 6 cycles, compared cycle by cycle with the model | `make test` (`cdr_*`) |
+| clock recovery: code change per cycle outside reset | at most `MAX_STEP` steps modulo 128 | never exceeded in any checked cycle; proved for the loop unbounded and for the block at P = 8 to depth 24 | `make test` (`lane_*`), `make formal` |
+| sign of the loop from a small static offset | as the interpolator model asks | +5 steps from 0.052 UI late, -8 steps from 0.068 UI early | `make test` (`lane_sign`) |
+| acquisition at ±200 ppm, P = 100, OSNR 1 dB above the operating point | lock within 2^18 symbols at the eye centre (mean offset within ±0.05 UI, no word beyond ±0.2 UI) | DFE build 4 of 4 by 128,800 symbols, MLSE build 1 of 1 by 77,600 | `make test` (`lane_acquire`, `lane_acquire_mlse`) |
+| acquisition grid, 16 phases at 0, ±100 and ±200 ppm, both builds | same | every start locked and none at a false point; 73 of 80 (DFE) and 78 of 80 (MLSE) within ±0.05 UI, misses up to 0.092 UI (known issue), measured before the run of lock windows was added | `make test-lane-long` (`lane_acquire_grid_*`) |
+| tracking ±200 ppm over 2^20 symbols, both builds | no cycle slip | no slip, bit error ratio 4.6e-5 to 1.6e-4, measured before the run of lock windows was added | `make test-lane-long` (`lane_track_long_*`) |
+| freeze, LOS and a 64-cycle observation gap at ±200 ppm | no slip, lock kept | no slip, no new acquisition | `make test` (`lane_track`) |
+| MSE in lock against the record sampled at its best fixed phase | within 0.5 dB | +0.07 dB | `make test` (`lane_mse`) |
+| jitter transfer at the product gains against the linear loop model, PAM4 and NRZ, with a modulation change | within 1 dB, peaking at most 2 dB | CI form within 0.91 dB; long sweep within 0.47 dB in PAM4 with 0.65 dB of peaking, and within 0.6 dB in NRZ but 1.05 dB at 10 f_b after the change to PAM4 (known issue) | `make test` (`lane_jitter_transfer`), `make test-lane-long` |
+| jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 5.9e-5, 5.0e-4 and 7.1e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
+| bring-up with training after lock, each reset alone with an access right after it, random start, P = 8 and 16 | no slip, models match | pass | `make test` (`lane_bring_up`, `lane_random_init_p8`, `lane_track_p8`, `lane_track_p16`) |
 | synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 2 ps to spare by the layout estimate, 1,399,303 cells | `make synth-p100` |
 | synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 84 ps to spare by the layout estimate, 371,089 cells | `make synth-p8` |
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells, release RTL without the level monitor (not run again) | `make synth-mlse-p100` |
@@ -338,9 +353,15 @@ not figures from a floor plan of the top.
   at 40 dB and do not separate them.
 - The bring-up's quarter post-cursor suits positive post-cursors near a
   quarter. No record with a negative post-cursor is in the suite.
-- A flat labelled histogram moves a threshold to the middle of its allowed
-  range, because ties go to the middle of the tied edges. Only an empty
-  window keeps the thresholds.
+- A labelled histogram keeps its threshold only when its estimate is flat
+  over every allowed edge. A valley that is flat over part of the allowed
+  range still takes the middle of its lowest run of edges, because holding the
+  threshold at the near edge of such a valley stopped `atc_approach` 13 bins
+  short of the ideal.
+- The MLSE table of a start point takes its scale from row 0 of
+  `TABLE_INIT`, which gives `g*L_l` only for symmetric outer levels, and it
+  reaches the detector through the table banks, so it can trail the word's
+  FFE coefficients by up to one bank-hold time.
 - The DFE proof takes each word's settings from the unit's own selection and
   cuts the tap-times-level products, so those are covered by simulation only.
 - The MLSE proof is bounded at depth 15 at P = 8 with one traceback word, and
@@ -368,11 +389,35 @@ not figures from a floor plan of the top.
 - The early input delay of each unit is taken from the ideal clock while its
   own clock tree is 100 to 250 ps long, so the router pads input paths for
   hold with several hundred to several thousand buffers per unit.
-- After `rst_n` and `presetn` held low together for one cycle from power-up,
-  `pi_code` and the phase accumulator of `tme_cdr` stay unknown in the
-  simulator, because the loop takes `CODE_INIT` and `PHASE_OFFSET` from the
-  register block in the same cycle in which that block is reset. With
-  `rst_n` alone the code is `CODE_INIT`. No test of the block covers it yet.
+- Clock recovery, acquisition: in the long grid 9 of 160 starts at ±100
+  and ±200 ppm end 2^18 symbols with a mean offset of 0.055 to 0.092 UI,
+  outside the ±0.05 UI that the tests take for the eye centre, because the
+  tracking integrator is still removing the frequency left at lock
+  (`lane_acquire_grid_p100`, `_p200`, `_m200`, `_mlse_m200`). The grid was run
+  before lock needed a run of windows, and not again after it.
+- Clock recovery, jitter tolerance: 0.2 UI at f_b gives a bit error ratio of
+  5.0e-4 over 2^18 symbols against 2.4e-4 (`lane_jitter_tolerance_long`).
+  Tracking gains of KP 10, KI 7 and KP 11, KI 8 were worse.
+- Clock recovery, jitter transfer: after a change from NRZ to PAM4 under
+  traffic, |H| at 10 f_b is 1.05 dB above the loop model, where the code
+  moves about 1.3 steps (`lane_jitter_transfer_nrz_long`).
+- Clock recovery, the open-loop acquisition tests: 300 cycles after lock the
+  sampling is still up to 0.27 UI from the eye centre at the testbench's own
+  loop delay (`cdr_acquire_strict`), and at the reset lock settings the loop
+  at -200 ppm locks, loses lock and ends 0.39 UI off (`cdr_acquire_reset_lock`).
+  The reset values of `GAIN` and `LOCK_CFG` are not the product settings,
+  which `doc/cdr.rst` gives and the host writes.
+- Clock recovery, operating rules of `doc/cdr.rst` that the block does not
+  check: a release of override or a change of `PHASE_OFFSET` that leaves half
+  a UI or more pending slips a symbol; `PHASE_OFFSET` moves the sampling only
+  while the loop is held; the modulation of `tme_cdr` must follow the
+  equalizer's, with the loop frozen across a change; `KP` must keep
+  `|Z|*2^KP` below 2^29; lowering `MAX_STEP` below the frequency in use clips
+  it without an interrupt and slips.
+- Clock recovery: tracking on the decided port is tested in the DFE build
+  only, because the product gains peak 5.5 dB there in the MLSE build, and no
+  lane test runs two samples per symbol. The long lane runs were made before
+  lock needed a run of windows and were not repeated after it.
 - The synthesis constraints of the equalizer top, `syn/tme_edc.sdc`, give no
   delay to the two observation ports, which joined the top after them, so
   those outputs are not timed in `make synth`. The layout of each unit alone
@@ -380,10 +425,11 @@ not figures from a floor plan of the top.
 
 Not run: layout of the whole top or of the MLSE-build forms of the shared
 units, the full-size units at P = 8 past 40,000 cells, layout or netlist
-simulation at P = 100, netlist simulation with timing, netlist simulation of
-the clock-recovery block, and `make ci` on two cores. The figures of the
-equalizer's synthesis, layout, netlist runs, coverage and CI were made on
-the RTL of the dates in their rows, as said below.
+simulation at P = 100, netlist simulation with timing, and `make ci` on two
+cores. The layout table and the netlist runs were made on the RTL before the
+MLSE start-point tables, the halved NRZ branch metric, the flat-histogram
+rule, the lock run of the clock-recovery block and its reset fix, and were
+not repeated after them.
 
 ## Folders
 
