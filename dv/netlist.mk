@@ -1,8 +1,9 @@
 # NETLIST SIMULATION
 # make gls takes each build at P = 8 and 31 taps through synthesis (when its
 # netlist is missing or older than the RTL), two top-level tests on the netlist
-# and on the RTL, and the reset-from-X testbench on both. It is not part of ci.
-# The simulator and synthesis commands come from tools/tools.mk.
+# and on the RTL, and the reset-from-X testbench on both. The clock-recovery
+# block at P = 8 goes through the same steps with its own bench. It is not part
+# of ci. The simulator and synthesis commands come from tools/tools.mk.
 GLS_BUILD ?= $(BUILD_DIR)/gls
 GLS_CONFIGS := p8 mlse-p8
 GLS_SYNTH_THREADS ?= 2
@@ -23,11 +24,11 @@ GLS_KNOWN_RESET_CYCLES :=
 .PRECIOUS: $(GLS_BUILD)/%/tme_edc_netlist.v
 
 gls:
-	@status=0; for config in $(GLS_CONFIGS); do \
+	@status=0; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS); do \
 	  rm -f $(GLS_BUILD)/$$config/summary.txt; \
 	  $(MAKE) --no-print-directory gls-$$config || status=1; \
 	done; \
-	echo; for config in $(GLS_CONFIGS); do \
+	echo; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS); do \
 	  cat $(GLS_BUILD)/$$config/summary.txt 2>/dev/null || echo "gls $$config: FAIL, no summary"; \
 	done; \
 	exit $$status
@@ -95,4 +96,65 @@ gls-%: $(GLS_BUILD)/%/tme_edc_netlist.v
 	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TESTS="$(GLS_TESTS_$*)" GLS_RESET_CYCLES="$(GLS_RESET_CYCLES)" \
 	  GLS_KNOWN_RESET_CYCLES="$(GLS_KNOWN_RESET_CYCLES)" \
 	  GLS_SYNTH_SUMMARY="$$($(call SYNTH_SUMMARY,$(BUILD_DIR)/synth/$*))" \
+	  python3 dv/scripts/gls_summary.py
+
+# CLOCK RECOVERY
+# The block's netlist stands alone, so its bench, shell and reset testbench are
+# its own. Synthesis is that of make synth-cdr-p8.
+GLS_CDR_CONFIGS := cdr-p8
+GLS_CDR_TESTS_cdr-p8 := gls_cdr_smoke_p8 gls_cdr_p8
+GLS_CDR_TB_LIST := dv/tb/tb_cdr_netlist.f
+GLS_CDR_SHELL := dv/tb/tme_cdr_netlist_shell.sv
+GLS_CDR_RESET_TB := dv/tb/tb_tme_cdr_reset_x.sv
+GLS_CDR_MODEL := dv/model/tme_cdr_model.c
+
+.PRECIOUS: $(GLS_BUILD)/cdr-%/tme_cdr_netlist.v
+
+$(BUILD_DIR)/synth/cdr-p8/tme_cdr.v: $(addprefix rtl/,$(shell cat $(CDR_LIST))) $(CDR_LIST) syn/tme_cdr.sdc
+
+$(BUILD_DIR)/synth/cdr-%/tme_cdr.v:
+	@mkdir -p $(GLS_BUILD)/cdr-$*
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory synth-cdr-$* SYNTH_THREADS=$(GLS_SYNTH_THREADS) || { rm -f $@; exit 1; }; \
+	echo "synthesis $$(( $$(date +%s) - start ))" > $(GLS_BUILD)/cdr-$*/synth_time.txt
+
+$(GLS_BUILD)/cdr-%/tme_cdr_netlist.v: $(BUILD_DIR)/synth/cdr-%/tme_cdr.v
+	@mkdir -p $(@D)
+	@sed -E 's/^module tme_cdr([ (])/module tme_cdr_netlist\1/' $< > $@.part
+	@[ "$$(grep -c '^module tme_cdr_netlist[ (]' $@.part)" = 1 ] || \
+	  { echo "gls cdr-$*: the top module was not found in $<"; rm -f $@.part; exit 1; }
+	@mv $@.part $@
+
+GLS_CDR_SIZE = $(CDR_SYNTH_PARAMS_$(patsubst cdr-%,%,$*))
+GLS_CDR_PARAMS = $(call SIM_PARAMS,$(GLS_CDR_SIZE))
+GLS_CDR_NETLIST = $(call NETLIST_DEFINES,$(GLS_CDR_SIZE)) $(GLS_BUILD)/$*/tme_cdr_netlist.v
+GLS_CDR_TEST_PASSED = [ $$status -eq 0 ] && grep -q "^$(words $(GLS_CDR_TESTS_$*)) passed, 0 failed$$" $$log
+GLS_CDR_RESET_PASSED = [ $$status -eq 0 ] && grep -qx "cdr_reset_x: PASS" $$log
+
+# A static pattern, so that the stem is the whole configuration name
+$(addprefix gls-,$(GLS_CDR_CONFIGS)): gls-%: $(GLS_BUILD)/%/tme_cdr_netlist.v
+	@rm -f $(GLS_BUILD)/$*/steps.txt $(GLS_BUILD)/$*/summary.txt
+	@echo "gls $*: compiling the clock-recovery bench on the netlist"
+	@$(call GLS_STEP,netlist_compile,$(call NETLIST_COMPILE,tb_tme_cdr,-f $(GLS_CDR_TB_LIST) $(GLS_CDR_MODEL) \
+	  $(GLS_CDR_NETLIST) $(GLS_CDR_PARAMS),$(GLS_BUILD)/$*/netlist_compile.status),$(GLS_PASSED))
+	@echo "gls $*: $(GLS_CDR_TESTS_$*) on the netlist"
+	@$(call GLS_STEP,netlist_test,TME_SIM='$(call NETLIST_TEST_SIM,$(GLS_CDR_NETLIST))' \
+	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/netlist_test \
+	  --filelist $(GLS_CDR_TB_LIST) $(addprefix --only ,$(GLS_CDR_TESTS_$*)) -j 1,$(GLS_CDR_TEST_PASSED))
+	@echo "gls $*: $(GLS_CDR_TESTS_$*) on the RTL"
+	@$(call GLS_STEP,rtl_test,TME_SIM='$(TME_SIM) $(SIM_THREADS)' \
+	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/rtl_test \
+	  $(addprefix --only ,$(GLS_CDR_TESTS_$*)) -j 1,$(GLS_CDR_TEST_PASSED))
+	@echo "gls $*: compiling the reset-from-X testbench on the netlist"
+	@$(call GLS_STEP,netlist_reset_compile,$(call NETLIST_COMPILE,tb_tme_cdr_reset_x,$(GLS_CDR_SHELL) \
+	  $(GLS_CDR_RESET_TB) $(GLS_CDR_NETLIST) $(GLS_CDR_PARAMS),$(GLS_BUILD)/$*/netlist_reset_compile.status),$(GLS_PASSED))
+	@for cycles in $(GLS_RESET_CYCLES); do \
+	  echo "gls $*: reset from X, $$cycles cycle(s), on the netlist and on the RTL"; \
+	  $(call GLS_STEP,netlist_reset_$$cycles,$(call NETLIST_SIM,tb_tme_cdr_reset_x,$(GLS_CDR_SHELL) \
+	    $(GLS_CDR_RESET_TB) $(GLS_CDR_NETLIST) $(GLS_CDR_PARAMS) +reset_cycles=$$cycles),$(GLS_CDR_RESET_PASSED)); \
+	  $(call GLS_STEP,rtl_reset_$$cycles,$(call RTL_SIM,tb_tme_cdr_reset_x,-F $(CDR_LIST) $(GLS_CDR_RESET_TB) \
+	    $(GLS_CDR_PARAMS) +reset_cycles=$$cycles),$(GLS_CDR_RESET_PASSED)); \
+	done
+	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TESTS="$(GLS_CDR_TESTS_$*)" GLS_RESET_CYCLES="$(GLS_RESET_CYCLES)" \
+	  GLS_RESET_NAME=cdr_reset_x GLS_SYNTH_SUMMARY="$$($(call SYNTH_SUMMARY,$(BUILD_DIR)/synth/$*))" \
 	  python3 dv/scripts/gls_summary.py

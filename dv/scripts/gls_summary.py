@@ -4,7 +4,9 @@ import re
 import sys
 from pathlib import Path
 
-UNKNOWN_COUNTS = re.compile(r"^reset_x: unknown cycles by output:((?: \w+ \d+)+)$")
+# Each reset-from-X testbench prints its lines under its own name.
+RESET_NAME = os.environ.get("GLS_RESET_NAME", "reset_x")
+UNKNOWN_COUNTS = re.compile(rf"^{RESET_NAME}: unknown cycles by output:((?: \w+ \d+)+)$")
 OTHER_ERRORS = re.compile(r" (\d+) other errors$")
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN|FIXED)\s+(\S+)\s+([\d.]+) s(.*)$")
 
@@ -36,7 +38,7 @@ def unknown_counts(lines):
 def other_errors(lines):
     for line in lines:
         match = OTHER_ERRORS.search(line)
-        if line.startswith("reset_x:") and match:
+        if line.startswith(f"{RESET_NAME}:") and match:
             return int(match.group(1))
     return None
 
@@ -44,7 +46,7 @@ def other_errors(lines):
 # The known issue is irq alone unknown, with the testbench's other checks clean.
 def known_reset_failure(lines):
     counts = unknown_counts(lines)
-    if counts is None or other_errors(lines) != 0 or "reset_x: FAIL" not in lines:
+    if counts is None or other_errors(lines) != 0 or f"{RESET_NAME}: FAIL" not in lines:
         return None
     if counts.get("irq", 0) > 0 and all(value == 0 for key, value in counts.items() if key != "irq"):
         return f"irq unknown in {counts['irq']} cycles"
