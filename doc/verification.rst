@@ -1573,8 +1573,9 @@ Netlist simulation
 ------------------
 
 ``make gls`` runs the synthesized netlist of each build at P = 8 with 31 taps
-(the ``p8`` and ``mlse-p8`` configurations of ``make synth``) in the simulator
-against the model. It is not part of ``make ci``. A build is synthesized again
+(the ``p8`` and ``mlse-p8`` configurations of ``make synth``) and of the
+clock-recovery block at P = 8 (``cdr-p8``, as in ``make synth-cdr-p8``) in the
+simulator against the models. It is not part of ``make ci``. A build is synthesized again
 when its netlist is missing or older than its RTL, file list or constraints.
 The cells are the kit's RVT cell models without their timing, and every
 register starts unknown.
@@ -1634,11 +1635,60 @@ kept, made ``gls_smoke_p8`` fail: the inverter that drives ``rx_bits[3]``
 turned into a buffer (first difference at word 0), and one AND gate of the FFE
 turned into an OR gate (bit 13 of word 283).
 
-The figures below were measured by ``make gls`` on the release RTL, on a
-machine with eight cores that also ran CI and layout, using two cores. The
-netlists are those of ``make synth-p8`` and ``make synth-mlse-p8``. Compile is
-a run of the same testbench stopped at time 1, and simulation is the test time
-less one compile per test.
+Clock-recovery block
+~~~~~~~~~~~~~~~~~~~~
+
+The block's netlist runs on its own open-loop bench, because it has no place
+in the equalizer's netlist.
+
+- The top is renamed ``tme_cdr_netlist`` and
+  ``dv/tb/tme_cdr_netlist_shell.sv`` takes the name ``tme_cdr`` with the
+  RTL's parameters, in the same way as the equalizer's shell.
+- ``dv/tb/tb_cdr_netlist.f`` is ``dv/tb/tb_cdr.f`` with the shell in place of
+  the RTL. That bench binds no checker into the block, so nothing is left out.
+  Its scoreboard compares ``pi_code``, ``lock`` and ``irq`` in every cycle and
+  every APB response with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``gls_cdr_smoke_p8`` (``cdr_smoke``, P = 8)
+     - lock from 0.2 UI with gaps, register traffic in lock, and ``los``
+       pulses with the samples gone. The gains stay at reset, which suit
+       P = 100, so the loop slips at P = 8. The test runs without
+       ``+strict``, so its loop figures (7 slips, 8 notes) are printed and not
+       checked, and it serves as a comparison with the model.
+   * - ``gls_cdr_p8`` (``cdr_p8``)
+     - the P = 8 gains, 200 ppm from 0.4 UI with gaps, dropped decided words,
+       decision errors and ``los``, tracking on the early and then the decided
+       port, and a two-cycle ``rst_n`` with an access in the first cycle
+       after it, then a second lock
+
+Both tests also run on the RTL in the same target.
+
+Three deliberate test bugs were applied to copies of the block's netlist,
+which were not kept. The inverter that drives ``pi_code[0]``, turned into a
+buffer, made both tests fail in cycle 1. An AND gate of the timing detector
+(``tme_cdr_ted``) and one of the lock detector (``tme_cdr_lock``, with
+``LVI`` bit 8 on an input), each turned into an OR gate, were caught by
+neither test. The detector's copy also passed ``cdr_nrz``, ``cdr_regs`` and
+``cdr_override_freeze_gap`` at P = 8. We did not find out whether those two
+gates can reach an output, so the two tests show that the netlist matches the
+model in what they exercise, not that every gate is observed.
+
+Figures
+~~~~~~~
+
+The figures below come from one ``make gls`` run on the RTL with the
+clock-recovery reset fix, on a machine with eight cores that other work
+loaded to a load average near 40, using two simulator threads. The whole run
+took 4 min 56 s. The equalizer's netlists had been made by the same
+synthesis rule of ``dv/netlist.mk`` just before the run, with two threads,
+and their times are those of that rule. The block's netlist was made within
+the run. Compile is a run of the same testbench stopped at time 1, and
+simulation is the test time less one compile per test.
 
 .. list-table::
    :header-rows: 1
@@ -1646,31 +1696,42 @@ less one compile per test.
    * - step
      - DFE (``p8``)
      - MLSE (``mlse-p8``)
-   * - synthesis (``make synth``, two threads)
-     - 370,385 cells
-     - 656,486 cells
+     - clock recovery (``cdr-p8``)
+   * - synthesis, two threads
+     - 367,157 cells, 147 s
+     - 655,245 cells, 273 s
+     - 7,017 cells, 5 s
    * - compile of the netlist testbench
      - 7 s
-     - 8 s
+     - 9 s
+     - 1 s
    * - netlist tests, in all
-     - 28 s, both pass
-     - 58 s, both pass
+     - 39 s, both pass
+     - 67 s, both pass
+     - 3 s, both pass
    * - netlist simulation
-     - 14 s
-     - 42 s
+     - 25 s
+     - 49 s
+     - 1 s
    * - the same tests on the RTL
-     - 12 s, both pass
-     - 20 s, both pass
+     - 17 s, both pass
+     - 24 s, both pass
+     - 3 s, both pass
    * - reset from X on the netlist, one and two cycles
-     - 8 s pass, 7 s pass
-     - 23 s pass, 20 s pass
+     - 18 s pass, 17 s pass
+     - 33 s pass, 23 s pass
+     - 0 s pass, 1 s pass
    * - reset from X on the RTL, one and two cycles
      - 2 s pass, 3 s pass
-     - 4 s pass, 3 s pass
+     - 5 s pass, 5 s pass
+     - 0 s pass, 0 s pass
 
-No output word, ``los``, ``irq`` or APB response of a netlist differed from
-the model in these runs, so they show no mismatch between the netlists and
-the RTL at P = 8.
+All three syntheses met 1882 ps by the layout estimate, with 90, 86 and 15 ps
+to spare. No output word, ``los``, ``irq`` or APB response of an equalizer
+netlist, and no ``pi_code``, ``lock``, ``irq`` or APB response of the
+clock-recovery netlist, differed from the models in these runs. The block's
+tests compared 4,877 and 10,740 cycles. So the runs show no mismatch between
+the netlists and the RTL at P = 8.
 
 Synthesis turns some registers into constants (665 bits in the DFE build and
 191 in the MLSE build), among them registers that no reset sets, which it takes
@@ -1706,6 +1767,44 @@ ends, and ``irq_power_up``, ``irq_power_up_random_init`` and
 ``mlse_irq_power_up_p8`` test a one-cycle reset against the model. A run
 length may be listed as known in ``dv/netlist.mk``, in which case an unknown
 ``irq`` alone is reported as KNOWN; none is listed.
+
+``dv/tb/tb_tme_cdr_reset_x.sv`` does the same for ``tme_cdr`` at P = 8, on
+its netlist and on the RTL, with both resets held one cycle and two.
+
+- Every input is known from time zero. Both resets start low together, then
+  come ``rst_n`` alone, ``presetn`` alone and both again. The setup phase of
+  a transfer is driven in the last cycle of each reset, so the first cycle
+  after it is an access cycle. That access reads ``PHASE`` after the first
+  two resets, reads ``STATUS`` after ``presetn`` and writes ``IRQ_ENABLE``
+  after the last.
+- After each release 300 cycles of traffic follow: random PAM4 words with
+  noise on both observation ports in nine cycles of ten, ``los`` pulses of
+  one to four cycles, reads of the loop state, and writes of ``IRQ_ENABLE``,
+  ``IRQ_STATUS``, ``CODE_INIT``, ``PHASE_OFFSET`` and ``CTRL`` (some with
+  ``RESTART``). A write of ``SLEW`` with ``MAX_STEP`` 0 and an unaligned read
+  are refused.
+- In the middle of every cycle from the first release to the end (1,227
+  cycles with one-cycle resets, 1,230 with two) it reports an unknown
+  ``pi_code``, ``lock``, ``pready``, ``pslverr`` or ``irq``, and an unknown
+  ``prdata`` in the completion cycle of a read.
+- From the specification it also checks that in the first cycle after a
+  reset with ``rst_n`` the code is ``CODE_INIT``, or 0 when ``presetn`` was
+  low with it, that the ``PHASE`` read there returns that code and the reset
+  phase ``(CODE_INIT - PHASE_OFFSET) << 17``, and that every transfer
+  completes after exactly one wait state.
+- It fails when no output was unknown before the first edge (``pi_code``,
+  ``lock`` and ``irq`` were), when a release had no access, and when no
+  transfer completed or none was refused (203 completed and 36 were refused).
+
+Every output is known in every checked cycle and every check passes, with
+one cycle and with two, on the netlist and on the RTL. We also ran the
+testbench on a copy of the RTL from before the reset fix, and on its netlist
+from the same synthesis. With one-cycle resets both failed: ``pi_code`` was
+unknown from the first cycle after the release for 305 checked cycles, until
+``rst_n`` alone loaded a known ``CODE_INIT``, the ``PHASE`` read in that first
+cycle was unknown, and after the last reset of both the code was 98, the
+``CODE_INIT`` written before the reset, where 0 was expected. With two-cycle
+resets both passed.
 
 CI time
 -------

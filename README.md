@@ -127,7 +127,7 @@ Other targets, outside `make ci`:
 | `make loop-model` | the clock-recovery loop's detector gain on each waveform record and its linear jitter transfer at the reset gains |
 | `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`), and of the clock-recovery block at P = 100 and P = 8 (`synth-cdr-p100`, `synth-cdr-p8`) |
 | `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each unit alone and of the clock-recovery block whole at P = 8, then the layout report, failing on any check that does not pass (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
-| `make gls` | the P = 8 netlists of both builds in the simulator: two top-level tests on each netlist and on the RTL, and reset from X |
+| `make gls` | the P = 8 netlists of both builds and of the clock-recovery block in the simulator: two tests on each netlist and on the RTL, and reset from X |
 
 The commands of the simulator, synthesis, the router and the equivalence
 checker are kept in `tools/`, whose README lists their versions and the step
@@ -164,12 +164,14 @@ each runs.
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells, release RTL without the level monitor (not run again) | `make synth-mlse-p100` |
 | synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 92 ps to spare by the layout estimate, 657,939 cells | `make synth-mlse-p8` |
 | synthesis, clock-recovery block, P = 100 | 1882 ps | met, 1 ps to spare by the layout estimate, 45,827 cells | `make synth-cdr-p100` |
-| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 27 ps to spare by the layout estimate, 6,947 cells | `make synth-cdr-p8` |
+| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 15 ps to spare by the layout estimate, 7,017 cells, with the reset fix | `make synth-cdr-p8` (run by `make gls`) |
 | layout of each unit alone and of the clock-recovery block at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | met by all seven units and the clock-recovery block, the table below | `make pnr` |
 | routed netlist of each unit equal to its RTL | proved | proved for all seven units and the clock-recovery block | `make pnr` (`pnr-equiv`) |
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
 | MLSE netlist, P = 8, 31 taps, MLSE 4/16/16, against the model | all match | `gls_mlse_table_p8` and `gls_mlse_reconfig_p8` pass, no difference | `make gls` |
 | `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
+| clock-recovery netlist, P = 8, against the model | all match | `gls_cdr_smoke_p8` and `gls_cdr_p8` pass, no difference in 4,877 and 10,740 compared cycles | `make gls` |
+| `pi_code`, `lock`, `pready`, `pslverr` and `irq` of the clock-recovery block known after reset from X, both resets one and two cycles long, then each alone, with an access in the first cycle after each | all known | all known in every checked cycle (1,227 and 1,230 cycles), netlist and RTL | `make gls` |
 | RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.7% (2,365 of 2,396), branches 98.0% (2,688 of 2,744), 26 of 26 cover points hit | `make coverage` |
 | CI on a clean clone with an empty HOME, 8 cores | half an hour | 1708 s (28.5 minutes), 6 of 6 stages passed; the machine also ran other work during the first ten minutes | `.ci/run` (`make ci`) |
 
@@ -320,11 +322,13 @@ not figures from a floor plan of the top.
 - The early input delay of each unit is taken from the ideal clock while its
   own clock tree is 100 to 250 ps long, so the router pads input paths for
   hold with several hundred to several thousand buffers per unit.
-- After `rst_n` and `presetn` held low together for one cycle from power-up,
-  `pi_code` and the phase accumulator of `tme_cdr` stay unknown in the
-  simulator, because the loop takes `CODE_INIT` and `PHASE_OFFSET` from the
-  register block in the same cycle in which that block is reset. With
-  `rst_n` alone the code is `CODE_INIT`. No test of the block covers it yet.
+- `gls_cdr_smoke_p8` runs `cdr_smoke` at P = 8 with the reset gains, which
+  suit P = 100, so the loop slips there. Its loop figures are printed and not
+  checked, and the test serves as a comparison of the netlist with the model.
+- Two deliberate test bugs in copies of the clock-recovery netlist, an AND
+  gate of the timing detector and one of the lock detector each turned into
+  an OR gate, pass both netlist tests of the block. Whether they can reach an
+  output is not known.
 - The synthesis constraints of the equalizer top, `syn/tme_edc.sdc`, give no
   delay to the two observation ports, which joined the top after them, so
   those outputs are not timed in `make synth`. The layout of each unit alone
@@ -332,8 +336,8 @@ not figures from a floor plan of the top.
 
 Not run: layout of the whole top or of the MLSE-build forms of the shared
 units, the full-size units at P = 8 past 40,000 cells, layout or netlist
-simulation at P = 100, netlist simulation with timing, netlist simulation of
-the clock-recovery block, and `make ci` on two cores. The figures of the
+simulation at P = 100, netlist simulation with timing, a closed-loop lane
+test on the netlists, and `make ci` on two cores. The figures of the
 equalizer's synthesis, layout, netlist runs, coverage and CI were made on
 the RTL of the dates in their rows, as said below.
 
