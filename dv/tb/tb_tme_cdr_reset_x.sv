@@ -303,8 +303,8 @@ module tb_tme_cdr_reset_x #(
   // Both resets are synchronous and one cycle is enough, so they are held for
   // one cycle unless +reset_cycles says more. The setup phase of a transfer is
   // driven in the last reset cycle, so that the first cycle after the reset is
-  // an access cycle. Called at a drive phase; the resets of the first release
-  // are already low from time zero.
+  // an access cycle. It is called at a drive phase, and the resets of the
+  // first release are already low from time zero.
   int reset_cycles = 1;
   int release_count = 0;
 
