@@ -2,8 +2,9 @@
 # make gls takes each build at P = 8 and 31 taps through synthesis (when its
 # netlist is missing or older than the RTL), two top-level tests on the netlist
 # and on the RTL, and the reset-from-X testbench on both. The clock-recovery
-# block at P = 8 goes through the same steps with its own bench. It is not part
-# of ci. The simulator and synthesis commands come from tools/tools.mk.
+# block at P = 8 goes through the same steps with its own bench, and a lane test
+# then runs the DFE and clock-recovery netlists together. It is not part of ci.
+# The simulator and synthesis commands come from tools/tools.mk.
 GLS_BUILD ?= $(BUILD_DIR)/gls
 GLS_CONFIGS := p8 mlse-p8
 GLS_SYNTH_THREADS ?= 2
@@ -24,11 +25,11 @@ GLS_KNOWN_RESET_CYCLES :=
 .PRECIOUS: $(GLS_BUILD)/%/tme_edc_netlist.v
 
 gls:
-	@status=0; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS); do \
+	@status=0; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS) $(GLS_LANE_CONFIGS); do \
 	  rm -f $(GLS_BUILD)/$$config/summary.txt; \
 	  $(MAKE) --no-print-directory gls-$$config || status=1; \
 	done; \
-	echo; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS); do \
+	echo; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS) $(GLS_LANE_CONFIGS); do \
 	  cat $(GLS_BUILD)/$$config/summary.txt 2>/dev/null || echo "gls $$config: FAIL, no summary"; \
 	done; \
 	exit $$status
@@ -158,3 +159,46 @@ $(addprefix gls-,$(GLS_CDR_CONFIGS)): gls-%: $(GLS_BUILD)/%/tme_cdr_netlist.v
 	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TESTS="$(GLS_CDR_TESTS_$*)" GLS_RESET_CYCLES="$(GLS_RESET_CYCLES)" \
 	  GLS_RESET_NAME=cdr_reset_x GLS_SYNTH_SUMMARY="$$($(call SYNTH_SUMMARY,$(BUILD_DIR)/synth/$*))" \
 	  python3 dv/scripts/gls_summary.py
+
+# CLOSED LANE
+# The DFE netlist and the clock-recovery netlist at P = 8 in the lane bench. The
+# two shells share the TME_NETLIST_* macros, which have the same values here.
+GLS_LANE_CONFIGS := lane-p8
+GLS_LANE_TESTS_lane-p8 := gls_lane_track_p8
+GLS_LANE_TB_LIST := dv/tb/tb_lane_netlist.f
+GLS_LANE_MODEL := dv/model/tme_model.c dv/model/tme_wiener.c dv/model/tme_pi_adc.c dv/model/tme_cdr_model.c
+GLS_LANE_NETLIST = $(call NETLIST_DEFINES,$(SYNTH_PARAMS_p8)) $(GLS_BUILD)/p8/tme_edc_netlist.v \
+  $(GLS_BUILD)/cdr-p8/tme_cdr_netlist.v
+# A lane run counts when it ends with no mismatch against either model. Its
+# loop limits are judged by the RTL run, and the netlist run must print the
+# same lane figures.
+GLS_LANE_MATCHED = [ $$status -eq 0 ] && grep -Eq "lane_track: (PASS$$|FAIL, 0 equalizer mismatches, 0 clock-recovery mismatches, )" \
+  $(GLS_BUILD)/$*/$(1)/logs/gls_lane_track_p8.log
+# The bench opens its record at time zero, so the compile takes the one that
+# the RTL run made.
+GLS_LANE_RECORD = $(GLS_BUILD)/$*/rtl_test/records/sps1_adc8/wf_g05_d0.wfm
+GLS_LANE_FIGURES = grep "^lane_track: " $(GLS_BUILD)/$*/$(1)/logs/gls_lane_track_p8.log | sed 's/record [^,]*,/record,/'
+
+gls-lane-p8: $(GLS_BUILD)/p8/tme_edc_netlist.v $(GLS_BUILD)/cdr-p8/tme_cdr_netlist.v
+
+$(addprefix gls-,$(GLS_LANE_CONFIGS)): gls-%:
+	@rm -f $(GLS_BUILD)/$*/steps.txt $(GLS_BUILD)/$*/summary.txt
+	@mkdir -p $(GLS_BUILD)/$*
+	@echo "gls $*: $(GLS_LANE_TESTS_$*) on the RTL"
+	@$(call GLS_STEP,rtl_test,TME_SIM='$(TME_SIM) $(SIM_THREADS)' \
+	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/rtl_test \
+	  $(addprefix --only ,$(GLS_LANE_TESTS_$*)) -j 1,$(call GLS_LANE_MATCHED,rtl_test))
+	@echo "gls $*: compiling the lane bench on both netlists"
+	@$(call GLS_STEP,netlist_compile,$(call NETLIST_COMPILE,tb_tme_lane,-f $(GLS_LANE_TB_LIST) $(GLS_LANE_MODEL) \
+	  $(GLS_LANE_NETLIST) $(call SIM_PARAMS,$(SYNTH_PARAMS_p8)) +waveform=$(GLS_LANE_RECORD),$(GLS_BUILD)/$*/netlist_compile.status),$(GLS_PASSED))
+	@echo "gls $*: $(GLS_LANE_TESTS_$*) on both netlists"
+	@$(call GLS_STEP,netlist_test,TME_SIM='$(call NETLIST_TEST_SIM,$(GLS_LANE_NETLIST))' \
+	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/netlist_test \
+	  --filelist $(GLS_LANE_TB_LIST) $(addprefix --only ,$(GLS_LANE_TESTS_$*)) -j 1,$(call GLS_LANE_MATCHED,netlist_test))
+	@$(call GLS_LANE_FIGURES,netlist_test) > $(GLS_BUILD)/$*/netlist_figures.txt; \
+	$(call GLS_LANE_FIGURES,rtl_test) > $(GLS_BUILD)/$*/rtl_figures.txt; \
+	$(call GLS_STEP,same_figures,diff $(GLS_BUILD)/$*/netlist_figures.txt $(GLS_BUILD)/$*/rtl_figures.txt \
+	  && [ -s $(GLS_BUILD)/$*/rtl_figures.txt ],$(GLS_PASSED))
+	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TESTS="$(GLS_LANE_TESTS_$*)" GLS_RESET_CYCLES= \
+	  GLS_EXTRA_STEPS="same_figures:lane figures as on the RTL" \
+	  GLS_NETLISTS="those of gls p8 and gls cdr-p8" python3 dv/scripts/gls_summary.py

@@ -76,15 +76,18 @@ def main():
     failed = 0
     known = 0
 
-    # synthesis
+    # synthesis, or the netlists of other configurations
     timing = build / "synth_time.txt"
-    if timing.exists():
+    netlists = os.environ.get("GLS_NETLISTS", "").strip()
+    if netlists:
+        rows.append(("netlists", "", "", netlists))
+    elif timing.exists():
         seconds = timing.read_text().split()[1]
         rows.append(("synthesis", "DONE", f"{seconds} s", synth_summary or "no summary in the log"))
         timing.unlink()
     else:
         rows.append(("synthesis", "KEPT", "", "netlist newer than its sources, not rerun"))
-    if not synth_summary:
+    if not synth_summary and not netlists:
         failed += 1
 
     def step(label, name, note=""):
@@ -107,7 +110,12 @@ def main():
         rows.append(("netlist simulation", "", f"{simulation} s",
                      "test time less one compile per test"))
     step("RTL tests", "rtl_test", test_notes(log_lines(build, "rtl_test"), tests))
-    step("netlist reset compile", "netlist_reset_compile")
+    for entry in os.environ.get("GLS_EXTRA_STEPS", "").split(";"):
+        if entry.strip():
+            name, label = entry.split(":", 1)
+            step(label.strip(), name.strip())
+    if cycles_list:
+        step("netlist reset compile", "netlist_reset_compile")
 
     for cycles in cycles_list:
         for side in ("netlist", "rtl"):
