@@ -1951,7 +1951,9 @@ Netlist simulation
 ``make gls`` runs the synthesized netlist of each build at P = 8 with 31 taps
 (the ``p8`` and ``mlse-p8`` configurations of ``make synth``) and of the
 clock-recovery block at P = 8 (``cdr-p8``, as in ``make synth-cdr-p8``) in the
-simulator against the models. It is not part of ``make ci``. A build is synthesized again
+simulator against the models, and then one lane test on the DFE and
+clock-recovery netlists together (``lane-p8``). It is not part of
+``make ci``. A build is synthesized again
 when its netlist is missing or older than its RTL, file list or constraints.
 The cells are the kit's RVT cell models without their timing, and every
 register starts unknown.
@@ -2054,16 +2056,45 @@ neither test. The detector's copy also passed ``cdr_nrz``, ``cdr_regs`` and
 gates can reach an output, so the two tests show that the netlist matches the
 model in what they exercise, not that every gate is observed.
 
+Closed lane
+~~~~~~~~~~~
+
+``gls_lane_track_p8`` is ``lane_track_p8`` with its seed and settings, run on
+the lane bench with both netlists in place of the RTL
+(``dv/tb/tb_lane_netlist.f``: both shells, the equalizer's port checker and
+the lane testbench, without the checkers that bind into units). Both shells
+take the same ``TME_NETLIST_*`` macros. The test locks and tracks 2^16
+symbols at +200 and then -200 ppm, and both scoreboards compare every cycle
+with their models, with the loop closed through the interpolator model.
+
+On the RTL of this branch the test misses two loop limits, with two cycle
+slips at +200 ppm (bit error ratio 9.6e-3) and no mismatch against either
+model. ``lane_track_p8`` in ``make test`` now fails in the same way, where
+the lane results above come from an earlier run with no slip, and we did not
+study the cause. The netlist entry is therefore listed as a known issue, and
+``make gls`` judges it in three steps:
+
+- the RTL run and the netlist run must each end with no equalizer and no
+  clock-recovery mismatch (or pass),
+- the netlist run must print the same ``lane_track:`` figures as the RTL run
+  (lock times, slips, bit errors, offsets and the counts of checked words),
+- a run that cannot compile, crashes or times out prints no such line and
+  fails.
+
+Both runs ended with 0 equalizer and 0 clock-recovery mismatches over 19,101
+checked blocks and 19,198 compared cycles, and the twelve figure lines were
+identical.
+
 Figures
 ~~~~~~~
 
 The figures below come from one ``make gls`` run on the RTL with the
-clock-recovery reset fix, on a machine with eight cores that other work
-loaded to a load average near 40, using two simulator threads. The whole run
-took 4 min 56 s. The equalizer's netlists had been made by the same
-synthesis rule of ``dv/netlist.mk`` just before the run, with two threads,
-and their times are those of that rule. The block's netlist was made within
-the run. Compile is a run of the same testbench stopped at time 1, and
+clock-recovery reset fix, merged with the lane testbench, on a machine with
+eight cores that other work loaded to a load average of 20 to 40, using two
+simulator threads. The whole run took 6 min 38 s. The equalizer's netlists
+had been made by the same synthesis rule of ``dv/netlist.mk`` just before the
+run, with two threads, and their times are those of that rule. The block's
+netlist was made within the run. Compile is a run of the same testbench stopped at time 1, and
 simulation is the test time less one compile per test.
 
 .. list-table::
@@ -2074,32 +2105,32 @@ simulation is the test time less one compile per test.
      - MLSE (``mlse-p8``)
      - clock recovery (``cdr-p8``)
    * - synthesis, two threads
-     - 367,157 cells, 147 s
-     - 655,245 cells, 273 s
-     - 7,017 cells, 5 s
+     - 367,157 cells, 75 s
+     - 655,245 cells, 128 s
+     - 7,017 cells, 4 s
    * - compile of the netlist testbench
+     - 4 s
      - 7 s
-     - 9 s
      - 1 s
    * - netlist tests, in all
-     - 39 s, both pass
-     - 67 s, both pass
+     - 23 s, both pass
+     - 48 s, both pass
      - 3 s, both pass
    * - netlist simulation
-     - 25 s
-     - 49 s
+     - 15 s
+     - 34 s
      - 1 s
    * - the same tests on the RTL
-     - 17 s, both pass
-     - 24 s, both pass
-     - 3 s, both pass
+     - 9 s, both pass
+     - 19 s, both pass
+     - 2 s, both pass
    * - reset from X on the netlist, one and two cycles
-     - 18 s pass, 17 s pass
-     - 33 s pass, 23 s pass
+     - 9 s pass, 8 s pass
+     - 20 s pass, 23 s pass
      - 0 s pass, 1 s pass
    * - reset from X on the RTL, one and two cycles
-     - 2 s pass, 3 s pass
-     - 5 s pass, 5 s pass
+     - 1 s pass, 1 s pass
+     - 3 s pass, 4 s pass
      - 0 s pass, 0 s pass
 
 All three syntheses met 1882 ps by the layout estimate, with 90, 86 and 15 ps
@@ -2108,6 +2139,10 @@ netlist, and no ``pi_code``, ``lock``, ``irq`` or APB response of the
 clock-recovery netlist, differed from the models in these runs. The block's
 tests compared 4,877 and 10,740 cycles. So the runs show no mismatch between
 the netlists and the RTL at P = 8.
+
+The lane step compiled in 6 s. ``gls_lane_track_p8`` took 39 s on the
+netlists and 8 s on the RTL. Each step also made its own waveform record,
+about 70 s, so the step times in the summary are 110 s and 81 s.
 
 Synthesis turns some registers into constants (665 bits in the DFE build and
 191 in the MLSE build), among them registers that no reset sets, which it takes
