@@ -1953,10 +1953,9 @@ Netlist simulation
 clock-recovery block at P = 8 (``cdr-p8``, as in ``make synth-cdr-p8``) in the
 simulator against the models, and then one lane test on the DFE and
 clock-recovery netlists together (``lane-p8``). It is not part of
-``make ci``. A build is synthesized again
-when its netlist is missing or older than its RTL, file list or constraints.
-The cells are the kit's RVT cell models without their timing, and every
-register starts unknown.
+``make ci``. A build is synthesized again when its netlist is missing or
+older than its RTL, file list or constraints. The cells are the kit's RVT
+cell models without their timing, and every register starts unknown.
 
 - The top of the netlist is renamed ``tme_edc_netlist`` in the build folder,
   and ``dv/tb/tme_edc_netlist_shell.sv`` takes the name ``tme_edc`` with the
@@ -2072,14 +2071,15 @@ slips at +200 ppm (bit error ratio 9.6e-3) and no mismatch against either
 model. ``lane_track_p8`` in ``make test`` now fails in the same way, where
 the lane results above come from an earlier run with no slip, and we did not
 study the cause. The netlist entry is therefore listed as a known issue, and
-``make gls`` judges it in three steps:
+``make gls`` judges it by two rules:
 
-- the RTL run and the netlist run must each end with no equalizer and no
-  clock-recovery mismatch (or pass),
+- the RTL run and the netlist run must each pass or end with no equalizer
+  and no clock-recovery mismatch,
 - the netlist run must print the same ``lane_track:`` figures as the RTL run
-  (lock times, slips, bit errors, offsets and the counts of checked words),
-- a run that cannot compile, crashes or times out prints no such line and
-  fails.
+  (lock times, slips, bit errors, offsets and the counts of checked words).
+
+A run that cannot compile, crashes or times out prints neither the closing
+line nor the figures, so it fails.
 
 Both runs ended with 0 equalizer and 0 clock-recovery mismatches over 19,101
 checked blocks and 19,198 compared cycles, and the twelve figure lines were
@@ -2094,8 +2094,8 @@ eight cores that other work loaded to a load average of 20 to 40, using two
 simulator threads. The whole run took 6 min 38 s. The equalizer's netlists
 had been made by the same synthesis rule of ``dv/netlist.mk`` just before the
 run, with two threads, and their times are those of that rule. The block's
-netlist was made within the run. Compile is a run of the same testbench stopped at time 1, and
-simulation is the test time less one compile per test.
+netlist was made within the run. Compile is a run of the same testbench
+stopped at time 1, and simulation is the test time less one compile per test.
 
 .. list-table::
    :header-rows: 1
