@@ -110,6 +110,8 @@ def main():
         rows.append(("netlist simulation", "", f"{simulation} s",
                      "test time less one compile per test"))
     step("RTL tests", "rtl_test", test_notes(log_lines(build, "rtl_test"), tests))
+    for name in ("netlist_test", "rtl_test"):
+        known += test_notes(log_lines(build, name), tests).count(" KNOWN ")
     for entry in os.environ.get("GLS_EXTRA_STEPS", "").split(";"):
         if entry.strip():
             name, label = entry.split(":", 1)
