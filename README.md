@@ -172,8 +172,8 @@ each runs.
 | MLSE netlist, P = 8, 31 taps, MLSE 4/16/16, against the model | all match | `gls_mlse_table_p8` and `gls_mlse_reconfig_p8` pass, no difference | `make gls` |
 | `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
 | clock-recovery netlist, P = 8, against the model | all match | `gls_cdr_smoke_p8` and `gls_cdr_p8` pass, no difference in 4,877 and 10,740 compared cycles | `make gls` |
-| DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8`: no mismatch in 19,101 blocks and 19,198 cycles, and the same lane figures as the RTL run (the test's slip limit is missed on both, a known issue) | `make gls` |
 | `pi_code`, `lock`, `pready`, `pslverr` and `irq` of the clock-recovery block known after reset from X, both resets one and two cycles long, then each alone, with an access in the first cycle after each | all known | all known in every checked cycle (1,227 and 1,230 cycles), netlist and RTL | `make gls` |
+| DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8`: no mismatch in 19,101 blocks and 19,198 cycles, and the same lane figures as the RTL run (the test's slip limit is missed on both, a known issue) | `make gls` |
 | RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.7% (2,365 of 2,396), branches 98.0% (2,688 of 2,744), 26 of 26 cover points hit | `make coverage` |
 | CI on a clean clone with an empty HOME, 8 cores | half an hour | 1708 s (28.5 minutes), 6 of 6 stages passed; the machine also ran other work during the first ten minutes | `.ci/run` (`make ci`) |
 
