@@ -4,7 +4,9 @@ import re
 import sys
 from pathlib import Path
 
-UNKNOWN_COUNTS = re.compile(r"^reset_x: unknown cycles by output:((?: \w+ \d+)+)$")
+# Each reset-from-X testbench prints its lines under its own name.
+RESET_NAME = os.environ.get("GLS_RESET_NAME", "reset_x")
+UNKNOWN_COUNTS = re.compile(rf"^{RESET_NAME}: unknown cycles by output:((?: \w+ \d+)+)$")
 OTHER_ERRORS = re.compile(r" (\d+) other errors$")
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN|FIXED)\s+(\S+)\s+([\d.]+) s(.*)$")
 
@@ -36,7 +38,7 @@ def unknown_counts(lines):
 def other_errors(lines):
     for line in lines:
         match = OTHER_ERRORS.search(line)
-        if line.startswith("reset_x:") and match:
+        if line.startswith(f"{RESET_NAME}:") and match:
             return int(match.group(1))
     return None
 
@@ -44,7 +46,7 @@ def other_errors(lines):
 # The known issue is irq alone unknown, with the testbench's other checks clean.
 def known_reset_failure(lines):
     counts = unknown_counts(lines)
-    if counts is None or other_errors(lines) != 0 or "reset_x: FAIL" not in lines:
+    if counts is None or other_errors(lines) != 0 or f"{RESET_NAME}: FAIL" not in lines:
         return None
     if counts.get("irq", 0) > 0 and all(value == 0 for key, value in counts.items() if key != "irq"):
         return f"irq unknown in {counts['irq']} cycles"
@@ -74,15 +76,18 @@ def main():
     failed = 0
     known = 0
 
-    # synthesis
+    # synthesis, or the netlists of other configurations
     timing = build / "synth_time.txt"
-    if timing.exists():
+    netlists = os.environ.get("GLS_NETLISTS", "").strip()
+    if netlists:
+        rows.append(("netlists", "", "", netlists))
+    elif timing.exists():
         seconds = timing.read_text().split()[1]
         rows.append(("synthesis", "DONE", f"{seconds} s", synth_summary or "no summary in the log"))
         timing.unlink()
     else:
         rows.append(("synthesis", "KEPT", "", "netlist newer than its sources, not rerun"))
-    if not synth_summary:
+    if not synth_summary and not netlists:
         failed += 1
 
     def step(label, name, note=""):
@@ -105,7 +110,14 @@ def main():
         rows.append(("netlist simulation", "", f"{simulation} s",
                      "test time less one compile per test"))
     step("RTL tests", "rtl_test", test_notes(log_lines(build, "rtl_test"), tests))
-    step("netlist reset compile", "netlist_reset_compile")
+    for name in ("netlist_test", "rtl_test"):
+        known += test_notes(log_lines(build, name), tests).count(" KNOWN ")
+    for entry in os.environ.get("GLS_EXTRA_STEPS", "").split(";"):
+        if entry.strip():
+            name, label = entry.split(":", 1)
+            step(label.strip(), name.strip())
+    if cycles_list:
+        step("netlist reset compile", "netlist_reset_compile")
 
     for cycles in cycles_list:
         for side in ("netlist", "rtl"):
