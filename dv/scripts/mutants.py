@@ -59,6 +59,18 @@ UNIT_TESTS = {
     "tme_adapt": "reconfig",
     "tme_mon_csr": "commit_cases",
     "tme_mlse": "mlse_commit",
+    "tme_cdr": "cdr_resets",
+    "tme_cdr_ted": "cdr_smoke",
+    "tme_cdr_freq": "cdr_smoke",
+    "tme_cdr_loop": "cdr_smoke",
+    "tme_cdr_lock": "cdr_smoke",
+    "tme_cdr_csr": "cdr_regs",
+}
+
+# The clock-recovery detector's slicer and adder tree belong to the detector.
+UNIT_FILES = {
+    "tme_cdr_slicer.sv": "tme_cdr_ted",
+    "tme_cdr_tree.sv": "tme_cdr_ted",
 }
 
 # Unit testbenches a row may name as its test, with their sources in rtl/
@@ -82,6 +94,8 @@ FILE_TESTS = {
 
 
 def unit_of(name):
+    if name in UNIT_FILES:
+        return UNIT_FILES[name]
     for unit in sorted(UNIT_TESTS, key=len, reverse=True):
         if name == unit + ".sv" or name.startswith(unit + "_"):
             return unit
@@ -92,14 +106,25 @@ def unit_of(name):
     return None
 
 
-# The build a top-level test runs on, from the test list
+# The build a top-level test runs on, from the test list. The clock-recovery
+# bench is a build of its own.
 def build_of(test):
     with open(ROOT / "dv" / "tests" / "tests.toml", "rb") as handle:
         data = tomllib.load(handle)
     for entry in data.get("test", []):
         if entry["name"] == test:
+            if entry.get("bench") == "cdr":
+                return "CDR"
             return entry.get("params", {}).get("BUILD", "DFE")
     return "DFE"
+
+
+# Top, design file list and testbench file list of each build
+BUILD_LISTS = {
+    "DFE": ("tme_edc", "tme_edc_dfe.f", "tb.f"),
+    "MLSE": ("tme_edc", "tme_edc_mlse.f", "tb_mlse.f"),
+    "CDR": ("tme_cdr", "tme_cdr.f", "tb_cdr.f"),
+}
 
 
 def read_table():
@@ -222,9 +247,11 @@ def run_row(row, args):
     problem = apply_row(row, folder)
     if problem:
         return row, problem
-    mlse = build_of(row["test"]) == "MLSE"
-    filelist = folder / "rtl" / ("tme_edc_mlse.f" if mlse else "tme_edc_dfe.f")
-    built = subprocess.run(["slang", "--top", "tme_edc", "-F", str(filelist)]
+    build = build_of(row["test"])
+    mlse = build == "MLSE"
+    top, design_list, bench_list = BUILD_LISTS[build]
+    filelist = folder / "rtl" / design_list
+    built = subprocess.run(["slang", "--top", top, "-F", str(filelist)]
                            + (["-G", "BUILD=1"] if mlse else []),
                            capture_output=True, text=True)
     if built.returncode != 0:
@@ -265,7 +292,7 @@ def run_row(row, args):
             for line in result.stdout.splitlines())
         return row, "survived" if passed else "killed"
     testbench_list = folder / "tb.f"
-    lines = (ROOT / "dv" / "tb" / ("tb_mlse.f" if mlse else "tb.f")).read_text().splitlines()
+    lines = (ROOT / "dv" / "tb" / bench_list).read_text().splitlines()
     testbench_list.write_text("\n".join(
         f"-F {filelist}" if line.strip().startswith("-F rtl/") else line for line in lines) + "\n")
     command = [sys.executable, str(ROOT / "dv" / "scripts" / "run_tests.py"), "--filelist",
