@@ -75,6 +75,7 @@ package tme_cdr_tb_tests_pkg;
         "cdr_override_freeze_gap": override_freeze_gap();
         "cdr_p8": small_word();
         "cdr_p16_sps2": small_word();
+        "cdr_events": events();
         default: $fatal(1, "unknown test %s", name);
       endcase
       $display("%s: %0d slips, %0d loop notes%s", name, slips, notes, strict ? ", loop figures checked" : "");
@@ -533,6 +534,102 @@ package tme_cdr_tb_tests_pkg;
       env.cycles(2000);
       read_all();
       if (env.vif.lock !== 1'b1) loop_figure("holdover: no lock 2000 cycles after a far override");
+    endtask
+
+    // STATUS and FREQ read every few cycles
+    task poll_status(int count);
+      int unsigned data;
+      repeat (count) begin
+        env.read(REG_STATUS, data);
+        env.read(REG_FREQ, data);
+        env.cycles(rng.range(4, 40));
+      end
+    endtask
+
+    // Freezes the loop with F at the lower limit of MAX_STEP 1
+    task freeze_at_lower_limit();
+      int ph, f, lvi;
+      bit track;
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        for (int waited = 0; waited < 2000; waited++) begin
+          env.loop_state(ph, f, track, lvi);
+          if (f == -(1 << 25) + 1) break;
+          env.cycles(1);
+        end
+        env.write_ok(REG_CTRL, CTRL_RESET | CTRL_FREEZE);
+        env.cycles(6);
+        env.loop_state(ph, f, track, lvi);
+        if (f == -(1 << 25) + 1) return;
+        env.write_ok(REG_CTRL, CTRL_RESET);
+      end
+      sb.fail("F was never frozen at the lower limit of MAX_STEP 1");
+    endtask
+
+    // Events of the loop, each with its interrupt enabled
+    task events();
+      int unsigned data;
+      longint locks, losses, escapes, limits, windows, active;
+      signal.tau0 = 0.2;
+      words.gap_percent = 3;
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+
+      // lock at the reset settings, then lose it with THR_LOST 1
+      expect_lock("events", 4000);
+      env.cycles(100);
+      env.write_ok(REG_LOCK_CFG, 5 | 1 << 8 | 1 << 16);
+      env.cycles(300);
+      read_all();
+      if (env.vif.lock !== 1'b0) sb.fail("lock kept with THR_LOST 1");
+
+      // relock and track NRZ on both sources
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+      expect_lock("events relock", 4000);
+      signal.pam4 = 1'b0;
+      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4);
+      env.cycles(600);
+      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4 | CTRL_SRC);
+      env.cycles(600);
+      signal.pam4 = 1'b1;
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      env.cycles(300);
+
+      // F to its limit at each MAX_STEP, alternately down and up, with a
+      // large aid step in an acquisition that never locks. The offset is a
+      // quarter above the frequency that FMAX follows, 2^-7 UI per cycle at
+      // MAX_STEP 1. F is frozen at the lower limit of MAX_STEP 1 across the
+      // write of MAX_STEP 2, where it is one above the lower limit of the new
+      // step and no limit is reached. The interrupt bits are cleared first, so
+      // that a wrong limit event shows on irq.
+      env.write_ok(REG_GAIN, GAIN_RESET & ~32'h1F_0000 | 32'd22 << 16);
+      env.write_ok(REG_LOCK_CFG, 5);
+      for (int step = 1; step <= 4; step++) begin
+        if (step == 2) begin
+          freeze_at_lower_limit();
+          env.write_ok(REG_IRQ_STATUS, 'hF);
+        end
+        env.write_ok(REG_SLEW, step);
+        if (step == 2) begin
+          env.cycles(8);
+          env.write_ok(REG_CTRL, CTRL_RESET);
+        end
+        set_offset(eye_offset(), (step % 2 ? -1.25 : 1.25) * step * 1.0e6 / (128.0 * prm.p));
+        poll_status(40);
+      end
+      env.read(REG_IRQ_STATUS, data);
+      env.write(REG_IRQ_STATUS, data);
+
+      // back to lock at the reset settings, from F at 0
+      set_offset(eye_offset(), 0.0);
+      env.write_ok(REG_GAIN, GAIN_RESET);
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
+      loop_reset(1);
+      expect_lock("events after the limits", 6000);
+      read_all();
+      env.events(locks, losses, escapes, limits, windows, active);
+      if (losses == 0) sb.fail("no lock was lost");
+      if (escapes == 0) sb.fail("no half-UI escape");
+      if (limits < 4) sb.fail($sformatf("F reached its limit %0d times, expected one at each MAX_STEP", limits));
     endtask
 
     // P = 8 and P = 16 with two samples per symbol
