@@ -1,4 +1,5 @@
 -F rtl/tme_cdr.f
+dv/checkers/tme_cdr_cover.sv
 dv/tb/tme_cdr_tb_if.sv
 dv/tb/tme_cdr_tb_pkg.sv
 dv/tb/tme_cdr_tb_tests_pkg.sv
