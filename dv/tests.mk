@@ -103,9 +103,10 @@ coverage-top: export TME_RUN = {out}/{top} +verilator+seed+{seed} +verilator+err
 coverage-top: export TME_RUN_RANDOM_INIT = +verilator+rand+reset+2
 coverage-top: export TME_SIM_PARAM = -G{name}={value}
 
+# ONLY="name ..." builds and runs the named tests alone.
 coverage-top:
 	python3 dv/scripts/run_tests.py --build $(COVERAGE_BUILD) -j $(COVERAGE_JOBS) --mode build \
-	  --suite all --filter coverage
+	  $(if $(ONLY),$(addprefix --only ,$(ONLY)),--suite all --filter coverage)
 
 # UNIT TESTBENCHES WITH COVERAGE
 COVERAGE_UNITS := tb_tme_mlse tb_tme_mon_snr tb_tme_dfe_prefix tb_tme_slicer_search

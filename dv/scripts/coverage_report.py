@@ -8,6 +8,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 
+# Blocks whose figures are printed and judged on their own as well as in the total
+BLOCKS = {"tme_cdr": re.compile(r"^rtl/tme_cdr(_\w+)?\.sv$")}
+
 
 def read_exclusions(path):
     excluded = {}
@@ -107,6 +110,7 @@ def main():
     used = set()
     missed = []
     totals = [0, 0, 0, 0]
+    block_totals = {block: [0, 0, 0, 0] for block in BLOCKS}
     print(f"{'file':34} {'lines':>13} {'branches':>13}")
     for name in sources:
         line_hit = line_all = branch_hit = branch_all = 0
@@ -126,8 +130,12 @@ def main():
             branch_hit += count > 0
             if count == 0:
                 missed.append(f"{name}:{line} branch {branch}")
-        totals = [totals[0] + line_hit, totals[1] + line_all, totals[2] + branch_hit,
-                  totals[3] + branch_all]
+        counts = [line_hit, line_all, branch_hit, branch_all]
+        totals = [total + count for total, count in zip(totals, counts)]
+        for block, pattern in BLOCKS.items():
+            if pattern.match(name):
+                block_totals[block] = [total + count
+                                       for total, count in zip(block_totals[block], counts)]
         print(f"{name:34} {line_hit:5}/{line_all:<5} {branch_hit:5}/{branch_all:<5}")
 
     stale = sorted(set(excluded) - used)
@@ -138,9 +146,20 @@ def main():
     print(f"coverage: lines {totals[0]}/{totals[1]} ({line_rate:.1f}%), "
           f"branches {totals[2]}/{totals[3]} ({branch_rate:.1f}%), "
           f"{len(used)} excluded lines, minimum {args.minimum:.0f}%")
+    below = line_rate < args.minimum or branch_rate < args.minimum
+    for block, (line_hit, line_all, branch_hit, branch_all) in block_totals.items():
+        if line_all == 0 or branch_all == 0:
+            print(f"coverage: no line or branch of {block} in the coverage data")
+            below = True
+            continue
+        block_lines = 100.0 * line_hit / line_all
+        block_branches = 100.0 * branch_hit / branch_all
+        print(f"coverage: {block} lines {line_hit}/{line_all} ({block_lines:.1f}%), "
+              f"branches {branch_hit}/{branch_all} ({block_branches:.1f}%), minimum {args.minimum:.0f}%")
+        if block_lines < args.minimum or block_branches < args.minimum:
+            below = True
     if args.missed:
         args.missed.write_text("\n".join(missed) + "\n")
-    below = line_rate < args.minimum or branch_rate < args.minimum
     if below:
         print(f"coverage: {len(missed)} missed points")
         for point in missed:
