@@ -941,6 +941,10 @@ of ``dv/tests/tests.toml``.
      - freeze, a 64-cycle observation gap, ``los`` and override at +200 ppm
    * - ``cdr_p8``, ``cdr_p16_sps2``
      - P = 8, and P = 16 with two samples per symbol and 6-bit samples
+   * - ``cdr_events``
+     - every interrupt enabled, a lock lost at ``THR_LOST`` 1, escapes, NRZ
+       on both sources in ``TRACK``, and ``F`` at its limit at each
+       ``MAX_STEP`` from 1 to 4 with ``STATUS`` and ``FREQ`` polled there
 
 Slips, lock times and the distance from the eye centre are printed as notes,
 and fail only the tests run with ``+strict=1`` (``cdr_smoke`` and the two

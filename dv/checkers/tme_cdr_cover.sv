@@ -1,5 +1,5 @@
 // TOP-LEVEL PORTS
-module tme_cdr_port_cover (
+module tme_cdr_cover (
     input logic clk,
     input logic rst_n,
     input logic presetn,
@@ -121,7 +121,7 @@ module tme_cdr_csr_cover (
 
 endmodule
 
-bind tme_cdr tme_cdr_port_cover u_port_cover (
+bind tme_cdr tme_cdr_cover u_port_cover (
     .clk            (clk),
     .rst_n          (rst_n),
     .presetn        (presetn),
