@@ -1078,7 +1078,7 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds 35 deliberate test bugs, one line each, drawn
+``dv/mutants.tsv`` holds 65 deliberate test bugs, one line each, drawn
 with ``shuf`` across the units (half in control logic) by
 ``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved
@@ -1087,6 +1087,217 @@ threshold control and training as black boxes because both copies share those
 modules unchanged), and two rows are waived with their reasons in the table.
 The same eqy setup finds the waived NRZ padding fault not equivalent, so the
 proof can fail.
+
+Clock recovery
+~~~~~~~~~~~~~~
+
+Rows M37 to M66 are the clock-recovery block's. They were drawn by
+``mutants.py draw --seed clock-recovery-deliberate-bugs --count 30`` over the
+units ``tme_cdr_ted`` (with ``tme_cdr_slicer`` and ``tme_cdr_tree``),
+``tme_cdr_freq``, ``tme_cdr_loop``, ``tme_cdr_lock``, ``tme_cdr_csr`` and
+``tme_cdr``, 15 in control logic and 15 in data, and committed before the
+first run. The pool held 47 control and 83 data lines. The top ``tme_cdr``
+had a single candidate line, which was not drawn.
+
+A row whose test is on the clock-recovery bench is built with ``tme_cdr`` as
+the top and run on ``dv/tb/tb_cdr.f`` with the design list of the copy. Each
+unit's default test is ``cdr_smoke`` for the detector, the frequency aid, the
+loop and the lock detector, ``cdr_regs`` for the registers and
+``cdr_resets`` for the top. The scoreboard compares the design with the model
+in every cycle, so a row is killed by the first differing ``pi_code``,
+``lock``, ``irq``, ``pslverr`` or read data.
+
+In the first run 26 rows were killed by their default tests and four
+survived. ``cdr_events`` was written for the four:
+
+- M44 raised the lock-lost event only for a window dropped by a restart, and
+  no default test lost lock. ``cdr_events`` lowers ``THR_LOST`` to 1 in lock,
+  and the design stayed in lock where the model left it.
+- M54 inverted the comparison that finds ``F`` landing exactly on the lower
+  limit, which raises a limit event for any sum whose low 25 bits are 1.
+  With ``KI`` and ``KI_ACQ`` of 5 or more and ``FD_SHIFT`` of 1 or more,
+  every step of ``F`` is even, so only a clamp to the odd lower limit makes
+  such a sum. ``cdr_events`` freezes ``F`` at the lower limit of
+  ``MAX_STEP`` 1 (-2^25 + 1), clears the interrupt bits and writes
+  ``MAX_STEP`` 2. ``F`` is then inside the new range, and the design raised
+  ``irq`` where the model did not.
+- M55 scaled the NRZ detector output by 1/2 - 1/16 instead of 1/2 + 1/16,
+  and ``cdr_smoke`` runs PAM4 only. ``cdr_events`` tracks NRZ on the early
+  port, where ``pi_code`` differed.
+- M60 never set ``STATUS`` bit 5 (``F`` at its limit), and ``cdr_regs``
+  did not read ``STATUS`` while ``F`` was there. ``cdr_events`` polls
+  ``STATUS`` and ``FREQ`` while ``F`` is held at its limit at each
+  ``MAX_STEP``.
+
+``cdr_events`` also checks its own stimulus: it fails unless the model shows
+a lock loss, an escape, at least four limit events and ``F`` frozen at the
+lower limit before the write of ``MAX_STEP`` 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - kind
+     - test
+     - first difference
+   * - M37
+     - ``tme_cdr_freq.sv`` 37
+     - control
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 53, 3 expected, 2 seen
+   * - M38
+     - ``tme_cdr_lock.sv`` 116
+     - control
+     - ``cdr_smoke``
+     - ``lock`` at cycle 77, 1 expected, 0 seen
+   * - M39
+     - ``tme_cdr_csr.sv`` 141
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x000) at cycle 12, 0x544D4302 expected, 0 seen
+   * - M40
+     - ``tme_cdr_lock.sv`` 69
+     - control
+     - ``cdr_smoke``
+     - ``lock`` at cycle 77, 1 expected, 0 seen
+   * - M41
+     - ``tme_cdr_ted.sv`` 134
+     - control
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 5, 0 expected, X seen
+   * - M42
+     - ``tme_cdr_lock.sv`` 109
+     - control
+     - ``cdr_smoke``
+     - ``lock`` at cycle 77, 1 expected, 0 seen
+   * - M43
+     - ``tme_cdr_csr.sv`` 347
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x040) at cycle 82, 0x1 expected, 0 seen
+   * - M44
+     - ``tme_cdr_lock.sv`` 89
+     - control
+     - ``cdr_events``
+     - ``lock`` at cycle 243, 0 expected, 1 seen
+   * - M45
+     - ``tme_cdr_lock.sv`` 63
+     - control
+     - ``cdr_smoke``
+     - ``lock`` at cycle 77, 1 expected, 0 seen
+   * - M46
+     - ``tme_cdr_ted.sv`` 97
+     - control
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 85, 5 expected, 4 seen
+   * - M47
+     - ``tme_cdr_csr.sv`` 134
+     - control
+     - ``cdr_regs``
+     - ``pslverr`` (write 0x008) at cycle 165, 0 expected, 1 seen
+   * - M48
+     - ``tme_cdr_csr.sv`` 322
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x03c) at cycle 1204, 0x1 expected, 0 seen
+   * - M49
+     - ``tme_cdr_freq.sv`` 20
+     - control
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 30, 0 expected, 1 seen
+   * - M50
+     - ``tme_cdr_csr.sv`` 150
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x028) at cycle 56, 0x2 expected, 0x3 seen
+   * - M51
+     - ``tme_cdr_csr.sv`` 316
+     - control
+     - ``cdr_regs``
+     - ``lock`` at cycle 804, 1 expected, 0 seen
+   * - M52
+     - ``tme_cdr_csr.sv`` 246
+     - data
+     - ``cdr_regs``
+     - ``pslverr`` (write 0x020) at cycle 654, 0 expected, 1 seen
+   * - M53
+     - ``tme_cdr_csr.sv`` 247
+     - data
+     - ``cdr_regs``
+     - ``pslverr`` (write 0x020) at cycle 1102, 1 expected, 0 seen
+   * - M54
+     - ``tme_cdr_loop.sv`` 57
+     - data
+     - ``cdr_events``
+     - ``irq`` at cycle 3479, 0 expected, 1 seen
+   * - M55
+     - ``tme_cdr_ted.sv`` 284
+     - data
+     - ``cdr_events``
+     - ``pi_code`` at cycle 647, 34 expected, 35 seen
+   * - M56
+     - ``tme_cdr_ted.sv`` 171
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 9, 127 expected, X seen
+   * - M57
+     - ``tme_cdr_csr.sv`` 314
+     - data
+     - ``cdr_regs``
+     - ``lock`` at cycle 75, 1 expected, 0 seen
+   * - M58
+     - ``tme_cdr_csr.sv`` 263
+     - data
+     - ``cdr_regs``
+     - ``prdata`` (read 0x008) at cycle 21, 0x31 expected, 0x11 seen
+   * - M59
+     - ``tme_cdr_slicer.sv`` 29
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 9, 127 expected, 0 seen
+   * - M60
+     - ``tme_cdr_csr.sv`` 145
+     - data
+     - ``cdr_events``
+     - ``prdata`` (read 0x028) at cycle 2247, 0x22 expected, 0x2 seen
+   * - M61
+     - ``tme_cdr_csr.sv`` 158
+     - data
+     - ``cdr_regs``
+     - ``pslverr`` (read 0x000) at cycle 12, 0 expected, 1 seen
+   * - M62
+     - ``tme_cdr_ted.sv`` 199
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 9, 127 expected, 3 seen
+   * - M63
+     - ``tme_cdr_ted.sv`` 205
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 16, 127 expected, 0 seen
+   * - M64
+     - ``tme_cdr_csr.sv`` 215
+     - data
+     - ``cdr_regs``
+     - ``pslverr`` (write 0x034) at cycle 666, 1 expected, 0 seen
+   * - M65
+     - ``tme_cdr_lock.sv`` 81
+     - data
+     - ``cdr_smoke``
+     - ``lock`` at cycle 77, 1 expected, 0 seen
+   * - M66
+     - ``tme_cdr_tree.sv`` 31
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 9, 127 expected, 0 seen
+
+No row of the block needed an equivalence proof or a waiver, and none was
+removed, so the table still has two waivers in all. The first differences
+above are from ``make mutants MUTANT_ARGS="--jobs 3 --units tme_cdr_ted
+tme_cdr_freq tme_cdr_loop tme_cdr_lock tme_cdr_csr tme_cdr"``, which killed
+all 30 rows in 45 s of wall time and 57 s of CPU time on a machine with a
+load average of about 55, each row taking 2 s to 7 s.
 
 Coverage
 --------
@@ -1108,6 +1319,11 @@ exclusion that no longer matches a coverage point.
 - ``tb_tme_mlse``, ``tb_tme_mon_snr``, ``tb_tme_dfe_prefix`` and
   ``tb_tme_slicer_search`` run with coverage as well. Generate branches of
   parameters other than those built have no coverage points.
+- The clock-recovery testbench (``dv/tb/tb_cdr.f``) is built once, at
+  P = 100, one sample per symbol and 8-bit samples, and runs its tests marked
+  ``coverage``. The report gives the lines and branches of
+  ``rtl/tme_cdr*.sv`` on a line of their own as well as in the total, and
+  fails below 90% for either.
 - Lines and branches that cannot be reached are listed in
   ``dv/coverage_exclusions.tsv``, one line each with its reason. An exclusion
   takes every point on its line.
@@ -1129,8 +1345,8 @@ expected accumulator and its two rail conditions. A module-level signal
 indexed by the loop variable is sampled correctly.
 
 The cover points are concurrent ``cover property`` statements in bound
-checkers (``dv/checkers/tme_edc_cover.sv`` and
-``dv/checkers/tme_mlse_cover.sv``).
+checkers (``dv/checkers/tme_edc_cover.sv``,
+``dv/checkers/tme_mlse_cover.sv`` and ``dv/checkers/tme_cdr_cover.sv``).
 
 .. list-table::
    :header-rows: 1
@@ -1172,6 +1388,30 @@ checkers (``dv/checkers/tme_edc_cover.sv`` and
    * - ``c_output_waits_for_gap``
      - a word is still in the reorder FIFO when input resumes after a gap
        longer than the read delay
+   * - ``c_cdr_lock``, ``c_cdr_lock_lost``, ``c_cdr_escape``
+     - the clock-recovery loop locks, loses lock, or escapes by half a UI
+   * - ``c_cdr_f_limit_step1`` to ``c_cdr_f_limit_step4``
+     - ``F`` reaches its limit at ``MAX_STEP`` 1, 2, 3 and 4
+   * - ``c_cdr_freeze_in_lock``, ``c_cdr_override_in_lock``,
+       ``c_cdr_disable_in_lock``
+     - ``CTRL.FREEZE`` or ``CTRL.OVERRIDE`` is set, or ``CTRL.ENABLE``
+       cleared, in ``TRACK``
+   * - ``c_cdr_los_set``
+     - ``los`` rises outside ``rst_n``
+   * - ``c_cdr_source_switch``
+     - ``CTRL.SRC`` changes in ``TRACK``
+   * - ``c_cdr_pam4_early``, ``c_cdr_nrz_early``, ``c_cdr_pam4_decided``,
+       ``c_cdr_nrz_decided``
+     - a PAM4 or NRZ word of the active source, early or decided
+   * - ``c_cdr_rst_n_alone_in_traffic``, ``c_cdr_presetn_alone_in_traffic``
+     - one reset of the block falls while the other stays high, after a cycle
+       with an early word
+   * - ``c_cdr_access_after_rst_n``, ``c_cdr_access_after_presetn``
+     - an APB access cycle right after a reset of the block ends
+   * - ``c_cdr_refused_unaligned``, ``c_cdr_refused_unmapped``,
+       ``c_cdr_refused_read_only``, ``c_cdr_refused_illegal``
+     - a write refused for an unaligned address, an unmapped address, a
+       read-only register, or a value out of range
 
 Netlist simulation
 ------------------
