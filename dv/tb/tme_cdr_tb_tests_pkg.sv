@@ -568,6 +568,8 @@ package tme_cdr_tb_tests_pkg;
     // Events of the loop, each with its interrupt enabled
     task events();
       int unsigned data;
+      int ph, f, lvi;
+      bit track;
       longint locks, losses, escapes, limits, windows, active;
       signal.tau0 = 0.2;
       words.gap_percent = 3;
@@ -579,7 +581,8 @@ package tme_cdr_tb_tests_pkg;
       env.write_ok(REG_LOCK_CFG, 5 | 1 << 8 | 1 << 16);
       env.cycles(300);
       read_all();
-      if (env.vif.lock !== 1'b0) sb.fail("lock kept with THR_LOST 1");
+      env.loop_state(ph, f, track, lvi);
+      if (track) sb.fail("the model kept lock with THR_LOST 1");
 
       // relock and track NRZ on both sources
       env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
@@ -596,11 +599,11 @@ package tme_cdr_tb_tests_pkg;
 
       // F to its limit at each MAX_STEP, alternately down and up, with a
       // large aid step in an acquisition that never locks. The offset is a
-      // quarter above the frequency that FMAX follows, 2^-7 UI per cycle at
-      // MAX_STEP 1. F is frozen at the lower limit of MAX_STEP 1 across the
-      // write of MAX_STEP 2, where it is one above the lower limit of the new
-      // step and no limit is reached. The interrupt bits are cleared first, so
-      // that a wrong limit event shows on irq.
+      // quarter above the one that FMAX follows, 2^-7 UI per cycle per step.
+      // F stays frozen at the lower limit of MAX_STEP 1 across the write of
+      // MAX_STEP 2. It is then inside the new range with its low 25 bits at 1,
+      // so no limit is reached, and with the interrupt bits cleared a wrong
+      // limit event shows on irq.
       env.write_ok(REG_GAIN, GAIN_RESET & ~32'h1F_0000 | 32'd22 << 16);
       env.write_ok(REG_LOCK_CFG, 5);
       for (int step = 1; step <= 4; step++) begin
