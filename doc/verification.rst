@@ -1331,10 +1331,36 @@ exclusion that no longer matches a coverage point.
   only condition compares a loop index with a constant argument. Instrumented,
   it unrolls into one C++ function that was still compiling after ten minutes.
 
-The last run of ``make coverage``, in the CI run below, reached 98.7% of lines
-(2365 of 2396) and 98.0% of branches (2688 of 2744), with 52 excluded lines,
-and hit all 26 cover points. The missed points are written to
-``build/coverage/missed.txt``.
+The last run of ``make coverage`` in the CI run below, before the
+clock-recovery block was added, reached 98.7% of lines (2365 of 2396) and
+98.0% of branches (2688 of 2744), with 52 excluded lines, and hit all 26
+cover points. The missed points are written to ``build/coverage/missed.txt``.
+
+With the clock-recovery block, ``make coverage`` (run alone with three jobs)
+gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - scope
+     - lines
+     - branches
+     - cover points
+   * - all of ``rtl/``
+     - 2722 of 2754 (98.8%)
+     - 2829 of 2887 (98.0%)
+     - 50 of 50
+   * - ``rtl/tme_cdr*.sv``
+     - 346 of 347 (99.7%)
+     - 127 of 129 (98.4%)
+     - 24 of 24
+
+No line of the clock-recovery block is excluded. One line of
+``tme_cdr_tree.sv`` (18) and the two branches of its condition (line 17) are
+never reached by the tests. They are not excluded, because we did not judge
+them unreachable. Four of the block's tests (``cdr_smoke``, ``cdr_regs``,
+``cdr_resets`` and ``cdr_events``) alone reached the same lines, 126 of the
+129 branches and all 24 cover points of the block.
 
 Verilator 5.052 keeps one sampled copy of a variable declared inside a
 generate loop for all iterations of the loop, both for ``$past`` and for the
@@ -1691,3 +1717,36 @@ passed in 1708 s (28.5 minutes), with 160 minutes of user time:
      - 6 configurations passed
 
 A run on two cores was not made.
+
+The clock-recovery block adds one coverage configuration and 30 mutant rows
+to CI. We measured them with three jobs on this machine while other work
+loaded it (load average between about 20 and 60), so the wall times are
+upper figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - make target
+     - wall time
+     - CPU time
+   * - the block's coverage configuration (P = 100) built with coverage, and
+       its nine tests marked ``coverage``
+     - ``make coverage-top ONLY="cdr_smoke cdr_regs cdr_resets
+       cdr_random_init cdr_track_ppm cdr_acquire cdr_nrz
+       cdr_override_freeze_gap cdr_events"``
+     - 68 s (build 40 s, the longest test ``cdr_track_ppm`` 24 s)
+     - 159 s
+   * - the 30 rows M37 to M66
+     - ``make mutants MUTANT_ARGS="--jobs 3 --units tme_cdr_ted
+       tme_cdr_freq tme_cdr_loop tme_cdr_lock tme_cdr_csr tme_cdr"``
+     - 45 s
+     - 57 s
+   * - the whole coverage stage with the block
+     - ``make -j3 coverage COVERAGE_JOBS=3``
+     - 1560 s
+     - 2125 s
+
+Inside the whole coverage stage the block's configuration built in 97 s,
+beside the MLSE configuration at 912 s, so it does not lengthen the longest
+path. A ``make ci`` with the block was not run.
