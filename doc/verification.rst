@@ -119,6 +119,18 @@ Tests
      - ``regs_reset``, ``regs_access``, ``regs_pending``
      - reset values, read and write, byte strobes, illegal values, unmapped
        addresses, shadow writes and GO while a commit is pending
+   * - ingress level monitor
+     - ``level_monitor``, ``mlse_level_monitor``, ``level_monitor_max_p8``,
+       ``mlse_level_monitor_max_p8``, ``level_monitor_t2``, and
+       ``cov_level_monitor`` and ``cov_mlse_level_monitor`` for coverage
+     - ``LEVEL_MON`` against the model at reads a few cycles apart, in both
+       builds and at two samples per symbol: all-zero input (``MEAN`` 0),
+       windows of one word, random valid gaps and a pause inside a window,
+       changes of ``WIN`` and ``EN`` in mid-window, a write that keeps both
+       fields, ``presetn`` and ``rst_n`` in mid-window (``LEVEL_MON`` reads
+       zero just after each, ``LEVEL_MON_CFG`` survives ``rst_n``), windows of
+       2^12 words at P = 8, and full scale with DC removal off, where
+       ``MEAN/P`` must lie between 4 times 127 and 4 times 128
    * - start-point search
      - ``search_last_point``, ``search_none``, ``search_short_hold``,
        ``search_relock``, ``search_commit``, ``search_reset_datapath``,
@@ -148,6 +160,22 @@ Tests
        without decision-directed windows, and the histogram readback, where
        every hold request must show ``HELD`` within the specified bound for
        the test's P and window length
+   * - step schedule
+     - ``gear_halving``, ``gear_train``, ``gear_commit``, ``gear_los``,
+       ``gear_reset``, ``gear_illegal``, ``mlse_gear_train``,
+       ``gear_commit_p16_sps2``
+     - ``GEAR_STATUS`` read every few cycles and compared with the model in
+       its cycle. The offset must start at ``GEAR.START`` and fall one at a
+       time to zero: from the flagged word without training, and after the
+       lock with the search and training, where the search loads keep the
+       schedule armed (also in the MLSE build at P = 16). A commit of a new
+       ``STEP`` and one of a new ``ALG`` in mid-schedule must leave the offset
+       where it was, and a commit of a new ``GEAR`` must start again. Under
+       LOS the status must not move and the schedule must go on after it.
+       The commit routine also runs at P = 16 with two samples per symbol.
+       After ``rst_n`` the status must read zero until a commit arms the
+       schedule again. ``START`` above 16, ``WORDS`` of zero and a write of
+       ``GEAR_STATUS`` are refused, and reserved bits are dropped
    * - monitors
      - ``monitor_snr``, ``monitor_snr_record``, ``monitor_counters``,
        ``monitor_counters_p8``, ``monitor_counter_merge``,
@@ -293,18 +321,100 @@ the Wiener figure, which has no DC term, takes the wander as error.
 
 The records are ``op_g05_d0``, ``op_g05_d05``, ``op_g05_d075``, ``op_g05_d1``
 and ``op_g05_d1_b`` (a second noise seed and PRBS state at one symbol). Their
-tests, ``converge_op_*``, bring the link up as a host would:
+tests, ``converge_op_*``, bring the link up as a host would, with one bring-up
+for every record. Every register keeps its reset value except the following,
+and then ``COMMIT.GO`` is written:
 
-- every register at its reset value except ``TRAIN`` (``TRAIN_EN`` set,
-  ``TRAIN_WORDS`` 1500), ``SEARCH.EN`` and the lock interrupts, with the
-  reset start-point table, then ``COMMIT.GO``;
-- the start-point search holds adaptation until a point locks the PRBS
-  checker, training adapts against the reference for 1500 words, and
-  adaptation is decision-directed after that.
+.. list-table::
+   :header-rows: 1
 
-At one symbol of delay, ``converge_op_d1_fast`` and ``converge_op_d1_b_fast``
-repeat the bring-up with training for the reset ``TRAIN_WORDS`` (4096, longer
-than the run) and FFE and DFE tap steps of 2^-8.
+   * - register
+     - value
+   * - ``TRAIN``
+     - ``TRAIN_EN`` and ``HOLD`` set, ``LOCK_RUN`` 64, ``TRAIN_WORDS`` 1500
+   * - ``SEARCH``
+     - ``EN`` set, ``POINTS`` 6 (the reset table), ``HOLD`` 27
+   * - ``GEAR``
+     - ``EN`` set, ``START`` 4, ``WORDS`` 350
+   * - ``IRQ_ENABLE``
+     - PRBS lock and lock lost
+
+``STEP`` stays at 2^-10 for the FFE, the DFE tap and the levels. The search
+holds adaptation until a point locks the PRBS checker. Its loads arm the step
+schedule, and the first trained word starts it at 2^-6, so the step halves
+every 350 words and reaches 2^-10 1400 words after the lock. Training adapts
+against the reference for 1500 words, and adaptation is decision-directed
+after that. With the lock before symbol 52,000 on every record, the schedule
+has ended before the measured quarter starts at symbol 196,650, and training
+ends within the first 2,000 symbols of it.
+
+We chose the values as follows:
+
+- ``HOLD`` 27 is ``HOLD_MIN`` for a ``LOCK_RUN`` of 64 at P = 100. The checker
+  cannot lock in the 512 cycles after the restart, and at the reset hold of
+  64 the one-symbol point 5 next comes up only after a second pass through
+  the table. At 27 the whole table takes 162 words, and point 5 comes up again
+  soon after the 512 cycles.
+- ``START`` 4 is the largest start that stays stable. A start of 5 (2^-5)
+  diverged on both one-symbol records.
+- ``WORDS`` 350 ends the schedule before the measured quarter on every record,
+  so the quarter is measured at the steps of ``STEP``.
+- ``TRAIN_WORDS`` stays at 1500. Training for the whole run made no material
+  difference at one symbol.
+
+These choices come from runs of the ``converge_train`` routine on the two
+one-symbol records with its plusargs set by hand (``+hold``, ``+gear_start``,
+``+gear_words``, ``+train_words``). Starts of 3 and 4 with 200 words per
+halving, and a start of 4 with 300 to 500 words, were tried before the values
+above. Only the runs of the table below count as results.
+
+The five records with this bring-up were run by ``make test
+ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1
+converge_op_d1_b" TEST_JOBS=2``, and the long suite (``make test-long``)
+holds the same tests. The first lock at the reset hold of 64 comes from the same tests
+with the bring-up of release 1.0, on the same RTL with the schedule off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - first lock, symbol (hold 64, then 27)
+     - start point
+     - MSE above the Wiener MMSE
+     - symbol error ratio, last quarter
+   * - ``converge_op_d0``
+     - 45,200, then 50,800
+     - 0
+     - 0.01 dB
+     - 7.3e-4
+   * - ``converge_op_d05``
+     - 41,700, then 41,600
+     - 2
+     - 0.06 dB
+     - 6.0e-4
+   * - ``converge_op_d075``
+     - 53,400, then 41,400
+     - 2
+     - 0.09 dB
+     - 9.2e-4
+   * - ``converge_op_d1``
+     - 72,400, then 47,900
+     - 5
+     - 0.66 dB
+     - 3.0e-3
+   * - ``converge_op_d1_b``
+     - 72,300, then 47,700
+     - 5
+     - 0.80 dB
+     - 4.0e-3
+
+Every run's Wiener bit error ratio lay inside the record window (2.3e-4 to
+2.4e-4).
+
+``converge_op_d1_fast`` and ``converge_op_d1_b_fast`` keep the bring-up of
+release 1.0 at one symbol without the schedule: the reset hold of 64,
+training for the reset ``TRAIN_WORDS`` (4096, longer than the run) and FFE and
+DFE tap steps of 2^-8.
 
 Each test prints the Wiener bit error ratio of the run it made and fails when
 it lies outside 1e-4 to 5e-4, so the record rule is checked on every run. It
@@ -849,18 +959,79 @@ the same record (``dfe_vs_mlse``, ``dfe_vs_mlse_strong``, ``dfe_vs_mlse_nrz``
 and ``dfe_vs_mlse_nrz_long``). Both runs bring the receiver up by the
 sequence of the specification with a post-cursor of one quarter, in
 ``TABLE_INIT`` or in ``TAP_INIT``, and with the table or the levels and
-thresholds scaled to the received outer level. The test takes that level from
-the first 8192 symbols of the record (half the distance between the mean
-samples of symbols 3 and 0), where a host would take it from the front end,
-so the estimate itself is not tested. Both runs play the whole record without
-gaps, and print their decision errors against the transmitted symbols from
+thresholds scaled to the received outer level. Each run measures that level
+as a host would: it plays the record from the first word under the reset
+settings, waits 164 words for the DC loop, writes ``LEVEL_MON_CFG`` with a
+window of 64 words, polls ``LEVEL_MON`` until ``VALID`` is set and takes
+``A = 1.5 * MEAN / P`` (PAM4) or ``MEAN / P`` (NRZ). It then stops the
+record, pulses ``rst_n``, writes the table, or the levels, thresholds and tap,
+and commits with both reloads before the record plays again from its first
+symbol, so that both builds adapt over the whole record as before. No run
+takes a level from the record. For comparison the
+log also prints half the distance between the mean samples of symbols 3 and
+0 over the first 8192 symbols, which the earlier runs used. Both runs play
+the whole record without gaps, and print their decision errors against the transmitted symbols from
 the middle of the record to the last symbol that both builds decide. The entry's
 ``fewer_errors_than`` key makes the runner read both counts after the runs.
 It fails the MLSE test unless both runs passed, both printed a count over the
 same symbols, both counts are below 1% of the counted symbols (so that both
 builds have acquired) and the MLSE count is the lower. Both runs are still
 compared with the model word by word, and the MLSE run checks its agreement
-with the untruncated Viterbi. The model self-test adds a known ISI channel with a matching
+with the untruncated Viterbi.
+
+The measured level, and the label estimate that the tests used before the
+level monitor existed, were (``make test``, ``mlse_vs_dfe*`` and their
+partners, MLSE run, in y units):
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - ``A`` from ``LEVEL_MON``
+     - label estimate
+     - decision errors, MLSE against DFE
+   * - ``cd_mlse_pam4``
+     - 327.1
+     - 329.1
+     - 0 against 1 (0 against 3 before)
+   * - ``cd_mlse_pam4_op``
+     - 323.7
+     - 322.6
+     - 62 against 88 (63 against 86)
+   * - ``cd_strong_pam4``
+     - 181.8
+     - 134.3
+     - 32,139 against 32,845 (31,543 against 32,431)
+   * - ``cd_mlse_nrz``
+     - 335.5
+     - 352.4
+     - 0 against 0 (0 against 0)
+   * - ``cd_mlse_nrz_op``
+     - 307.7
+     - 305.8
+     - 69 against 17 (66 against 17)
+   * - ``cd_long_nrz``
+     - 192.5
+     - 198.1
+     - 0 against 0 (0 against 0)
+   * - ``cd_long_nrz_op``
+     - 196.2
+     - 169.5
+     - 99 against 911 (109 against 2,117)
+
+Where the noisy or dispersed samples cross zero the mean magnitude rises, so
+``A`` lies 16% above the label estimate on ``cd_long_nrz_op`` and 35% above on
+``cd_strong_pam4``. The pairs keep their status: ``mlse_vs_dfe`` and
+``mlse_vs_dfe_op`` pass, and the others stay known issues.
+
+We first let the record run on after the measurement and committed in
+mid-record, as the specified sequence allows. The commit then came at word 322
+in the MLSE build and word 267 to 271 in the DFE build, and the MLSE build was
+still converging in the counted half. ``mlse_vs_dfe`` passed at 3 against 4,
+while ``mlse_vs_dfe_op`` failed at 172 against 154. That is why the routine
+now replays the record after ``rst_n``.
+
+The model self-test adds a known ISI channel with a matching
 ``TABLE_INIT``, whose decisions must equal the transmitted symbols, and the
 commit rule of this build with idle input.
 
@@ -872,8 +1043,8 @@ Clock recovery
 cycle based. Every cycle it takes the port inputs (both resets, both
 observation words with their valids, ``obs_pam4``, ``los`` and the APB
 signals) and returns ``pi_code``, ``lock``, ``irq`` and the APB response of
-that cycle. It also gives ``PH``, ``F``, the state, ``LVI`` and the lock
-window for reports. A handle per instance lets the closed-loop lane
+that cycle. It also gives ``PH``, ``F``, the state, ``LVI``, the lock
+window and the run of good windows for reports. A handle per instance lets the closed-loop lane
 testbench run it beside the equalizer's model and feed it the observation
 words that the equalizer RTL produced.
 
@@ -881,8 +1052,8 @@ The model self-test (``dv/model/tme_cdr_model_selftest.c``, run by ``make
 test`` before the top-level tests) works through cases by hand at P = 8:
 
 - the sign chain: a late word gives Z = -156, PT = IT = -4992, FD = -1,
-  ``F`` = 70528 after the word, and the code steps from 0 to 1 exactly 465
-  cycles after the word,
+  ``F`` = 529280 after the word at ``FD_SHIFT`` 19, and the code steps from
+  0 to 1 exactly 67 cycles after the word,
 - the NRZ scaling (Z0 = -156 gives -88), and the acquisition filter on a word
   of inner and outer symbols (Z = -24 in ``ACQ``) against the decided port in
   ``TRACK`` (Z = -252),
@@ -896,8 +1067,19 @@ test`` before the top-level tests) works through cases by hand at P = 8:
   ``rst_n``,
 - the lock threshold on a window of E = 16 per word at ``LVI`` = 79, where
   ``THR`` 6 keeps ``ACQ`` and 7 locks (16384 against 4 × THR × 8 × 79),
-- every refusal of the register map, byte strobes merged before the check,
-  and ``presetn`` in the completion cycle of a transfer.
+- the run of good windows at ``LOCK_RUN`` 3: two good windows do not lock, a
+  window with one rough word (same level, ``S`` = 312) clears the run and
+  counts one toward the escape, and the third good window of the next run
+  locks with ``TRACK`` from the next cycle,
+- at ``LOCK_RUN`` 15 and ``ACQ_WINDOWS`` 2, good windows leave the escape
+  count alone, so the escape comes at the second window that is not good,
+  after five good windows before the first and three between,
+- ``LVI`` kept at 79 over a ``los`` pulse of zero words in lock, including
+  the word entered four cycles before the pulse, with the lock kept after
+  it, against ``LVI`` 69 after one zero word without ``los``,
+- every refusal of the register map (``LOCK_RUN`` 0 among them, also by
+  strobe), byte strobes merged before the check, and ``presetn`` in the
+  completion cycle of a transfer.
 
 The testbench ``dv/tb/tb_tme_cdr.sv`` (file list ``dv/tb/tb_cdr.f``) drives
 the top alone. Its observation words are samples of PAM4 or NRZ symbols
@@ -921,11 +1103,15 @@ of ``dv/tests/tests.toml``.
    * - test
      - what is driven
    * - ``cdr_smoke``
-     - P = 100, 0 ppm, from 0.2 UI, product settings, lock and eye centre checked
+     - P = 100, 0 ppm, from 0.2 UI, product settings, lock and eye centre
+       checked, then ``los`` pulses of up to 16 cycles in lock with the
+       samples gone, after which lock and eye centre are checked again
    * - ``cdr_regs``
-     - every register, illegal values, strobes, unmapped and unaligned
-       addresses, reads in ``ACQ``, ``TRACK``, freeze, override, disable,
-       ``los`` and ``rst_n`` low
+     - every register, illegal values (``LOCK_RUN`` 0 among them), strobes,
+       unmapped and unaligned addresses, reads in ``ACQ``, ``TRACK``,
+       freeze, override, disable, ``los`` and ``rst_n`` low, lock after
+       restarts at ``LOCK_RUN`` 1, 15 and 4, and at 2 after six restarts
+       that cut the run
    * - ``cdr_resets``
      - ``rst_n`` alone and ``presetn`` alone, 1 to 3 cycles, with an access in
        the first cycle after each, and ``presetn`` in a completion cycle
@@ -938,7 +1124,11 @@ of ``dv/tests/tests.toml``.
    * - ``cdr_nrz``
      - NRZ at -100 ppm, tracking on the decided port, then a change to PAM4
    * - ``cdr_override_freeze_gap``
-     - freeze, a 64-cycle observation gap, ``los`` and override at +200 ppm
+     - freeze, a 64-cycle observation gap, ``los`` with the samples gone and
+       override at +200 ppm
+   * - ``cdr_track_ppm_reset_lock``, ``cdr_acquire_reset_lock``
+     - the runs of ``cdr_track_ppm`` and ``cdr_acquire`` with ``LOCK_CFG`` at
+       reset
    * - ``cdr_p8``, ``cdr_p16_sps2``
      - P = 8, and P = 16 with two samples per symbol and 6-bit samples
    * - ``cdr_events``
@@ -948,13 +1138,21 @@ of ``dv/tests/tests.toml``.
 
 Slips, lock times and the distance from the eye centre are printed as notes,
 and fail only the tests run with ``+strict=1`` (``cdr_smoke`` and the two
-``_strict`` tests), so that a loop figure never hides a comparison. The tests
-at ±200 ppm write ``FD_SHIFT`` 19 and windows of 128 words before they
-start. In trials at the reset settings (``FD_SHIFT`` 16, windows of 32 words)
-the loop declared lock at +200 ppm while the phase still slipped, and slipped
-on in ``TRACK``. The small-word tests raise the gains by 3 and by 2 steps
-(``+gain``), because Z grows with P and with the square of the sample
-amplitude.
+``_strict`` and ``_reset_lock`` tests), so that a loop figure never hides a
+comparison. The tests at ±200 ppm write windows of 128 words before they
+start, and take the other settings at reset (``FD_SHIFT`` 19, ``THR_LOCK``
+112, ``THR_LOST`` 128, ``LOCK_RUN`` 4). With ``LOCK_CFG`` left at reset
+(windows of 32 words), ``cdr_track_ppm_reset_lock`` passes with no slip and
+at most 0.174 UI (+200 ppm) and 0.238 UI (-200 ppm) from the eye centre
+(``make test``), and ``cdr_acquire_reset_lock`` fails, as listed below. The
+small-word tests raise the gains by 3 and by 2 steps (``+gain``), because Z
+grows with P and with the square of the sample amplitude.
+
+In the samples of a ``los`` pulse the testbench drives zero only where the
+sums still arrive while ``los`` is high, as with a detector that releases
+``los`` a little late. The override of ``cdr_override_freeze_gap`` lasts 4
+cycles, because the phase must move less than 64 steps between the read of
+``PHASE`` and the release.
 
 Where the specification leaves a choice, the model takes these readings:
 
@@ -971,16 +1169,398 @@ Where the specification leaves a choice, the model takes these readings:
 
 Known issues:
 
-- ``cdr_acquire_strict``: 300 cycles after lock the sampling was 0.187 UI
-  from the eye centre from +0.30 UI at +100 ppm, and 0.154 UI from -0.20 UI
-  at +200 ppm, against the test's limit of 0.15 UI, with the design equal to
-  the model in every cycle (``make test``, at the tracking integral gain of
-  2^5). On the seed of ``cdr_acquire`` the same starts ended within the
-  limit, so the distance after lock depends on the noise.
-- At 200 ppm with the raised gains the loop still slipped 9 times in
-  ``cdr_p16_sps2`` (P = 16, 6-bit samples) and 5 times in ``cdr_p8``, over
-  about 10,000 cycles each (``make test``), so these tests print slips as
-  notes.
+- ``cdr_acquire_strict``: 300 cycles after lock the sampling was 0.273 UI
+  from the eye centre from +0.50 UI at 0 ppm, 0.152 UI from -0.20 UI at
+  +200 ppm and 0.194 UI from +0.10 UI at -200 ppm, against the test's limit
+  of 0.15 UI, with the design equal to the model in every cycle
+  (``make test``). On the seed of ``cdr_acquire`` the same starts ended
+  within the limit, so the distance after lock depends on the noise.
+- ``cdr_acquire_reset_lock``: with windows of 32 words the sampling was
+  0.218 UI from the eye centre 300 cycles after lock from +0.45 UI at
+  -100 ppm, and at -200 ppm it ended 0.386 UI from the eye centre, with one
+  loss of lock and one escape over the run (``make test``). A run of four short
+  windows is therefore not enough at large offsets, and the tests there keep
+  windows of 128 words.
+- At 200 ppm with the raised gains the loop still slipped 25 times in
+  ``cdr_p16_sps2`` (P = 16, 6-bit samples, 14085 cycles, 5 losses of lock)
+  and not at all in ``cdr_p8`` (10740 cycles, ``make test``), so these
+  tests print slips as notes.
+
+Closed-loop lane
+----------------
+
+The lane testbench (``dv/tb/tb_tme_lane.sv``, file lists ``dv/tb/tb_lane.f``
+and ``dv/tb/tb_lane_mlse.f``) closes the clock-recovery loop through the
+equalizer. The interpolator and ADC model plays a waveform record into
+``adc_data`` at the phase set by ``pi_code`` of ``tme_cdr`` with a delay of
+``PI_DELAY`` = 4 cycles, ``tme_edc`` equalizes the words, and its two
+observation ports and ``los`` feed ``tme_cdr``. The lane reset ``rst_n``
+drives both blocks and the interpolator model, and each block has its own
+``presetn`` and APB port. The bench runs in both builds (``BUILD``) at
+P = 100, 8 and 16.
+
+Both designs are compared with their bit-exact models every cycle, with the
+loop closed:
+
+- The equalizer's scoreboard of ``dv/tb/tme_tb_pkg.sv`` takes the ADC words
+  that the interpolator model produced and the symbols it reported, and checks
+  every ``rx_bits`` block, both observation ports, ``los``, ``irq``, every APB
+  response and the snapshot readback of the coefficients, taps and levels,
+  which the tests take every 100 to 300 cycles while the equalizer trains. In
+  the MLSE build the untruncated-Viterbi check of the model runs as well.
+- The clock recovery's scoreboard of ``dv/tb/tme_cdr_tb_pkg.sv`` feeds the
+  model with the observation words that the RTL equalizer produced, ``los``
+  and the register traffic, and compares ``pi_code``, ``lock``, ``irq`` and
+  every APB response.
+- An assertion in the testbench checks that the code moves by at most
+  ``MAX_STEP`` modulo 128 in every cycle that follows a cycle with ``rst_n``
+  high, and the interpolator model counts the same rule on its side.
+
+The last WL words of an MLSE run stay inside the detector when the input
+stops, so the MLSE runs end without the drain check of the DFE build.
+
+A monitor follows every input word through the equalizer to the decided port,
+in order, and forgets the words in flight at ``rst_n``. It keeps the
+transmitted symbols that the interpolator model reports by their record index.
+Once a test starts counting, the decided symbols of each word are correlated
+with the record at the alignment found on the first word (the interpolator's
+record offset less the equalizer's decision delay, searched over ±4 symbols).
+A cycle slip is counted when, for two words in a row, the held alignment
+gives more than a quarter of the symbols wrong and another alignment within
+±4 symbols gives fewer than a quarter of those errors. The bit errors are
+counted at the held alignment after Gray mapping. The monitor also counts each
+change of the interpolator model's record offset (the record index of a word's
+first symbol less its symbol number), which is a slip of the sampling phase
+by half a UI past the eye centre, and measures the sampling offset from the
+record's eye centre (``centre_phase``) on every word. The MSE is the
+equalizer model's figure at the slicer input against the transmitted symbols,
+over the last quarter of a training run. The lock time is counted from the
+end of the lane reset to the first cycle with ``lock`` high.
+
+Product settings
+~~~~~~~~~~~~~~~~
+
+The lane tests write these settings before the lane reset ends. The gains
+were chosen with the loop model on ``wf_g05_d0`` and checked by the lane
+tests. The tracking gains give the jitter transfer of the table below, and
+the acquisition gains and ``FD_SHIFT`` = 19 pull in ±200 ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - fields
+   * - ``GAIN``, P = 100
+     - 0x0013BB6A
+     - KP 10, KI 6, KP_ACQ 11, KI_ACQ 11, FD_SHIFT 19
+   * - ``GAIN``, P = 8 and 16
+     - 0x0013CEAD
+     - KP 13, KI 10, KP_ACQ 14, KI_ACQ 12, FD_SHIFT 19
+   * - ``LOCK_CFG``, PAM4
+     - 0x00705807
+     - windows of 128 words, THR_LOCK 88, THR_LOST 112
+   * - ``LOCK_CFG``, NRZ
+     - 0x00A08007
+     - windows of 128 words, THR_LOCK 128, THR_LOST 160
+   * - ``SLEW``, ``CODE_INIT``, ``PHASE_OFFSET``
+     - reset values
+     - MAX_STEP 4, code 0, no offset
+
+The detector gain Z grows with P, so the small words take gains 3 steps
+higher. At the eye centre the window error per word is about 51/256 of
+``P * LVI`` on ``wf_g05_d0`` and about 99/256 on ``wf_nrz_d0``, above THR_LOCK
+88, so the NRZ lane locks only with the higher thresholds.
+
+The loop model (``tme_loop_model.py --kd KD --kp 10 --ki 6 --delay D``) gives
+for the tracking gains:
+
+.. list-table::
+   :header-rows: 1
+
+   * - record, source
+     - Kd
+     - D
+     - f_b
+     - peaking
+   * - ``wf_g05_d0``, early
+     - 7,570
+     - 14
+     - 0.768 MHz (1.445e-3 per cycle)
+     - 0.81 dB
+   * - ``wf_nrz_d0``, early
+     - 7,039
+     - 14
+     - 0.714 MHz
+     - 0.86 dB
+   * - ``wf_g05_d05``, early
+     - 18,554
+     - 14
+     - 2.151 MHz
+     - 0.39 dB
+   * - ``wf_cd_pam4``, early
+     - 23,284
+     - 14
+     - 2.990 MHz
+     - 0.33 dB
+   * - ``wf_g05_d0``, decided, DFE build
+     - 7,596
+     - 29
+     - 0.893 MHz
+     - 0.87 dB
+   * - ``wf_g05_d0``, decided, MLSE build
+     - 7,596
+     - 115
+     - 1.403 MHz
+     - 5.53 dB
+
+In the MLSE build the decided port is 102 cycles late, and the tracking gains
+peak 5.5 dB there, so the MLSE lane tracks on the early port.
+
+Tests
+~~~~~
+
+The records are ``wf_g05_d0`` (PAM4) and ``wf_nrz_d0`` (NRZ), 1 dB above
+their operating points. A run in CI is the short form, and ``make
+test-lane-long`` runs the long forms (suite ``lane-long`` of
+``dv/tests/tests.toml``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what is checked
+   * - ``lane_sign``
+     - With the code held by ``OVERRIDE`` the interpolator model's offset is
+       read at codes 0 and 1, which gives the direction of the code that
+       reduces a late offset. From +0.05 and -0.07 UI, released with the
+       frequency aid off, the code must move that way in 150 cycles.
+   * - ``lane_acquire``, ``lane_acquire_mlse``, ``lane_acquire_grid_*``
+     - Lane resets with start offsets of k/16 UI from the eye centre at 0,
+       ±100 and ±200 ppm. Lock within 2^18 symbols, and over the last 256
+       cycles of those symbols (or the 256 after a later lock) a mean offset
+       within ±0.05 UI of the eye centre and no word beyond ±0.2 UI, which
+       excludes the false stable points near ±0.4 UI. CI runs two offsets at
+       each of ±200 ppm in the DFE build and one in the MLSE build, the long
+       forms the 80 starts of each build.
+   * - ``lane_track``, ``lane_track_long_*``
+     - Lock at ±200 ppm, then 2^15 symbols (2^20 in the long forms) with no
+       cycle slip and no loss of lock. CI adds the holdover events below at
+       +200 ppm.
+   * - ``lane_track`` (holdover), ``lane_holdover_long_m200``
+     - In lock at ±200 ppm: ``CTRL.FREEZE`` for 64 cycles, loss of signal
+       (``LOS_MAG`` 255 committed until ``los`` rises, held 64 cycles, then
+       16), and no ADC word for 64 cycles. After each, lock must be high with
+       no lock, loss or slip since the first.
+   * - ``lane_mse``, ``lane_mse_long``, ``lane_mse_long_mlse``
+     - The equalizer trains for the same number of words twice: with the code
+       of the record's best phase held by ``OVERRIDE``, and after a lane
+       reset in the closed loop from the moment lock is reported. The MSE in
+       lock must be within 0.5 dB of the first.
+   * - ``lane_jitter_transfer``, ``lane_jitter_transfer_long``,
+       ``lane_jitter_transfer_nrz_long``
+     - Sinusoidal jitter of 0.1 UI in lock at 0 ppm. |H| is the ratio of the
+       unwrapped code's component at the jitter frequency to the jitter's,
+       over whole periods and at least 2000 cycles after a settling period.
+       It must be within 1 dB of the loop model at the record's Kd and D = 14
+       and at most 2 dB. The CI test measures 1 and 10 f_b in NRZ, then the
+       far end changes to PAM4 under traffic (the model opens the PAM4 record
+       at the phase it had reached) and the host changes both blocks, which
+       must hold lock with no slip, and measures again in PAM4. The long forms
+       measure 0.1, 0.3, 1, 3 and 10 f_b.
+   * - ``lane_jitter_tolerance``, ``lane_jitter_tolerance_long``
+     - After lock and training, 1 UI at f_b/10, 0.2 UI at f_b and 0.05 UI at
+       10 f_b, f_b the loop model's bandwidth at the product gains. Bit error
+       ratio at most 2.4e-4 and no slip at each point, over 2^14 symbols (2^18
+       in the long form).
+   * - ``lane_bring_up``
+     - The bring-up of the specification: the equalizer's ``CTRL.FREEZE`` is
+       set before ``rst_n`` ends, lock, training from the first cycles of
+       lock (the MSE must fall), then tracking on the decided port with no
+       slip and the mean offset within ±0.05 UI. Then ``rst_n`` of the lane
+       for 1 to 3 cycles with a read of each block in the first cycle after it
+       (lock again within 2^18 symbols), and ``presetn`` of ``tme_cdr`` alone
+       for 1 to 3 cycles with a write of ``GAIN`` in the first cycle after it,
+       across which lock must hold with no slip.
+   * - ``lane_track_p8``, ``lane_track_p16``
+     - Lock and 2^16 symbols of tracking at ±200 ppm at P = 8 and 16.
+   * - ``lane_random_init_p8``
+     - Both designs start from a random state at P = 8, then both resets, lock
+       and the settled phase.
+
+Results
+~~~~~~~
+
+Every run below compared every cycle of both designs with their models and
+found no mismatch, and the slew assertion held in every checked cycle. The
+CI forms run in ``make test``, and the long forms in ``make test-lane-long``.
+Lock times are in symbols from the end of the lane reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - make target (test)
+   * - direction of the code from ±0.06 UI, frequency aid off
+     - the direction the interpolator model gives
+     - +5 steps from +0.052 UI and -7 steps from -0.068 UI in 150 cycles,
+       the model asking up and down
+     - ``make test`` (``lane_sign``)
+   * - acquisition at ±200 ppm from 2 start offsets, DFE build
+     - lock within 2^18 symbols, mean offset within ±0.05 UI, no word beyond
+       ±0.2 UI
+     - 4 of 4, lock after 64,800 to 128,800 symbols, mean offsets -0.039 to
+       -0.006 UI, worst word 0.049 UI
+     - ``make test`` (``lane_acquire``)
+   * - acquisition at -200 ppm from +0.44 UI, MLSE build
+     - same
+     - lock after 77,600 symbols, mean offset +0.016 UI
+     - ``make test`` (``lane_acquire_mlse``)
+   * - acquisition grid, 16 start offsets at 0, ±100 and ±200 ppm, both builds
+     - same
+     - DFE build 77 of 80, MLSE build 74 of 80. Every start locked, at
+       most after 103,200 and 141,600 symbols, and no settled word went
+       beyond 0.072 and 0.111 UI, so none locked at a false point. The misses
+       end with mean offsets of 0.055 to 0.061 UI (DFE) and 0.050 to 0.098
+       UI (MLSE), all at ±100 or ±200 ppm (known issue)
+     - ``make test-lane-long`` (``lane_acquire_grid_*``)
+   * - tracking at +200 and -200 ppm, 2^20 symbols after lock, DFE build
+     - no cycle slip
+     - no slip and no lock loss at either offset, bit error ratio 4.7e-5 and
+       6.5e-5, rms offset 0.017 and 0.028 UI
+     - ``make test-lane-long`` (``lane_track_long_p200``, ``lane_track_long_m200``)
+   * - same, MLSE build
+     - no cycle slip
+     - no slip and no lock loss at either offset, bit error ratio 7.4e-5 and
+       1.6e-4, rms offset 0.022 and 0.037 UI
+     - ``make test-lane-long`` (``lane_track_long_mlse_*``)
+   * - tracking at ±200 ppm, 2^15 symbols after lock
+     - no cycle slip
+     - no slip and no lock loss at either offset, mean offset -0.072 and
+       -0.161 UI over the 2^15 symbols that start 400 cycles after lock
+     - ``make test`` (``lane_track``)
+   * - freeze, loss of signal and a 64-cycle gap in lock at +200 and -200 ppm
+     - no slip, lock held without a new acquisition
+     - no slip, no loss and no new lock after each event at both offsets
+     - ``make test`` (``lane_track``), ``make test-lane-long``
+       (``lane_holdover_long_m200``)
+   * - MSE in lock against the best phase, same training length
+     - within 0.5 dB
+     - +0.05 dB after 600 words (977.1 against 965.3), +0.00 dB after 2,622
+       words (970.9 against 970.8), DFE build
+     - ``make test`` (``lane_mse``), ``make test-lane-long`` (``lane_mse_long``)
+   * - same, MLSE build, 2,622 words
+     - within 0.5 dB
+     - +0.01 dB (962.8 against 961.5)
+     - ``make test-lane-long`` (``lane_mse_long_mlse``)
+   * - jitter transfer, PAM4, 0.1, 0.3, 1, 3 and 10 f_b (f_b 0.768 MHz)
+     - within 1 dB of the loop model, at most 2 dB
+     - +0.56, +0.64, -2.81, -10.70 and -20.94 dB against +0.55, +0.64, -3.01,
+       -10.90 and -21.33 dB, at most 0.40 dB apart, peaking 0.64 dB
+     - ``make test-lane-long`` (``lane_jitter_transfer_long``)
+   * - jitter transfer, NRZ, the same five frequencies (f_b 0.714 MHz)
+     - same
+     - +0.57, +0.71, -3.29, -10.35 and -20.93 dB against +0.55, +0.71,
+       -3.01, -10.95 and -21.35 dB, at most 0.60 dB apart. After the change
+       to PAM4, at most 0.55 dB apart up to 3 f_b and 1.05 dB at 10 f_b
+       (-19.62 against -20.67 dB, known issue). Lock held with no slip
+     - ``make test-lane-long`` (``lane_jitter_transfer_nrz_long``)
+   * - jitter transfer at 1 and 10 f_b in NRZ, then in PAM4 after the far end
+       and both blocks change modulation under traffic
+     - same, lock held with no slip across the change
+     - NRZ -2.10 and -21.03 dB against -3.01 and -21.35 dB (0.91 and 0.32 dB
+       apart), PAM4 -2.44 and -19.95 dB against -2.61 and -20.67 dB, lock held
+       with no slip
+     - ``make test`` (``lane_jitter_transfer``)
+   * - jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b,
+       2^18 symbols each
+     - bit error ratio at most 2.4e-4, no cycle slip
+     - 5.9e-5, 3.2e-4 and 6.9e-5, no slip (known issue)
+     - ``make test-lane-long`` (``lane_jitter_tolerance_long``)
+   * - same, 2^14 symbols each
+     - same
+     - 9.2e-5, 1.2e-4 and 4.3e-4, no slip (known issue)
+     - ``make test`` (``lane_jitter_tolerance``)
+   * - bring-up at +100 ppm: lock, training, decided port
+     - no slip, lock held
+     - lock after 25,900 symbols, a slip 200 cycles later while training, lock
+       lost on the decided port (known issue)
+     - ``make test`` (``lane_bring_up``)
+   * - ``rst_n`` of the lane and ``presetn`` of ``tme_cdr`` in mid-traffic,
+       an access in the first cycle after each
+     - lock again after ``rst_n``, lock held across ``presetn``
+     - lock again after 39,000 symbols, accesses in the first cycle after both
+       resets compared with the models; across ``presetn`` one new lock (known
+       issue, in ``lane_bring_up``)
+     - ``make test`` (``lane_bring_up``)
+   * - lock and tracking at ±200 ppm, P = 8, 2^16 symbols
+     - no cycle slip
+     - lock after 3,136 symbols at both offsets, no slip, bit error ratio
+       1.8e-4 and 7.6e-5
+     - ``make test`` (``lane_track_p8``)
+   * - same, P = 16
+     - no cycle slip
+     - a slip and a lock loss within 400 cycles of the first lock at +200 ppm
+       (known issue), then no slip over 2^16 symbols at either offset
+     - ``make test`` (``lane_track_p16``)
+   * - random start state of both designs, P = 8
+     - both models match after the resets
+     - the bound checkers of ``tme_cdr`` fire at the first edge (known issue)
+     - ``make test`` (``lane_random_init_p8``)
+
+The CI share of the lane tests took 390 s of CPU time (358 s user, 32 s
+system) for its 11 runs, on a machine loaded by other work, so it is above
+the budget of about 5 minutes. Each P = 100 run spends about 20 s compiling.
+
+Known issues
+~~~~~~~~~~~~
+
+- ``lane_bring_up``: at +100 ppm the loop reports lock after 25,900 symbols
+  while ``F`` is 38% short of the offset (26.7e6 against 42.9e6), because the
+  window error stays below THR_LOCK while the phase sweeps through the eye
+  centre. The tracking gains cannot hold that frequency error, so lock is lost
+  about 200 cycles later with a slip, while the equalizer trains. A stricter
+  THR_LOCK of 64 made two of the four CI acquisitions end outside ±0.05 UI
+  and did not remove the loss.
+- ``lane_acquire_grid_*``: at ±100 and ±200 ppm, 3 of 64 starts in the DFE
+  build and 6 of 64 in the MLSE build end the 2^18 symbols with a mean
+  offset beyond ±0.05 UI (up to 0.061 and 0.098 UI). These are locks of the
+  same kind as above, whose remaining frequency error the tracking
+  integrator has not yet removed. At 0 ppm all 32 starts meet the limit.
+- ``lane_track_p16``: the same early lock at P = 16 and +200 ppm gives a slip
+  and a lock loss within 400 cycles of the first lock.
+- ``lane_jitter_tolerance`` and ``lane_jitter_tolerance_long``: 0.2 UI at f_b
+  gives 3.2e-4 over 2^18 symbols, and 0.05 UI at 10 f_b gives 4.3e-4 over
+  2^14 symbols, against 2.4e-4. Both long and short runs also saw one lock
+  loss before the mask points, without a slip of the sampling phase. Tracking
+  gains of KP 10, KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over
+  2^14 symbols.
+- ``lane_jitter_transfer_nrz_long``: after the far end and both blocks
+  change from NRZ to PAM4, |H| at 10 f_b is 1.05 dB above the loop model. The
+  code's response there is about 1.3 steps, and the same frequency measured
+  0.40 dB above the model in ``lane_jitter_transfer_long``, so the rounding of
+  the code is a likely cause, not shown.
+- ``lane_random_init_p8``: with both designs started from a random state, the
+  reset assertions of the loop and register checkers of ``tme_cdr`` fire at
+  the first clock edge, from the checkers' own random state, before a reset
+  cycle has been sampled. Both models match the designs in the rest of the
+  run.
+- ``lane_bring_up`` also saw one new lock across ``presetn`` of ``tme_cdr``
+  in its reset round, where the test requires lock to hold. The loop had
+  locked again 1,000 cycles earlier after ``rst_n``.
+- In ``lane_jitter_tolerance`` the alignment of the decided symbols moved by
+  one symbol while the equalizer trained, with no change of the
+  interpolator's record offset, so the equalizer and not the loop moved. The
+  test counts slips over the mask points only, where none occurred.
+- In the MLSE build the tracking gains peak 5.5 dB on the decided port, so
+  tracking on the decided port is tested in the DFE build only.
+- The tolerance of ±0.05 UI on the mean sampling offset was chosen by us. The
+  Wiener MMSE of ``wf_g05_d0`` changes by 0.04 dB over ±6 steps (±0.047 UI)
+  about its best phase.
+- The P = 16 runs use one sample per symbol, and no lane test runs
+  ``SPS`` = 2.
 
 Formal
 ------
@@ -1033,14 +1613,74 @@ word order and the exact output cycle. The decision labels exist only in the
 proof. In simulation the testbench compares every decision with its own
 Viterbi model.
 
+Clock-recovery loop
+~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/tme_cdr_loop_formal.sv`` drives ``tme_cdr_loop`` with a free
+timing error, hold, escape and frequency-aid sign, and with free settings in
+the ranges that the register block accepts (``MAX_STEP`` 1 to 4, ``FD_SHIFT``
+up to 24). The loop has no size parameter and its word terms are free, so the
+proof holds at every P. The sign of the frequency aid is free in every cycle
+that is not held, whatever the words. In every cycle after one with ``rst_n``
+high the harness asserts that:
+
+- ``pi_code`` moved by exactly the step toward the target that the
+  specification gives, so never by more than ``MAX_STEP`` modulo 128,
+- ``F`` equals the specification's saturated sum, computed 48 bits wide, so
+  it stops at ``FMAX`` and never wraps, and the limit event marks the cycle in
+  which it reaches ``FMAX``,
+- ``PH`` follows the specification's update,
+- in holdover (no word term, no escape, ``F`` within the ``FMAX`` of the
+  current ``MAX_STEP``, offset and override unchanged) the unapplied part
+  ``wrap7(target - pi_code)`` grows past neither its previous size nor
+  ``MAX_STEP``,
+- under a target that stands still the unapplied part shrinks by ``MAX_STEP``
+  a cycle down to zero, and a target that has stood still for 64 cycles has
+  been reached.
+
+With a word term the phase can move by more than ``MAX_STEP`` steps in one
+cycle. The unapplied part is then bounded only as the specification says,
+while the proportional steps stay within ``MAX_STEP`` on average, and no
+proof covers that case.
+
+``dv/formal/tme_cdr_slew_formal.sv`` checks the slew limit at the port of the
+whole block at P = 8. Both resets are low in the first cycle, every input is
+free, and the APB environment keeps to the protocol (an access cycle follows a
+setup cycle and holds its address, data and strobes). The harness keeps its
+own ``MAX_STEP`` from the transfers it sees at the port: 4 after ``presetn``,
+and the value of every write to ``SLEW`` that completes without an error. It
+asserts that this value stays in 1 to 4 and that ``pi_code`` never moves by
+more than it in a cycle after one with ``rst_n`` high. The check is bounded,
+at depth 24 from reset, because the harness's copy of the register is not
+tied to the register itself in an arbitrary start state. Its cover task
+reaches a step of two codes at a ``MAX_STEP`` of 2 written by the host.
+
+The same properties, except the 64-cycle helper of the proof, are concurrent
+SVA in ``tme_cdr_loop_checker``, and the 64-cycle bound is written there as a
+repetition of 64 still cycles. ``make formal`` runs that checker in the
+simulator on ``dv/formal/tb_tme_cdr_loop_sva.sv``, 200,000 cycles of random
+episodes of tracking, holdover, override and reset with new settings between
+them. The run fails unless each new property had cycles to check (about
+170,000 cycles without a word, 290 targets that stood still for 64 cycles and
+970 ``F`` limit events with seed 1). The block has no testbench of its own
+yet, so this run is the only simulation of the checker.
+
+Applied to copies of the RTL, two deliberate faults were caught. A phase step
+of ``F >>> 7`` instead of ``F >>> 8`` (with the expected update changed to
+match) fails the holdover property in the proof and in the simulation. A code
+that stops one step short of its target fails the still-target properties in
+the simulation.
+
 Proofs
 ~~~~~~
 
 ``make formal`` runs each proof in its own folder under ``build/formal`` and
-fails when a proof fails or ends undecided. The run times below were measured
-by ``make formal`` on a shared machine with eight cores and a load average of
-about 19, and took 341 s in all. The bounded proof runs faster on a quieter
-machine.
+fails when a proof fails or ends undecided, when a cover is not reached, or
+when the loop checker's simulation fails. The run times below were measured
+by ``make formal`` alone, one proof after another, on a shared machine with
+eight cores and a load average of about 50. The run took 481 s of wall time
+and 443 s of CPU time. Under ``make ci`` the proofs run side by side, so the
+stage takes about as long as ``mlse_banks``.
 
 .. list-table::
    :header-rows: 1
@@ -1052,12 +1692,28 @@ machine.
    * - ``dfe_serial``
      - ``tme_dfe``, P = 4, ADC_W = 6
      - unbounded, k-induction of depth 10
-     - 79 s
+     - 114 s
    * - ``mlse_banks``
      - ``tme_mlse``, P = 8, MLSE_BLOCK = 2, MLSE_ACQ = 1, MLSE_TB = 1,
        ADC_W = 6
      - bounded, depth 15 from reset
-     - 262 s
+     - 288 s
+   * - ``cdr_loop``
+     - ``tme_cdr_loop``, no size parameter
+     - unbounded, k-induction of depth 4
+     - 34 s
+   * - ``cdr_slew``
+     - ``tme_cdr``, P = 8, SPS = 1, ADC_W = 8
+     - bounded, depth 24 from reset
+     - 37 s
+   * - ``cdr_slew_cover``
+     - the same
+     - cover reached at step 4
+     - 7 s
+   * - ``sim_cdr_loop``
+     - ``tme_cdr_loop`` with its checker in the simulator
+     - 200,000 cycles, no assertion failed
+     - under 1 s
 
 The MLSE proof is bounded. In 15 cycles from reset at most the first three
 words leave the detector, so the proof covers the first bank releases and the
@@ -1078,9 +1734,12 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds 65 deliberate test bugs, one line each, drawn
-with ``shuf`` across the units (half in control logic) by
-``dv/scripts/mutants.py``, with the test that catches each. ``make mutants``
+``dv/mutants.tsv`` holds 67 deliberate test bugs, one line each, with the
+test that catches each. 65 were drawn with ``shuf`` across the units (half in
+control logic) by ``dv/scripts/mutants.py``. M37 and M38 were written by hand
+for the ingress level monitor: a restart that leaves ``LEVEL_MON`` standing,
+and every sample counted in place of the on-time samples, which only a build
+at two samples per symbol can show. ``make mutants``
 applies each to a copy of ``rtl/`` and runs its test. One row is proved
 equivalent by an eqy run (``dv/formal/tme_slicer_equiv.eqy``, at P = 4, with
 threshold control and training as black boxes because both copies share those
@@ -1091,12 +1750,15 @@ proof can fail.
 Clock recovery
 ~~~~~~~~~~~~~~
 
-Rows M37 to M66 are the clock-recovery block's. They were drawn by
+Rows M39 to M68 are the clock-recovery block's. They were drawn by
 ``mutants.py draw --seed clock-recovery-deliberate-bugs --count 30`` over the
 units ``tme_cdr_ted`` (with ``tme_cdr_slicer`` and ``tme_cdr_tree``),
 ``tme_cdr_freq``, ``tme_cdr_loop``, ``tme_cdr_lock``, ``tme_cdr_csr`` and
 ``tme_cdr``, 15 in control logic and 15 in data, and committed before the
-first run. The pool held 47 control and 83 data lines. The top ``tme_cdr``
+first run. They were drawn as M37 to M66 and renumbered when they met the two
+rows of the ingress level monitor. ``mutants.py follow`` then moved 19 of
+them to the new line numbers of the same text in the lock detector and the
+registers, and none was lost. The pool held 47 control and 83 data lines. The top ``tme_cdr``
 had a single candidate line, which was not drawn.
 
 A row whose test is on the clock-recovery bench is built with ``tme_cdr`` as
@@ -1110,10 +1772,10 @@ in every cycle, so a row is killed by the first differing ``pi_code``,
 In the first run 26 rows were killed by their default tests and four
 survived. ``cdr_events`` was written for the four:
 
-- M44 raised the lock-lost event only for a window dropped by a restart, and
+- M46 raised the lock-lost event only for a window dropped by a restart, and
   no default test lost lock. ``cdr_events`` lowers ``THR_LOST`` to 1 in lock,
   and the design stayed in lock where the model left it.
-- M54 inverted the comparison that finds ``F`` landing exactly on the lower
+- M56 inverted the comparison that finds ``F`` landing exactly on the lower
   limit, which raises a limit event for any sum whose low 25 bits are 1.
   With ``KI`` and ``KI_ACQ`` of 5 or more and ``FD_SHIFT`` of 1 or more,
   every step of ``F`` is even, so only a clamp to the odd lower limit makes
@@ -1121,10 +1783,10 @@ survived. ``cdr_events`` was written for the four:
   ``MAX_STEP`` 1 (-2^25 + 1), clears the interrupt bits and writes
   ``MAX_STEP`` 2. ``F`` is then inside the new range, and the design raised
   ``irq`` where the model did not.
-- M55 scaled the NRZ detector output by 1/2 - 1/16 instead of 1/2 + 1/16,
+- M57 scaled the NRZ detector output by 1/2 - 1/16 instead of 1/2 + 1/16,
   and ``cdr_smoke`` runs PAM4 only. ``cdr_events`` tracks NRZ on the early
   port, where ``pi_code`` differed.
-- M60 never set ``STATUS`` bit 5 (``F`` at its limit), and ``cdr_regs``
+- M62 never set ``STATUS`` bit 5 (``F`` at its limit), and ``cdr_regs``
   did not read ``STATUS`` while ``F`` was there. ``cdr_events`` polls
   ``STATUS`` and ``FREQ`` while ``F`` is held at its limit at each
   ``MAX_STEP``.
@@ -1141,152 +1803,152 @@ lower limit before the write of ``MAX_STEP`` 2.
      - kind
      - test
      - first difference
-   * - M37
+   * - M39
      - ``tme_cdr_freq.sv`` 37
      - control
      - ``cdr_smoke``
      - ``pi_code`` at cycle 53, 3 expected, 2 seen
-   * - M38
+   * - M40
      - ``tme_cdr_lock.sv`` 116
      - control
      - ``cdr_smoke``
      - ``lock`` at cycle 77, 1 expected, 0 seen
-   * - M39
+   * - M41
      - ``tme_cdr_csr.sv`` 141
      - control
      - ``cdr_regs``
      - ``prdata`` (read 0x000) at cycle 12, 0x544D4302 expected, 0 seen
-   * - M40
+   * - M42
      - ``tme_cdr_lock.sv`` 69
      - control
      - ``cdr_smoke``
      - ``lock`` at cycle 77, 1 expected, 0 seen
-   * - M41
+   * - M43
      - ``tme_cdr_ted.sv`` 134
      - control
      - ``cdr_smoke``
      - ``pi_code`` at cycle 5, 0 expected, X seen
-   * - M42
+   * - M44
      - ``tme_cdr_lock.sv`` 109
      - control
      - ``cdr_smoke``
      - ``lock`` at cycle 77, 1 expected, 0 seen
-   * - M43
+   * - M45
      - ``tme_cdr_csr.sv`` 347
      - control
      - ``cdr_regs``
      - ``prdata`` (read 0x040) at cycle 82, 0x1 expected, 0 seen
-   * - M44
+   * - M46
      - ``tme_cdr_lock.sv`` 89
      - control
      - ``cdr_events``
      - ``lock`` at cycle 243, 0 expected, 1 seen
-   * - M45
+   * - M47
      - ``tme_cdr_lock.sv`` 63
      - control
      - ``cdr_smoke``
      - ``lock`` at cycle 77, 1 expected, 0 seen
-   * - M46
+   * - M48
      - ``tme_cdr_ted.sv`` 97
      - control
      - ``cdr_smoke``
      - ``pi_code`` at cycle 85, 5 expected, 4 seen
-   * - M47
+   * - M49
      - ``tme_cdr_csr.sv`` 134
      - control
      - ``cdr_regs``
      - ``pslverr`` (write 0x008) at cycle 165, 0 expected, 1 seen
-   * - M48
+   * - M50
      - ``tme_cdr_csr.sv`` 322
      - control
      - ``cdr_regs``
      - ``prdata`` (read 0x03c) at cycle 1204, 0x1 expected, 0 seen
-   * - M49
+   * - M51
      - ``tme_cdr_freq.sv`` 20
      - control
      - ``cdr_smoke``
      - ``pi_code`` at cycle 30, 0 expected, 1 seen
-   * - M50
+   * - M52
      - ``tme_cdr_csr.sv`` 150
      - control
      - ``cdr_regs``
      - ``prdata`` (read 0x028) at cycle 56, 0x2 expected, 0x3 seen
-   * - M51
+   * - M53
      - ``tme_cdr_csr.sv`` 316
      - control
      - ``cdr_regs``
      - ``lock`` at cycle 804, 1 expected, 0 seen
-   * - M52
+   * - M54
      - ``tme_cdr_csr.sv`` 246
      - data
      - ``cdr_regs``
      - ``pslverr`` (write 0x020) at cycle 654, 0 expected, 1 seen
-   * - M53
+   * - M55
      - ``tme_cdr_csr.sv`` 247
      - data
      - ``cdr_regs``
      - ``pslverr`` (write 0x020) at cycle 1102, 1 expected, 0 seen
-   * - M54
+   * - M56
      - ``tme_cdr_loop.sv`` 57
      - data
      - ``cdr_events``
      - ``irq`` at cycle 3479, 0 expected, 1 seen
-   * - M55
+   * - M57
      - ``tme_cdr_ted.sv`` 284
      - data
      - ``cdr_events``
      - ``pi_code`` at cycle 647, 34 expected, 35 seen
-   * - M56
+   * - M58
      - ``tme_cdr_ted.sv`` 171
      - data
      - ``cdr_smoke``
      - ``pi_code`` at cycle 9, 127 expected, X seen
-   * - M57
+   * - M59
      - ``tme_cdr_csr.sv`` 314
      - data
      - ``cdr_regs``
      - ``lock`` at cycle 75, 1 expected, 0 seen
-   * - M58
+   * - M60
      - ``tme_cdr_csr.sv`` 263
      - data
      - ``cdr_regs``
      - ``prdata`` (read 0x008) at cycle 21, 0x31 expected, 0x11 seen
-   * - M59
+   * - M61
      - ``tme_cdr_slicer.sv`` 29
      - data
      - ``cdr_smoke``
      - ``pi_code`` at cycle 9, 127 expected, 0 seen
-   * - M60
+   * - M62
      - ``tme_cdr_csr.sv`` 145
      - data
      - ``cdr_events``
      - ``prdata`` (read 0x028) at cycle 2247, 0x22 expected, 0x2 seen
-   * - M61
+   * - M63
      - ``tme_cdr_csr.sv`` 158
      - data
      - ``cdr_regs``
      - ``pslverr`` (read 0x000) at cycle 12, 0 expected, 1 seen
-   * - M62
+   * - M64
      - ``tme_cdr_ted.sv`` 199
      - data
      - ``cdr_smoke``
      - ``pi_code`` at cycle 9, 127 expected, 3 seen
-   * - M63
+   * - M65
      - ``tme_cdr_ted.sv`` 205
      - data
      - ``cdr_smoke``
      - ``pi_code`` at cycle 16, 127 expected, 0 seen
-   * - M64
+   * - M66
      - ``tme_cdr_csr.sv`` 215
      - data
      - ``cdr_regs``
      - ``pslverr`` (write 0x034) at cycle 666, 1 expected, 0 seen
-   * - M65
+   * - M67
      - ``tme_cdr_lock.sv`` 81
      - data
      - ``cdr_smoke``
      - ``lock`` at cycle 77, 1 expected, 0 seen
-   * - M66
+   * - M68
      - ``tme_cdr_tree.sv`` 31
      - data
      - ``cdr_smoke``
@@ -1438,6 +2100,123 @@ checkers (``dv/checkers/tme_edc_cover.sv``,
        ``c_cdr_refused_read_only``, ``c_cdr_refused_illegal``
      - a write refused for an unaligned address, an unmapped address, a
        read-only register, or a value out of range
+
+Layout and equivalence
+----------------------
+
+``make pnr`` synthesizes and lays out each unit of the equalizer alone, and
+the clock-recovery block whole, at P = 8 on ASAP7 at the WC and BC corners,
+from one layout configuration and one constraint file in ``syn/pnr``. It then
+proves every routed netlist equal to a reference written from the RTL, and
+prints the layout report. The run fails on:
+
+- a missing or unparsed report section,
+- negative setup or hold slack at either corner,
+- a router DRC violation or an unrouted net,
+- a port without both a minimum and a maximum delay (the clock port is
+  exempt),
+- any equivalence result other than a pass, so an undecided check fails,
+- a reference with an undriven net, which is refused before the check.
+
+We checked the failure paths on copies of the routed clock-recovery block. A
+check with a one-second budget ended undecided and failed the target, the
+report failed when ``6_ports.rpt`` was removed, and the FFE shell before the
+fix below was refused for its undriven net.
+
+We ran ``make -j2 pnr PNR_CORES=2`` on the shared machine (slack in ps, as
+the report printed it):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+     - nets routed
+     - ports with both delays
+     - equal to the RTL
+   * - ``tme_dfe``
+     - 12,349
+     - 236.8 / 46.3
+     - 898.0 / 17.1
+     - 0
+     - 13,291 of 13,291
+     - 2,416 of 2,416
+     - proved
+   * - ``tme_ingress``
+     - 3,828
+     - 160.9 / 32.5
+     - 1052.1 / 16.7
+     - 0
+     - 4,471 of 4,471
+     - 2,167 of 2,167
+     - proved
+   * - ``tme_mon_csr``
+     - 29,666
+     - 138.0 / 46.5
+     - 667.4 / 17.1
+     - 0
+     - 31,309 of 31,309
+     - 3,146 of 3,146
+     - proved
+   * - ``tme_ffe``
+     - 36,362
+     - 309.3 / 53.1
+     - 999.0 / 17.7
+     - 0
+     - 43,667 of 43,667
+     - 2,393 of 2,393
+     - proved
+   * - ``tme_adapt``
+     - 43,822
+     - 54.9 / 49.5
+     - 811.0 / 19.9
+     - 0
+     - 48,265 of 48,265
+     - 2,753 of 2,753
+     - proved
+   * - ``tme_slicer``
+     - 154,147
+     - 33.5 / 40.1
+     - 802.6 / 11.9
+     - 0
+     - 166,147 of 166,147
+     - 2,627 of 2,627
+     - proved
+   * - ``tme_mlse``
+     - 43,629
+     - 498.5 / 52.0
+     - 1024.4 / 21.7
+     - 0
+     - 47,943 of 47,943
+     - 2,436 of 2,436
+     - proved
+   * - ``tme_cdr``
+     - 7,647
+     - 164.6 / 43.4
+     - 856.4 / 17.7
+     - 0
+     - 8,526 of 8,526
+     - 247 of 247
+     - proved
+
+The run took 46 minutes. The sizes of each unit are in ``README.md``. The
+clock-recovery block is laid out at P = 8, SPS = 1 and ADC_W = 8, whole, with
+the equalizer's configuration and constraints (400 ps of late and 25 ps of
+early input delay, 400 ps and -10 ps of output delay), and its reset
+``presetn`` is timed as data from the start because the constraints' reset
+pattern names only ``rst_n``.
+
+The routed FFE had twice ended undecided on the release RTL. The reference's
+findings named its coefficient start point as undriven: the FFE layout shell
+did not drive the field that the coefficient interface had gained, so the
+reference held an unknown that reaches the output tag. The check requires the
+netlist to match whatever value such an unknown takes, so it could never
+close.
+The shell now drives it from a port. The check then passed with the same
+settings, with no partition, hint or longer budget.
 
 Netlist simulation
 ------------------
@@ -1718,6 +2497,15 @@ passed in 1708 s (28.5 minutes), with 160 minutes of user time:
 
 A run on two cores was not made.
 
+The clock-recovery checks that ``make formal`` gained were timed alone on the
+same shared machine, in CPU time: 26 s for ``cdr_slew``, 3 s for its cover,
+about 4 s more for ``cdr_loop`` with its new properties (28 s before, 31 s to
+33 s after, and 31 s once the sign of the frequency aid was freed) and under 1 s for the loop checker in the simulator.
+``tools-check`` takes under 1 s. Under ``make ci`` these run beside
+``mlse_banks``, the longest proof, so on eight cores they should add CPU
+time but no wall time to the stage. ``make ci`` was not run whole after these
+changes.
+
 The clock-recovery block adds one coverage configuration and 30 mutant rows
 to CI. We measured them with three jobs on this machine while other work
 loaded it (load average between about 20 and 60), so the wall times are
@@ -1737,7 +2525,7 @@ upper figures:
        cdr_override_freeze_gap cdr_events"``
      - 68 s (build 40 s, the longest test ``cdr_track_ppm`` 24 s)
      - 159 s
-   * - the 30 rows M37 to M66
+   * - the 30 rows M39 to M68
      - ``make mutants MUTANT_ARGS="--jobs 3 --units tme_cdr_ted
        tme_cdr_freq tme_cdr_loop tme_cdr_lock tme_cdr_csr tme_cdr"``
      - 45 s

@@ -65,6 +65,8 @@ package tme_csr_pkg;
   localparam logic [ADDR_W-1:0] SNR_ERROR_OFFSET = 12'h318;
   localparam logic [ADDR_W-1:0] PE_ERRORS_OFFSET = 12'h320;
   localparam logic [ADDR_W-1:0] PE_BITS_OFFSET = 12'h324;
+  localparam logic [ADDR_W-1:0] LEVEL_MON_CFG_OFFSET = 12'h090;
+  localparam logic [ADDR_W-1:0] LEVEL_MON_OFFSET = 12'h31C;
   localparam logic [ADDR_W-1:0] HIST_BASE = 12'h800;  // bins up to 0xFFC
   // MLSE BUILD REGISTERS
   localparam logic [ADDR_W-1:0] MLSE_CFG_OFFSET = 12'h0A0;
@@ -145,6 +147,19 @@ package tme_csr_pkg;
   localparam int STEP_LEAK_LSB = 24;
   localparam int STEP_MIN = 4;
   localparam int STEP_MAX = 20;
+
+  // STEP SCHEDULE FIELDS
+  localparam logic [ADDR_W-1:0] GEAR_OFFSET = 12'h088;
+  localparam logic [ADDR_W-1:0] GEAR_STATUS_OFFSET = 12'h08C;
+  localparam int GEAR_START_LSB = 0;
+  localparam int GEAR_START_W = 5;
+  localparam int GEAR_START_MAX = 16;
+  localparam int GEAR_WORDS_LSB = 8;
+  localparam int GEAR_WORDS_W = 16;
+  localparam int GEAR_EN_BIT = 31;
+  localparam int GEAR_STATUS_EXP_LSB = 0;
+  localparam int GEAR_STATUS_ARMED_BIT = 8;
+  localparam int GEAR_STATUS_COUNT_LSB = 16;
   localparam int LEAK_MIN = 8;  // zero turns leakage off
 
   // FFE FIELDS
@@ -228,6 +243,14 @@ package tme_csr_pkg;
   localparam int COUNT_PRBS_BITS = 1;
   localparam int COUNT_PE_ERRORS = 2;
   localparam int COUNT_PE_BITS = 3;
+  localparam int LEVEL_EN_BIT = 0;
+  localparam int LEVEL_WIN_LSB = 8;
+  localparam int LEVEL_WIN_W = 4;
+  localparam int LEVEL_WIN_MAX = 12;
+  localparam int LEVEL_WIN_RESET = 6;
+  localparam int LEVEL_MEAN_LSB = 0;
+  localparam int LEVEL_MEAN_W = 17;  // P * 2**(ADC_W+1) at P = 128, ADC_W = 8
+  localparam int LEVEL_VALID_BIT = 31;
   // START-POINT SEARCH FIELDS
   localparam int SEARCH_EN_BIT = 0;
   localparam int SEARCH_POINTS_LSB = 8;

@@ -26,8 +26,9 @@
 #define REG_IRQ_STATUS 0x040
 #define REG_IRQ_ENABLE 0x044
 
-#define GAIN_RESET 0x00109B59u
-#define LOCK_CFG(win, lock, lost) ((unsigned)(win) | (unsigned)(lock) << 8 | (unsigned)(lost) << 16)
+#define GAIN_RESET 0x00139B59u
+#define LOCK_CFG(win, lock, lost, run) \
+    ((unsigned)(win) | (unsigned)(lock) << 8 | (unsigned)(lost) << 16 | (unsigned)(run) << 24)
 
 static int passed, failed;
 
@@ -60,6 +61,8 @@ static const int late_decisions[P] = {3, 3, 0, 0, 3, 3, 0, 0};
 static const int mixed_word[P] = {28, 2, -28, -2, 28, 2, -28, -2};
 /* Levels 15 and 5, whose mean absolute value is 10 */
 static const int level_word[P] = {15, 5, 15, 5, 15, 5, 15, 5};
+/* The same level with a large error, so a window holding it is not good */
+static const int rough_word[P] = {17, 3, 17, 3, 17, 3, 17, 3};
 static const int zero_word[P];
 
 /* HARNESS */
@@ -209,20 +212,20 @@ static void test_sign_chain(void)
     check_value(t.z, -156, "sign chain: Z of a late word in ACQ");
     check_value(t.pt, -4992, "sign chain: PT = (Z * 2^11) >>> 6");
     check_value(t.it, -4992, "sign chain: IT = (Z * 2^9) >>> 4");
-    check_value(t.ft, -65536, "sign chain: FT = -2^16 from FD = -1");
+    check_value(t.ft, -524288, "sign chain: FT = -2^19 from FD = -1");
     check_value(t.e, 3072, "sign chain: E at LVI 0");
     s = state_now();
-    check_value(s.f, 70528, "sign chain: F(c + 5)");
+    check_value(s.f, 529280, "sign chain: F(c + 5)");
     check_value(s.ph, 4992, "sign chain: PH(c + 5) = PH - PT");
     check_value(s.lvi, 24, "sign chain: LVI after one word");
-    while (b.now < w + 465) {
+    while (b.now < w + 67) {
         step(NULL);
-        if (b.now - 1 == w + 464)
+        if (b.now - 1 == w + 66)
             code_before = b.code;
     }
-    check_value(code_before, 0, "sign chain: code 0 at c + 464");
+    check_value(code_before, 0, "sign chain: code 0 at c + 66");
     step(NULL);
-    check_value(b.code, 1, "sign chain: code 1 at c + 465");
+    check_value(b.code, 1, "sign chain: code 1 at c + 67");
 }
 
 /* The same word in NRZ is scaled by 9/16 with floors. */
@@ -320,7 +323,7 @@ static void test_f_saturation(void)
         write_reg(REG_GAIN, (GAIN_RESET & ~0xF000u) | 0xF000u);
         write_reg(REG_CTRL, 0x01);  /* NRZ, no frequency aid */
         write_reg(REG_IRQ_ENABLE, 0x8);
-        write_reg(REG_LOCK_CFG, LOCK_CFG(5, 0, 0));
+        write_reg(REG_LOCK_CFG, LOCK_CFG(5, 0, 0, 1));
         loop_reset(1);
         tme_cdr_model_events(b.model, &dummy, &dummy, &dummy, &limits_before, &dummy, &dummy);
         for (int i = 0; i < 1400; i++)
@@ -362,7 +365,7 @@ static void test_escape(void)
 
     bench_new();
     reset_both(2);
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0)), 0, "escape: LOCK_CFG written");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0, 1)), 0, "escape: LOCK_CFG written");
     check_value(write_reg(REG_ACQ_CFG, 2), 0, "escape: ACQ_CFG written");
     check_value(write_reg(REG_IRQ_ENABLE, 0x4), 0, "escape: IRQ_ENABLE written");
     loop_reset(1);
@@ -399,7 +402,7 @@ static void test_lock_threshold(void)
 
     bench_new();
     reset_both(2);
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
     write_reg(REG_ACQ_CFG, 255);
     write_reg(REG_IRQ_ENABLE, 0x3);
     loop_reset(1);
@@ -414,7 +417,7 @@ static void test_lock_threshold(void)
     check_value(t.e, 16, "lock: E of the level word");
 
     check(state_now().escapes > 40, "lock: windows without lock are counted");
-    t_w = transfer(1, REG_LOCK_CFG, LOCK_CFG(2, 7, 7), 0xF, NULL, NULL);
+    t_w = transfer(1, REG_LOCK_CFG, LOCK_CFG(2, 7, 7, 1), 0xF, NULL, NULL);
     for (int i = 0; i < 12 && !b.lock; i++)
         step(NULL);
     check(b.lock && b.now - 1 <= t_w + 9, "lock: THR_LOCK 7 locks within two windows");
@@ -437,7 +440,7 @@ static void test_lock_threshold(void)
     check_value(t.ft, 0, "lock: no frequency aid in TRACK");
 
     /* THR_LOST 6 loses lock */
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
     for (int i = 0; i < 12 && b.lock; i++)
         step(NULL);
     check(!b.lock, "lock: THR_LOST 6 loses lock");
@@ -470,7 +473,7 @@ static void test_window_start(void)
     bench_new();
     reset_both(2);
     idle(3);
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0, 1));
     write_reg(REG_ACQ_CFG, 1);
     w = b.now;
     for (int i = 0; i < 4; i++)
@@ -492,7 +495,7 @@ static void test_restart(void)
 
     bench_new();
     reset_both(2);
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 7, 7));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 7, 7, 1));
     write_reg(REG_ACQ_CFG, 255);
     loop_reset(1);
     b.feed = level_word;
@@ -515,13 +518,13 @@ static void test_restart(void)
     idle(8);
     b.feed = NULL;
     reset_both(2);
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
     write_reg(REG_ACQ_CFG, 255);
     loop_reset(1);
     b.feed = level_word;
     idle(200);
     check(!b.lock, "restart: THR 6 keeps ACQ");
-    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 7, 7));
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 7, 7, 1));
     do {
         s = state_now();
         if (s.count == 0)
@@ -540,6 +543,143 @@ static void test_restart(void)
           "restart: the window at t_w + 1 is dropped, the next one locks at t_w + 6");
     check_value(locks_after - locks_before, 1, "restart: one lock");
     (void)t_w;
+}
+
+/* Settles LVI at 79 on level words with windows that are never good, then
+   restarts the loop so that the next window takes the new LOCK_CFG. Returns
+   the completion cycle of the restart, windows then end at t_w + 1 + 4k. */
+static long long settle_and_restart(unsigned int lock_cfg, unsigned int acq_windows)
+{
+    long long t_w;
+
+    bench_new();
+    reset_both(2);
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
+    write_reg(REG_ACQ_CFG, 255);
+    loop_reset(1);
+    b.feed = level_word;
+    idle(200);
+    check_value(state_now().lvi, 79, "run: LVI settles at 79");
+    check_value(b.lock, 0, "run: THR 6 keeps ACQ");
+    check_value(write_reg(REG_LOCK_CFG, lock_cfg), 0, "run: LOCK_CFG written");
+    check_value(write_reg(REG_ACQ_CFG, acq_windows), 0, "run: ACQ_CFG written");
+    t_w = transfer(1, REG_CTRL, 0x131, 0xF, NULL, NULL);
+    step(NULL);
+    check_value(tme_cdr_model_run_count(b.model), 0, "run: restart clears the run");
+    return t_w;
+}
+
+/* Steps to the end of window k after the restart. Sums arrive four cycles
+   after their word, so the first word of window k + 1 enters during window k
+   and is a rough word when asked. */
+static void run_window(long long t_w, int k, int rough_next)
+{
+    long long rough_at = t_w - 2 + 4 * k;
+
+    if (rough_next && b.now > rough_at)
+        check(0, "run: bench too late for the rough word");
+    while (b.now <= t_w + 1 + 4 * k)
+        step(rough_next && b.now == rough_at ? rough_word : NULL);
+}
+
+/* LOCK_RUN 3: two good windows do not lock, a rough window clears the run,
+   three good windows lock at the end of the third. */
+static void test_lock_run(void)
+{
+    long long t_w, locks, escapes, dummy;
+    int lock_seen = 0;
+
+    t_w = settle_and_restart(LOCK_CFG(2, 7, 7, 3), 255);
+    run_window(t_w, 1, 0);
+    check_value(tme_cdr_model_run_count(b.model), 1, "run: one good window");
+    run_window(t_w, 2, 1);
+    check_value(tme_cdr_model_run_count(b.model), 2, "run: two good windows");
+    check_value(b.lock, 0, "run: two good windows of three do not lock");
+    run_window(t_w, 3, 0);
+    check_value(read_reg(REG_WINDOW_ERROR, NULL), 312, "run: the rough window is not good");
+    lock_seen = b.lock;
+    check_value(tme_cdr_model_run_count(b.model), 0, "run: a window that is not good clears the run");
+    check_value(state_now().escapes, 1, "run: the window that is not good counts toward the escape");
+    run_window(t_w, 4, 0);
+    lock_seen |= b.lock;
+    run_window(t_w, 5, 0);
+    lock_seen |= b.lock;
+    check_value(lock_seen, 0, "run: no lock before the third good window of the new run");
+    check_value(tme_cdr_model_run_count(b.model), 2, "run: the run counts again");
+    while (b.now <= t_w + 25)
+        step(NULL);
+    check_value(b.lock, 0, "run: ACQ at the end of the third good window");
+    step(NULL);
+    check_value(b.lock, 1, "run: TRACK from the next cycle");
+    check_value(tme_cdr_model_run_count(b.model), 0, "run: the lock clears the run");
+    check_value(state_now().escapes, 0, "run: the lock clears the escape count");
+    tme_cdr_model_events(b.model, &locks, &dummy, &escapes, &dummy, &dummy, &dummy);
+    check_value(locks, 1, "run: one lock");
+    check_value(escapes, 0, "run: no escape");
+    b.feed = NULL;
+}
+
+/* ACQ_WINDOWS 2 and LOCK_RUN 15: good windows leave the escape count alone,
+   and the second window that is not good escapes. */
+static void test_run_escape(void)
+{
+    long long t_w, escapes, dummy;
+
+    t_w = settle_and_restart(LOCK_CFG(2, 7, 7, 15), 2);
+    for (int k = 1; k <= 5; k++)
+        run_window(t_w, k, k == 5);
+    check_value(tme_cdr_model_run_count(b.model), 5, "run escape: five good windows");
+    check_value(state_now().escapes, 0, "run escape: good windows are not counted");
+    run_window(t_w, 6, 0);
+    check_value(state_now().escapes, 1, "run escape: one window that is not good");
+    check_value(tme_cdr_model_run_count(b.model), 0, "run escape: run cleared");
+    for (int k = 7; k <= 9; k++)
+        run_window(t_w, k, k == 9);
+    check_value(state_now().escapes, 1, "run escape: still one after three good windows");
+    tme_cdr_model_events(b.model, &dummy, &dummy, &escapes, &dummy, &dummy, &dummy);
+    check_value(escapes, 0, "run escape: no escape yet");
+    run_window(t_w, 10, 0);
+    tme_cdr_model_events(b.model, &dummy, &dummy, &escapes, &dummy, &dummy, &dummy);
+    check_value(escapes, 1, "run escape: the second window that is not good escapes");
+    check_value(state_now().escapes, 0, "run escape: count starts again");
+    check_value(b.lock, 0, "run escape: no lock");
+    b.feed = NULL;
+}
+
+/* Words whose sums arrive while los is high leave LV alone, including one
+   entered before the pulse, and the lock holds over the pulse. Without los
+   the same words pull LVI down. */
+static void test_level_held(void)
+{
+    long long t_w;
+    int lvi_before;
+
+    t_w = settle_and_restart(LOCK_CFG(2, 7, 7, 1), 255);
+    while (b.now <= t_w + 10)
+        step(NULL);
+    check_value(b.lock, 1, "held: locked");
+    lvi_before = state_now().lvi;
+    check_value(lvi_before, 79, "held: LVI before the pulse");
+
+    b.feed = zero_word;
+    idle(4);
+    b.los = 1;
+    idle(6);
+    b.feed = NULL;
+    idle(4);
+    check_value(state_now().lvi, lvi_before, "held: LVI kept through the los pulse");
+    check_value(read_reg(REG_STATUS, NULL) & 0x5, 0x5, "held: STATUS held and locked");
+    check_value(read_reg(REG_LEVEL, NULL), (unsigned)lvi_before, "held: LEVEL kept");
+    b.los = 0;
+    b.feed = level_word;
+    idle(40);
+    check_value(b.lock, 1, "held: lock kept after the pulse");
+    check_value(read_reg(REG_LOCK_LOST, NULL), 0, "held: no loss");
+
+    b.feed = NULL;
+    step(zero_word);
+    idle(4);
+    check_value(state_now().lvi, 69, "held: one zero word without los takes LVI to 69");
 }
 
 /* The code jumps to CODE_INIT in a cycle of rst_n low. */
@@ -581,7 +721,7 @@ static void test_registers(void)
     check_value(read_reg(REG_CTRL, NULL), 0x31, "regs: CTRL reset");
     check_value(read_reg(REG_GAIN, NULL), GAIN_RESET, "regs: GAIN reset");
     check_value(read_reg(REG_SLEW, NULL), 4, "regs: SLEW reset");
-    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(5, 88, 112), "regs: LOCK_CFG reset");
+    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(5, 112, 128, 4), "regs: LOCK_CFG reset");
     check_value(read_reg(REG_ACQ_CFG, NULL), 16, "regs: ACQ_CFG reset");
 
     check_value(write_reg(REG_GAIN, (GAIN_RESET & ~0x1F0000u) | 25u << 16), 1, "regs: FD_SHIFT 25 refused");
@@ -594,13 +734,18 @@ static void test_registers(void)
     check_value(read_reg(REG_SLEW, NULL), 1, "regs: reserved bits read 0");
     check_value(write_strb(REG_SLEW, 0, 0), 0, "regs: no strobes keeps a legal value");
     check_value(read_reg(REG_SLEW, NULL), 1, "regs: SLEW unchanged");
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(1, 88, 112)), 1, "regs: LOCK_WIN 1 refused");
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(11, 88, 112)), 1, "regs: LOCK_WIN 11 refused");
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(5, 88, 87)), 1, "regs: THR_LOST below THR_LOCK refused");
-    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(10, 90, 90)), 0, "regs: THR_LOST equal to THR_LOCK taken");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(1, 88, 112, 4)), 1, "regs: LOCK_WIN 1 refused");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(11, 88, 112, 4)), 1, "regs: LOCK_WIN 11 refused");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(5, 88, 87, 4)), 1, "regs: THR_LOST below THR_LOCK refused");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(10, 90, 90, 4)), 0, "regs: THR_LOST equal to THR_LOCK taken");
     check_value(write_strb(REG_LOCK_CFG, 50u << 16, 0x4), 1, "regs: THR_LOST 50 by strobe refused");
     check_value(write_strb(REG_LOCK_CFG, 0xFFFFFF03u, 0x1), 0, "regs: LOCK_WIN 3 by strobe taken");
-    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(3, 90, 90), "regs: LOCK_CFG merged");
+    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(3, 90, 90, 4), "regs: LOCK_CFG merged");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(3, 90, 90, 0)), 1, "regs: LOCK_RUN 0 refused");
+    check_value(write_strb(REG_LOCK_CFG, 0xF0000000u, 0x8), 1, "regs: LOCK_RUN 0 by strobe refused");
+    check_value(write_reg(REG_LOCK_CFG, LOCK_CFG(3, 90, 90, 15)), 0, "regs: LOCK_RUN 15 taken");
+    check_value(write_strb(REG_LOCK_CFG, 0xF1000000u, 0x8), 0, "regs: LOCK_RUN 1 by strobe taken");
+    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(3, 90, 90, 1), "regs: LOCK_RUN reads 4 bits");
     check_value(write_reg(REG_ACQ_CFG, 0), 1, "regs: ACQ_WINDOWS 0 refused");
     check_value(write_reg(REG_ACQ_CFG, 0x101), 0, "regs: ACQ_WINDOWS 1 taken");
     check_value(read_reg(REG_ACQ_CFG, NULL), 1, "regs: ACQ_CFG");
@@ -654,6 +799,9 @@ int main(void)
     test_lock_threshold();
     test_window_start();
     test_restart();
+    test_lock_run();
+    test_run_escape();
+    test_level_held();
     test_loop_reset();
     test_registers();
     test_presetn_in_transfer();

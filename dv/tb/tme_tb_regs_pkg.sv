@@ -34,6 +34,9 @@ package tme_tb_regs_pkg;
   localparam int REG_COEF_INIT    = 'h100;  // plus 4j
   localparam int REG_SNR_CFG      = 'h080;
   localparam int REG_PE_MARGIN    = 'h084;
+  localparam int REG_GEAR         = 'h088;
+  localparam int REG_GEAR_STATUS  = 'h08C;  // read only
+  localparam int GEAR_START_MAX   = 16;
 
   // DATAPATH WINDOWS
   localparam int REG_SNAP         = 'h200;
@@ -65,6 +68,11 @@ package tme_tb_regs_pkg;
   localparam int REG_SNR_ERROR    = 'h318;
   localparam int REG_PE_ERRORS    = 'h320;
   localparam int REG_PE_BITS      = 'h324;
+  localparam int REG_LEVEL_MON_CFG = 'h090;  // takes effect at once, not a shadow register
+  localparam int REG_LEVEL_MON    = 'h31C;
+  localparam int unsigned LEVEL_MON_VALID = 32'h8000_0000;
+  localparam int unsigned LEVEL_MON_MEAN  = 32'h0001_FFFF;
+  localparam int LEVEL_WIN_MAX    = 12;
   localparam int HIST_WORDS       = 512;
 
   // FIELDS
@@ -72,7 +80,8 @@ package tme_tb_regs_pkg;
   localparam int unsigned COMMIT_RELOAD_FFE = 32'h2;
   localparam int unsigned COMMIT_RELOAD_LVL = 32'h4;
   localparam int BRING_UP_POST = 64;  // post-cursor of the bring-up, 1/256 of the levels
-  localparam int ESTIMATE_SYMBOLS = 8192;  // record symbols of the received level estimate
+  localparam int ESTIMATE_SYMBOLS = 8192;  // record symbols of the label estimate printed for comparison
+  localparam int BRING_UP_LEVEL_WIN = 6;  // LEVEL_MON_CFG.WIN of the bring-up, 64 words
 
   localparam int unsigned STATUS_PENDING    = 32'h01;
   localparam int unsigned STATUS_IN_FLIGHT  = 32'h02;
@@ -143,6 +152,22 @@ package tme_tb_regs_pkg;
     return int'(enable) | (points << 8) | (hold << 16);
   endfunction
 
+  function automatic int unsigned gear_value(bit enable, int start, int words);
+    return start | (words << 8) | (int'(enable) << 31);
+  endfunction
+
+  function automatic int gear_offset(int unsigned status);
+    return status & 'h1F;
+  endfunction
+
+  function automatic bit gear_armed(int unsigned status);
+    return status[8];
+  endfunction
+
+  function automatic int gear_count(int unsigned status);
+    return status >> 16;
+  endfunction
+
   localparam int LOCK_RUN_MIN = 8;
   localparam int LOCK_RUN_MAX = 255;
 
@@ -185,6 +210,10 @@ package tme_tb_regs_pkg;
   endfunction
 
   function automatic int unsigned snr_cfg_value(bit enable, int window);
+    return int'(enable) | (window << 8);
+  endfunction
+
+  function automatic int unsigned level_cfg_value(bit enable, int window);
     return int'(enable) | (window << 8);
   endfunction
 
@@ -270,12 +299,16 @@ package tme_tb_regs_pkg;
       REG_SEARCH_STATUS: return 0;
       REG_SNR_CFG:      return snr_cfg_value(0, 10);
       REG_PE_MARGIN:    return scaled(32, adc_w);
+      REG_GEAR:         return gear_value(0, 0, 256);
+      REG_GEAR_STATUS:  return 0;
       REG_HIST_CTRL:    return 0;
       REG_SNR_DB:       return 0;
       REG_SNR_SIGNAL:   return 0;
       REG_SNR_ERROR:    return 0;
       REG_PE_ERRORS:    return 0;
       REG_PE_BITS:      return 0;
+      REG_LEVEL_MON_CFG: return level_cfg_value(1, 6);
+      REG_LEVEL_MON:    return 0;
       default: begin
         known = 1'b0;
         return 0;
@@ -289,7 +322,8 @@ package tme_tb_regs_pkg;
                     REG_IRQ_ENABLE, REG_MODE, REG_STEP, REG_FFE, REG_NPOS, REG_POS0, REG_POS1,
                     REG_ETH, REG_LEVEL01, REG_LEVEL23, REG_THR01, REG_THR2, REG_TAP_INIT, REG_DC,
                     REG_GAIN, REG_LOS_CFG, REG_LOS_ASSERT, REG_LOS_DEASSERT, REG_ATC, REG_TRAIN,
-                    REG_PRBS_POLY, REG_RELOCK, REG_SNR_CFG, REG_PE_MARGIN};
+                    REG_PRBS_POLY, REG_RELOCK, REG_SNR_CFG, REG_PE_MARGIN, REG_LEVEL_MON_CFG,
+                    REG_GEAR, REG_GEAR_STATUS};
     list.delete();
     foreach (fixed[i]) list.push_back(fixed[i]);
     for (int j = 0; j < ntaps; j++) list.push_back(REG_COEF_INIT + 4 * j);
@@ -314,6 +348,7 @@ package tme_tb_regs_pkg;
     list.push_back(REG_SNR_ERROR);
     list.push_back(REG_PE_ERRORS);
     list.push_back(REG_PE_BITS);
+    list.push_back(REG_LEVEL_MON);
     list.push_back(REG_HIST + 4 * 384);
   endfunction
 
@@ -321,7 +356,7 @@ package tme_tb_regs_pkg;
     return (addr >= REG_MODE && addr <= REG_SEARCH) || addr == REG_ATC_MARGIN ||
            (addr >= REG_COEF_INIT && addr < REG_SNAP) ||
            (addr >= REG_SP && addr < REG_SP + 16 * SEARCH_ENTRIES && (addr & 'hF) != 'hC)
-        || addr == REG_SNR_CFG || addr == REG_PE_MARGIN;
+        || addr == REG_SNR_CFG || addr == REG_PE_MARGIN || addr == REG_GEAR;
   endfunction
 
 endpackage

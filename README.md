@@ -40,7 +40,9 @@ and the top parameter `BUILD` selects the decision unit.
   31 taps, 8-bit samples, 12-bit coefficients, one sample per symbol, and
   MLSE blocks of 50 symbols with 16 of acquisition and 16 of traceback.
 - Ingress DC removal by a tracking loop on the word sum, digital gain with
-  saturation, and loss of signal with hysteresis that freezes adaptation.
+  saturation, loss of signal with hysteresis that freezes adaptation, and a
+  level monitor that gives the mean magnitude of the on-time samples over
+  2^0 to 2^12 words, from which the host takes the received level.
 - Parallel FIR with overlap across several words, one multiply stage,
   pipelined adder trees, a programmable main cursor at a constant decision
   delay, and two coefficient banks swapped at block starts.
@@ -53,13 +55,17 @@ and the top parameter `BUILD` selects the decision unit.
   normalization, register exchange, reordering into symbol order, and three
   table banks that are never rewritten while a block in flight holds them.
   The specification's bring-up starts the table of a dispersion-limited link
-  as a partial response at the received level, so that the channel memory
-  stays in the table while the FFE converges.
+  as a partial response at the received level, which the host reads from the
+  ingress level monitor, so that the channel memory stays in the table while
+  the FFE converges.
 - Adaptation at 1 to 8 programmable positions per word with LMS, LMF
   (saturated cube), sign-sign or error-threshold LMS, steps of 2^-4 to 2^-20,
   leakage, freeze and saturating accumulators. It also adapts the DFE tap and
   the inner levels, or the MLSE table with the current-symbol swing held as
   the gain reference.
+- A step schedule that starts adaptation up to 16 exponents above the
+  programmed steps, at the PRBS lock or at the commit, and halves the steps
+  every programmed number of words down to the programmed ones.
 - PRBS training with a programmable polynomial of degree up to 31: a
   self-synchronizing checker seeds a free-running generator that produces a
   word of reference bits per cycle through jump matrices, relocks after too
@@ -107,7 +113,7 @@ and count line. A stage whose log has no count line fails.
 | `test` | the C model self-test, the unit testbenches and the top-level suite of `dv/tests/tests.toml` against the bit-exact model |
 | `elab` | the chip rules on six configurations: no latch, loop, undriven or multiply driven net |
 | `mutants` | the deliberate test bugs of `dv/mutants.tsv` |
-| `formal` | the DFE prefix against a serial DFE, and the MLSE table banks, word order and timing |
+| `formal` | the DFE prefix against a serial DFE, the MLSE table banks, word order and timing, and the clock-recovery loop's slew limit and frequency saturation, with its checker in the simulator |
 | `coverage` | line, branch and cover-point coverage of the tests marked for it, in Verilator |
 
 Other targets, outside `make ci`:
@@ -116,11 +122,12 @@ Other targets, outside `make ci`:
 |---|---|
 | `make test ONLY="smoke mlse_accept"` | chosen top-level tests |
 | `make test-long` | the 2^18-symbol convergence runs |
+| `make test-lane-long` | the long runs of the closed-loop lane: the acquisition grid of both builds, 2^20 symbols of tracking, the jitter-transfer sweep and the jitter mask |
 | `make test-verilator` | the tests marked for Verilator |
 | `make records` | the code and waveform records at the product's SPS and ADC_W |
 | `make loop-model` | the clock-recovery loop's detector gain on each waveform record and its linear jitter transfer at the reset gains |
-| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`) |
-| `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each unit alone at P = 8, then the layout report (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
+| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`), and of the clock-recovery block at P = 100 and P = 8 (`synth-cdr-p100`, `synth-cdr-p8`) |
+| `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each unit alone and of the clock-recovery block whole at P = 8, then the layout report, failing on any check that does not pass (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
 | `make gls` | the P = 8 netlists of both builds in the simulator: two top-level tests on each netlist and on the RTL, and reset from X |
 
 The commands of the simulator, synthesis, the router and the equivalence
@@ -137,25 +144,30 @@ each runs.
 | decisions and coefficients against the model | all match | all match in every passing test, both builds | `make test` |
 | MLSE decisions agreeing with the untruncated Viterbi | at least 99.99% | 131,300 of 131,300 (100%) | `make test` (`mlse_accept`) |
 | MLSE blocks equal to the untruncated Viterbi where survivors merge | all | 2,594 checked, none differ | `make test` (`mlse_accept`) |
-| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.11 / 0.36 dB above | `make test-long` (`converge_op_d0`, `converge_op_d05`, `converge_op_d075`) |
-| same, DGD 1 symbol, two records | within 1 dB | 1.99 and 2.33 dB above; 1.08 and 1.21 dB with training throughout and steps of 2^-8 (known issues) | `make test-long` (`converge_op_d1`, `converge_op_d1_b`, `converge_op_d1_fast`, `converge_op_d1_b_fast`) |
+| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, one bring-up with the step schedule, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.06 / 0.09 dB above | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075"` (long suite, `make test-long`) |
+| same, DGD 1 symbol, two records | within 1 dB | 0.66 and 0.80 dB above | `make test ONLY="converge_op_d1 converge_op_d1_b"` (long suite) |
+| same, DGD 1 symbol, the release 1.0 bring-up without the schedule | within 1 dB | 1.08 and 1.21 dB above (known issues) | `make test-long` (`converge_op_d1_fast`, `converge_op_d1_b_fast`) |
+| first PRBS lock of the start-point search on the five operating-point records | as early as the hold allows | symbols 50,800 / 41,600 / 41,400 / 47,900 / 47,700 at `HOLD` 27, against 45,200 / 41,700 / 53,400 / 72,400 / 72,300 at the reset hold of 64 | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1 converge_op_d1_b"` |
 | same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.28 below, 0.19 below, 0.06 above; 6.74 and 7.35 above with training, 7.9 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
 | thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
-| decision errors over symbols 65,536 to 130,969 after the specified bring-up, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 3 | `make test` (`mlse_vs_dfe`) |
-| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 63 against 86 | `make test` (`mlse_vs_dfe_op`) |
-| same, `cd_mlse_nrz_op` (26.9 dB) | same | 66 against 17 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
-| same, `cd_long_nrz_op` (27.4 dB) | same | 109 against 2,117, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
-| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 31,543 against 32,431; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
+| `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
+| decision errors over symbols 65,536 to 130,969 after the specified bring-up with the level from `LEVEL_MON`, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 1 | `make test` (`mlse_vs_dfe`) |
+| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 62 against 88 | `make test` (`mlse_vs_dfe_op`) |
+| same, `cd_mlse_nrz_op` (26.9 dB) | same | 69 against 17 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
+| same, `cd_long_nrz_op` (27.4 dB) | same | 99 against 911, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
+| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 32,139 against 32,845; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
 | MLSE agreement with the untruncated Viterbi on the comparison records | at least 99.99% | 100% in all seven runs | `make test` (`mlse_vs_dfe*`) |
 | `HIST_CTRL.HELD` after a hold request, P = 100, windows of 2^12 | within the specified bound, 65 cycles | 3 to 48 cycles | `make test` (`atc_win12`) |
 | `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
-| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 49 ps to spare by the layout estimate, 1,395,367 cells | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 115 ps to spare by the layout estimate, 370,385 cells | `make synth-p8` |
-| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells | `make synth-mlse-p100` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 42 ps to spare by the layout estimate, 656,486 cells | `make synth-mlse-p8` |
-| layout of each unit alone at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by all seven units, the table below | `make pnr` |
-| routed netlist of each unit equal to its RTL | proved | proved for six units; the FFE undecided twice (known issue) | `make pnr` (`pnr-equiv`) |
+| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 2 ps to spare by the layout estimate, 1,399,303 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 84 ps to spare by the layout estimate, 371,089 cells | `make synth-p8` |
+| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells, release RTL without the level monitor (not run again) | `make synth-mlse-p100` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 92 ps to spare by the layout estimate, 657,939 cells | `make synth-mlse-p8` |
+| synthesis, clock-recovery block, P = 100 | 1882 ps | met, 1 ps to spare by the layout estimate, 45,827 cells | `make synth-cdr-p100` |
+| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 27 ps to spare by the layout estimate, 6,947 cells | `make synth-cdr-p8` |
+| layout of each unit alone and of the clock-recovery block at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | met by all seven units and the clock-recovery block, the table below | `make pnr` |
+| routed netlist of each unit equal to its RTL | proved | proved for all seven units and the clock-recovery block | `make pnr` (`pnr-equiv`) |
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
 | MLSE netlist, P = 8, 31 taps, MLSE 4/16/16, against the model | all match | `gls_mlse_table_p8` and `gls_mlse_reconfig_p8` pass, no difference | `make gls` |
 | `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
@@ -175,16 +187,28 @@ Cells per unit (`make synth`, units kept as modules):
 
 | unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
 |---|---|---|---|---|
-| tme_ingress | 3,245 | 29,473 | 3,188 | 30,166 |
-| tme_ffe | 66,172 | 748,656 | 66,335 | 759,728 |
-| tme_dfe | 8,120 | 52,572 | | |
-| tme_mlse | | | 277,598 | 836,664 |
-| tme_slicer | 144,985 | 384,514 | 140,919 | 387,435 |
-| tme_adapt | 127,669 | 137,694 | 146,247 | 145,261 |
-| tme_mon_csr | 20,126 | 42,341 | 22,160 | 44,583 |
-| registers | 62,243 | 178,569 | 102,492 | 339,221 |
+| tme_ingress | 3,161 | 29,995 | 3,149 | 30,166 |
+| tme_ffe | 66,310 | 749,280 | 66,226 | 759,728 |
+| tme_dfe | 8,099 | 52,364 | | |
+| tme_mlse | | | 277,620 | 836,664 |
+| tme_slicer | 145,088 | 385,097 | 141,045 | 387,435 |
+| tme_adapt | 127,451 | 137,318 | 146,987 | 145,261 |
+| tme_mon_csr | 20,947 | 45,103 | 22,794 | 44,583 |
+| registers | 62,353 | 178,879 | 102,602 | 339,221 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
+The DFE columns and the MLSE column at P = 8 were measured again with the
+ingress level monitor, which sits in `tme_mon_csr` (821 and 634 more cells
+there at P = 8, 2,762 at P = 100). The latest paths of these runs lie outside
+the monitor. The MLSE column at P = 100 is from the release RTL, without the
+monitor.
+
+The figures above are those of release 1.0. With the step schedule added,
+`make synth-p8` gave 369,584 cells (127,345 in `tme_adapt`) and met 1882 ps
+with 1 ps to spare, and `make synth-mlse-p8` gave 656,178 cells (145,998 in
+`tme_adapt`) and met it with 48 ps to spare, both by the layout estimate. In
+neither run was the latest path in the schedule. The P = 100 configurations
+were not synthesized again.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
 (BC) corners (`make pnr`, slack in ps, area in um²). A unit past 40,000 cells
@@ -193,12 +217,13 @@ at full size is laid out with its own size parameters reduced:
 | unit | parameters | cells after routing | area | WC setup / hold | BC setup / hold | router DRC | nets routed | routed netlist equal to the RTL |
 |---|---|---|---|---|---|---|---|---|
 | tme_ingress | P = 8, full size | 3,828 | 495 | 160.9 / 32.5 | 1052.1 / 16.7 | 0 | 4,471 of 4,471 | proved |
-| tme_ffe | P = 8, 15 taps | 36,209 | 5,139 | 316.5 / 47.4 | 990.9 / 17.3 | 0 | 43,510 of 43,510 | undecided |
+| tme_ffe | P = 8, 15 taps | 36,362 | 5,160 | 309.3 / 53.1 | 999.0 / 17.7 | 0 | 43,667 of 43,667 | proved |
 | tme_dfe | P = 8, full size | 12,349 | 1,778 | 236.8 / 46.3 | 898.0 / 17.1 | 0 | 13,291 of 13,291 | proved |
 | tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 43,629 | 5,912 | 498.5 / 52.0 | 1024.4 / 21.7 | 0 | 47,943 of 47,943 | proved |
 | tme_slicer | P = 8, 6-bit samples | 154,147 | 21,631 | 33.5 / 40.1 | 802.6 / 11.9 | 0 | 166,147 of 166,147 | proved |
-| tme_adapt | P = 8, 15 taps, 2 gradient positions | 43,270 | 5,609 | 47.2 / 47.9 | 813.3 / 17.3 | 0 | 47,756 of 47,756 | proved |
+| tme_adapt | P = 8, 15 taps, 2 gradient positions | 43,822 | 5,636 | 54.9 / 49.5 | 811.0 / 19.9 | 0 | 48,265 of 48,265 | proved |
 | tme_mon_csr | P = 8, full size | 29,666 | 3,737 | 138.0 / 46.5 | 667.4 / 17.1 | 0 | 31,309 of 31,309 | proved |
+| tme_cdr | P = 8, whole block | 7,647 | 1,001 | 164.6 / 43.4 | 856.4 / 17.7 | 0 | 8,526 of 8,526 | proved |
 
 The FFE at 31 taps has 66,172 cells and adaptation at full size 127,669, so
 both drop to 15 taps, and adaptation to two gradient positions. The MLSE
@@ -215,13 +240,21 @@ not figures from a floor plan of the top.
 
 ## Known issues
 
-- `converge_op_d1` and `converge_op_d1_b`: at one symbol of delay at the
-  operating point the MSE ends 1.99 and 2.33 dB above the ideal-feedback
-  Wiener MMSE. The start-point search locks only after about 72,400 symbols,
-  the FFE adapts slowly at this delay, and the DFE tap of about 0.9 carries
-  each decision error into the next slicer input. With training throughout
-  and steps of 2^-8 (`converge_op_d1_fast`, `converge_op_d1_b_fast`) the MSE
-  is 1.08 and 1.21 dB above, still outside the limit.
+- `converge_op_d1_fast` and `converge_op_d1_b_fast` keep the bring-up of
+  release 1.0 without the step schedule (the reset hold of 64, training
+  throughout and steps of 2^-8) and end 1.08 and 1.21 dB above the Wiener
+  MMSE. The bring-up in `doc/verification.rst` meets the limit on the same
+  records.
+- The start-point search cannot lock in the 512 cycles after a restart, so
+  even at the least hold the first lock comes after about 41,000 to 51,000
+  symbols. The least hold moved the lock on `op_g05_d0` from symbol 45,200 to
+  50,800, because point 0 is passed over just before the 512 cycles end.
+- Without `SEARCH.EN` a relock after a lost lock does not start the step
+  schedule again, because only the search loads arm it between commits.
+- The one-symbol records pass with 0.20 and 0.34 dB to spare, and their
+  symbol error ratios in the last quarter stay near 3e-3 and 4e-3, far above
+  the 5e-4 of the ideal-feedback receiver, because the DFE tap of about 0.9
+  carries each decision error into the next slicer input.
 - `converge_d1_train`, `converge_d1_train_b` and `converge_d1` are stress
   cases at 34 dB OSNR, where the Wiener bit error ratio at one symbol is about
   3e-2, far below the operating point. They end 6.74, 7.35 and 7.9 dB above.
@@ -236,14 +269,19 @@ not figures from a floor plan of the top.
   specification. From the reset settings it loses on `cd_mlse_pam4` (5,152
   against 3,401 decision errors over the record, `mlse_accept` and
   `play_cd_mlse_pam4`), because the reset table has no post-cursor and the
-  FFE takes the channel memory first. The bring-up needs the received outer
-  level, which the block does not measure, so the tests take it from the
-  record.
-- `mlse_vs_dfe_nrz_op`: in NRZ the MLSE build makes 66 errors against 17. Its
+  FFE takes the channel memory first.
+- The comparison runs measure the level on a first pass of the record and
+  replay the record after `rst_n`. Committed in mid-record after the
+  measurement instead (at word 322 of 1,310 in the MLSE build), the MLSE
+  build was still converging in the counted half, and `mlse_vs_dfe_op` lost
+  172 against 154. That run was made once and is not kept as a test.
+- `mlse_vs_dfe_nrz_op`: in NRZ the MLSE build makes 69 errors against 17. Its
   branch metric saturates 256 y units from the table entry, which in NRZ lies
-  inside the decision region. A model copy without the saturation made 13.
+  inside the decision region. A model copy without the saturation made 13,
+  when the bring-up level was still taken from the record.
 - `mlse_vs_dfe_nrz_long_op`: the DFE build, with its levels scaled to the
-  received level, is above 1% symbol errors, so the pair cannot pass.
+  received level, is above 1% symbol errors (911 of 65,434), so the pair
+  cannot pass.
 - `mlse_vs_dfe_strong` and `mlse_vs_dfe_strong_op`: neither build acquires
   `cd_strong_pam4`, and the ideal-feedback Wiener receiver does not reach
   2.4e-4 at any OSNR up to 46 dB, so no operating-point record exists.
@@ -284,16 +322,22 @@ not figures from a floor plan of the top.
 - The early input delay of each unit is taken from the ideal clock while its
   own clock tree is 100 to 250 ps long, so the router pads input paths for
   hold with several hundred to several thousand buffers per unit.
-- The equivalence checker gave no answer for the routed FFE in two attempts
-  (exit 2, the second with `rst_n` named as the reset), because its search
-  found no relation between the registers of the 15-tap FFE within its
-  budget. The FFE laid out from the RTL before this release's fixes was
-  proved equal to that RTL.
+- After `rst_n` and `presetn` held low together for one cycle from power-up,
+  `pi_code` and the phase accumulator of `tme_cdr` stay unknown in the
+  simulator, because the loop takes `CODE_INIT` and `PHASE_OFFSET` from the
+  register block in the same cycle in which that block is reset. With
+  `rst_n` alone the code is `CODE_INIT`. No test of the block covers it yet.
+- The synthesis constraints of the equalizer top, `syn/tme_edc.sdc`, give no
+  delay to the two observation ports, which joined the top after them, so
+  those outputs are not timed in `make synth`. The layout of each unit alone
+  times every port.
 
 Not run: layout of the whole top or of the MLSE-build forms of the shared
 units, the full-size units at P = 8 past 40,000 cells, layout or netlist
-simulation at P = 100, netlist simulation with timing, and `make ci` on two
-cores.
+simulation at P = 100, netlist simulation with timing, netlist simulation of
+the clock-recovery block, and `make ci` on two cores. The figures of the
+equalizer's synthesis, layout, netlist runs, coverage and CI were made on
+the RTL of the dates in their rows, as said below.
 
 ## Folders
 
