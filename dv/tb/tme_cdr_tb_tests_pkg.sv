@@ -602,6 +602,7 @@ package tme_cdr_tb_tests_pkg;
 
     // Events of the loop, each with its interrupt enabled
     task events();
+      int bad_windows[7] = '{0, 1, 11, 12, 13, 14, 15};
       int unsigned data;
       int ph, f, lvi;
       bit track;
@@ -623,6 +624,21 @@ package tme_cdr_tb_tests_pkg;
       env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
       env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
       expect_lock("events relock", 4000);
+
+      // LOCK_WIN out of its range with every other field legal
+      foreach (bad_windows[i]) env.write(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'hF | 32'(bad_windows[i]));
+
+      // presetn alone in lock: the registers return to their reset values,
+      // which the loop already uses, and the lock stays
+      env.cycles(50);
+      env.vif.presetn = 1'b0;
+      env.cycles(2);
+      env.vif.presetn = 1'b1;
+      env.cycles(100);
+      env.loop_state(ph, f, track, lvi);
+      if (!track) sb.fail("the model left lock over presetn");
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+
       signal.pam4 = 1'b0;
       env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4);
       env.cycles(600);
