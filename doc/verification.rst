@@ -1791,9 +1791,25 @@ survived. ``cdr_events`` was written for the four:
   ``STATUS`` and ``FREQ`` while ``F`` is held at its limit at each
   ``MAX_STEP``.
 
+After the lock on a run of good windows and the ``LOCK_RUN`` field were
+merged, two more rows survived ``cdr_regs``, and ``cdr_events`` was extended
+for them:
+
+- M55 joined the two range checks of ``LOCK_WIN`` with a logical and, so
+  no window out of range was refused. Before the merge ``cdr_regs`` caught it
+  with a write of ``LOCK_WIN`` 1. Its illegal values gained a case for
+  ``LOCK_RUN``, which changed its random writes, and after the merge it did
+  not. ``cdr_events`` writes ``LOCK_WIN`` 0, 1 and 11 to 15 with every other
+  field at its reset value, and the design accepted the first of them.
+- M59 set the stored ``CTRL.RESTART`` during ``presetn``. Before the merge
+  ``cdr_regs`` caught it at its first lock, and after the merge it did not.
+  ``cdr_events`` pulses ``presetn`` for two cycles in lock, and the design
+  left lock where the model kept it.
+
 ``cdr_events`` also checks its own stimulus: it fails unless the model shows
-a lock loss, an escape, at least four limit events and ``F`` frozen at the
-lower limit before the write of ``MAX_STEP`` 2.
+a lock loss, an escape, at least four limit events, ``F`` frozen at the
+lower limit before the write of ``MAX_STEP`` 2, and lock kept over
+``presetn``.
 
 .. list-table::
    :header-rows: 1
@@ -1807,127 +1823,127 @@ lower limit before the write of ``MAX_STEP`` 2.
      - ``tme_cdr_freq.sv`` 37
      - control
      - ``cdr_smoke``
-     - ``pi_code`` at cycle 53, 3 expected, 2 seen
+     - ``pi_code`` at cycle 44, 126 expected, 127 seen
    * - M40
-     - ``tme_cdr_lock.sv`` 116
+     - ``tme_cdr_lock.sv`` 136
      - control
      - ``cdr_smoke``
-     - ``lock`` at cycle 77, 1 expected, 0 seen
+     - ``lock`` at cycle 237, 1 expected, 0 seen
    * - M41
-     - ``tme_cdr_csr.sv`` 141
+     - ``tme_cdr_csr.sv`` 143
      - control
      - ``cdr_regs``
-     - ``prdata`` (read 0x000) at cycle 12, 0x544D4302 expected, 0 seen
+     - ``prdata`` (read 0x000) at cycle 10, 0x544D4302 expected, 0 seen
    * - M42
-     - ``tme_cdr_lock.sv`` 69
+     - ``tme_cdr_lock.sv`` 76
      - control
      - ``cdr_smoke``
-     - ``lock`` at cycle 77, 1 expected, 0 seen
+     - ``lock`` at cycle 237, 1 expected, 0 seen
    * - M43
      - ``tme_cdr_ted.sv`` 134
      - control
      - ``cdr_smoke``
      - ``pi_code`` at cycle 5, 0 expected, X seen
    * - M44
-     - ``tme_cdr_lock.sv`` 109
+     - ``tme_cdr_lock.sv`` 125
      - control
      - ``cdr_smoke``
-     - ``lock`` at cycle 77, 1 expected, 0 seen
+     - ``lock`` at cycle 237, 1 expected, 0 seen
    * - M45
-     - ``tme_cdr_csr.sv`` 347
+     - ``tme_cdr_csr.sv`` 353
      - control
      - ``cdr_regs``
-     - ``prdata`` (read 0x040) at cycle 82, 0x1 expected, 0 seen
+     - ``prdata`` (read 0x040) at cycle 261, 0x1 expected, 0 seen
    * - M46
-     - ``tme_cdr_lock.sv`` 89
+     - ``tme_cdr_lock.sv`` 103
      - control
      - ``cdr_events``
-     - ``lock`` at cycle 243, 0 expected, 1 seen
+     - ``lock`` at cycle 315, 0 expected, 1 seen
    * - M47
-     - ``tme_cdr_lock.sv`` 63
+     - ``tme_cdr_lock.sv`` 68
      - control
      - ``cdr_smoke``
-     - ``lock`` at cycle 77, 1 expected, 0 seen
+     - ``lock`` at cycle 237, 1 expected, 0 seen
    * - M48
      - ``tme_cdr_ted.sv`` 97
      - control
      - ``cdr_smoke``
-     - ``pi_code`` at cycle 85, 5 expected, 4 seen
+     - ``pi_code`` at cycle 249, 1 expected, 0 seen
    * - M49
-     - ``tme_cdr_csr.sv`` 134
+     - ``tme_cdr_csr.sv`` 136
      - control
      - ``cdr_regs``
-     - ``pslverr`` (write 0x008) at cycle 165, 0 expected, 1 seen
+     - ``pslverr`` (write 0x008) at cycle 268, 0 expected, 1 seen
    * - M50
-     - ``tme_cdr_csr.sv`` 322
+     - ``tme_cdr_csr.sv`` 328
      - control
      - ``cdr_regs``
-     - ``prdata`` (read 0x03c) at cycle 1204, 0x1 expected, 0 seen
+     - ``prdata`` (read 0x03c) at cycle 7250, 0x1 expected, 0 seen
    * - M51
      - ``tme_cdr_freq.sv`` 20
      - control
      - ``cdr_smoke``
-     - ``pi_code`` at cycle 30, 0 expected, 1 seen
+     - ``pi_code`` at cycle 26, 127 expected, 0 seen
    * - M52
-     - ``tme_cdr_csr.sv`` 150
+     - ``tme_cdr_csr.sv`` 152
      - control
      - ``cdr_regs``
-     - ``prdata`` (read 0x028) at cycle 56, 0x2 expected, 0x3 seen
+     - ``prdata`` (read 0x028) at cycle 60, 0x2 expected, 0x3 seen
    * - M53
-     - ``tme_cdr_csr.sv`` 316
+     - ``tme_cdr_csr.sv`` 322
      - control
      - ``cdr_regs``
-     - ``lock`` at cycle 804, 1 expected, 0 seen
+     - ``prdata`` (read 0x038) at cycle 871, 0x8CF7E0 expected, 0x8CA10A seen
    * - M54
-     - ``tme_cdr_csr.sv`` 246
+     - ``tme_cdr_csr.sv`` 249
      - data
      - ``cdr_regs``
-     - ``pslverr`` (write 0x020) at cycle 654, 0 expected, 1 seen
+     - ``pslverr`` (write 0x020) at cycle 973, 0 expected, 1 seen
    * - M55
-     - ``tme_cdr_csr.sv`` 247
+     - ``tme_cdr_csr.sv`` 250
      - data
-     - ``cdr_regs``
-     - ``pslverr`` (write 0x020) at cycle 1102, 1 expected, 0 seen
+     - ``cdr_events``
+     - ``pslverr`` (write 0x020) at cycle 818, 1 expected, 0 seen
    * - M56
      - ``tme_cdr_loop.sv`` 57
      - data
      - ``cdr_events``
-     - ``irq`` at cycle 3479, 0 expected, 1 seen
+     - ``irq`` at cycle 3828, 0 expected, 1 seen
    * - M57
      - ``tme_cdr_ted.sv`` 284
      - data
      - ``cdr_events``
-     - ``pi_code`` at cycle 647, 34 expected, 35 seen
+     - ``pi_code`` at cycle 1035, 13 expected, 12 seen
    * - M58
      - ``tme_cdr_ted.sv`` 171
      - data
      - ``cdr_smoke``
      - ``pi_code`` at cycle 9, 127 expected, X seen
    * - M59
-     - ``tme_cdr_csr.sv`` 314
+     - ``tme_cdr_csr.sv`` 320
      - data
-     - ``cdr_regs``
-     - ``lock`` at cycle 75, 1 expected, 0 seen
+     - ``cdr_events``
+     - ``lock`` at cycle 894, 1 expected, 0 seen
    * - M60
-     - ``tme_cdr_csr.sv`` 263
+     - ``tme_cdr_csr.sv`` 267
      - data
      - ``cdr_regs``
-     - ``prdata`` (read 0x008) at cycle 21, 0x31 expected, 0x11 seen
+     - ``pi_code`` at cycle 17, 1 expected, 0 seen
    * - M61
      - ``tme_cdr_slicer.sv`` 29
      - data
      - ``cdr_smoke``
      - ``pi_code`` at cycle 9, 127 expected, 0 seen
    * - M62
-     - ``tme_cdr_csr.sv`` 145
+     - ``tme_cdr_csr.sv`` 147
      - data
      - ``cdr_events``
-     - ``prdata`` (read 0x028) at cycle 2247, 0x22 expected, 0x2 seen
+     - ``prdata`` (read 0x028) at cycle 2691, 0x22 expected, 0x2 seen
    * - M63
-     - ``tme_cdr_csr.sv`` 158
+     - ``tme_cdr_csr.sv`` 160
      - data
      - ``cdr_regs``
-     - ``pslverr`` (read 0x000) at cycle 12, 0 expected, 1 seen
+     - ``pslverr`` (read 0x000) at cycle 10, 0 expected, 1 seen
    * - M64
      - ``tme_cdr_ted.sv`` 199
      - data
@@ -1937,17 +1953,17 @@ lower limit before the write of ``MAX_STEP`` 2.
      - ``tme_cdr_ted.sv`` 205
      - data
      - ``cdr_smoke``
-     - ``pi_code`` at cycle 16, 127 expected, 0 seen
+     - ``pi_code`` at cycle 25, 0 expected, 127 seen
    * - M66
-     - ``tme_cdr_csr.sv`` 215
+     - ``tme_cdr_csr.sv`` 218
      - data
      - ``cdr_regs``
-     - ``pslverr`` (write 0x034) at cycle 666, 1 expected, 0 seen
+     - ``pslverr`` (write 0x034) at cycle 744, 1 expected, 0 seen
    * - M67
-     - ``tme_cdr_lock.sv`` 81
+     - ``tme_cdr_lock.sv`` 88
      - data
      - ``cdr_smoke``
-     - ``lock`` at cycle 77, 1 expected, 0 seen
+     - ``lock`` at cycle 237, 1 expected, 0 seen
    * - M68
      - ``tme_cdr_tree.sv`` 31
      - data
@@ -1957,9 +1973,9 @@ lower limit before the write of ``MAX_STEP`` 2.
 No row of the block needed an equivalence proof or a waiver, and none was
 removed, so the table still has two waivers in all. The first differences
 above are from ``make mutants MUTANT_ARGS="--jobs 3 --units tme_cdr_ted
-tme_cdr_freq tme_cdr_loop tme_cdr_lock tme_cdr_csr tme_cdr"``, which killed
-all 30 rows in 45 s of wall time and 57 s of CPU time on a machine with a
-load average of about 55, each row taking 2 s to 7 s.
+tme_cdr_freq tme_cdr_loop tme_cdr_lock tme_cdr_csr tme_cdr"`` on the merged
+design, which killed all 30 rows in 19 s of wall time and 54 s of CPU time,
+each row taking 1 s to 3 s.
 
 Coverage
 --------
