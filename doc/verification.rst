@@ -1137,6 +1137,10 @@ of ``dv/tests/tests.toml``.
        reset
    * - ``cdr_p8``, ``cdr_p16_sps2``
      - P = 8, and P = 16 with two samples per symbol and 6-bit samples
+   * - ``cdr_events``
+     - every interrupt enabled, a lock lost at ``THR_LOST`` 1, escapes, NRZ
+       on both sources in ``TRACK``, and ``F`` at its limit at each
+       ``MAX_STEP`` from 1 to 4 with ``STATUS`` and ``FREQ`` polled there
 
 Slips, lock times and the distance from the eye centre are printed as notes,
 and fail only the tests run with ``+strict=1`` (``cdr_smoke`` and the two
@@ -1743,8 +1747,8 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds 37 deliberate test bugs, one line each, with the
-test that catches each. 35 were drawn with ``shuf`` across the units (half in
+``dv/mutants.tsv`` holds 67 deliberate test bugs, one line each, with the
+test that catches each. 65 were drawn with ``shuf`` across the units (half in
 control logic) by ``dv/scripts/mutants.py``. M37 and M38 were written by hand
 for the ingress level monitor: a restart that leaves ``LEVEL_MON`` standing,
 and every sample counted in place of the on-time samples, which only a build
@@ -1755,6 +1759,236 @@ threshold control and training as black boxes because both copies share those
 modules unchanged), and two rows are waived with their reasons in the table.
 The same eqy setup finds the waived NRZ padding fault not equivalent, so the
 proof can fail.
+
+Clock recovery
+~~~~~~~~~~~~~~
+
+Rows M39 to M68 are the clock-recovery block's. They were drawn by
+``mutants.py draw --seed clock-recovery-deliberate-bugs --count 30`` over the
+units ``tme_cdr_ted`` (with ``tme_cdr_slicer`` and ``tme_cdr_tree``),
+``tme_cdr_freq``, ``tme_cdr_loop``, ``tme_cdr_lock``, ``tme_cdr_csr`` and
+``tme_cdr``, 15 in control logic and 15 in data, and committed before the
+first run. They were drawn as M37 to M66 and renumbered when they met the two
+rows of the ingress level monitor. ``mutants.py follow`` then moved 19 of
+them to the new line numbers of the same text in the lock detector and the
+registers, and none was lost. The pool held 47 control and 83 data lines. The top ``tme_cdr``
+had a single candidate line, which was not drawn.
+
+A row whose test is on the clock-recovery bench is built with ``tme_cdr`` as
+the top and run on ``dv/tb/tb_cdr.f`` with the design list of the copy. Each
+unit's default test is ``cdr_smoke`` for the detector, the frequency aid, the
+loop and the lock detector, ``cdr_regs`` for the registers and
+``cdr_resets`` for the top. The scoreboard compares the design with the model
+in every cycle, so a row is killed by the first differing ``pi_code``,
+``lock``, ``irq``, ``pslverr`` or read data.
+
+In the first run 26 rows were killed by their default tests and four
+survived. ``cdr_events`` was written for the four:
+
+- M46 raised the lock-lost event only for a window dropped by a restart, and
+  no default test lost lock. ``cdr_events`` lowers ``THR_LOST`` to 1 in lock,
+  and the design stayed in lock where the model left it.
+- M56 inverted the comparison that finds ``F`` landing exactly on the lower
+  limit, which raises a limit event for any sum whose low 25 bits are 1.
+  With ``KI`` and ``KI_ACQ`` of 5 or more and ``FD_SHIFT`` of 1 or more,
+  every step of ``F`` is even, so only a clamp to the odd lower limit makes
+  such a sum. ``cdr_events`` freezes ``F`` at the lower limit of
+  ``MAX_STEP`` 1 (-2^25 + 1), clears the interrupt bits and writes
+  ``MAX_STEP`` 2. ``F`` is then inside the new range, and the design raised
+  ``irq`` where the model did not.
+- M57 scaled the NRZ detector output by 1/2 - 1/16 instead of 1/2 + 1/16,
+  and ``cdr_smoke`` runs PAM4 only. ``cdr_events`` tracks NRZ on the early
+  port, where ``pi_code`` differed.
+- M62 never set ``STATUS`` bit 5 (``F`` at its limit), and ``cdr_regs``
+  did not read ``STATUS`` while ``F`` was there. ``cdr_events`` polls
+  ``STATUS`` and ``FREQ`` while ``F`` is held at its limit at each
+  ``MAX_STEP``.
+
+After the lock on a run of good windows and the ``LOCK_RUN`` field were
+merged, two more rows survived ``cdr_regs``, and ``cdr_events`` was extended
+for them:
+
+- M55 joined the two range checks of ``LOCK_WIN`` with a logical and, so
+  no window out of range was refused. Before the merge ``cdr_regs`` caught it
+  with a write of ``LOCK_WIN`` 1. Its illegal values gained a case for
+  ``LOCK_RUN``, which changed its random writes, and after the merge it did
+  not. ``cdr_events`` writes ``LOCK_WIN`` 0, 1 and 11 to 15 with every other
+  field at its reset value, and the design accepted the first of them.
+- M59 set the stored ``CTRL.RESTART`` during ``presetn``. Before the merge
+  ``cdr_regs`` caught it at its first lock, and after the merge it did not.
+  ``cdr_events`` pulses ``presetn`` for two cycles in lock, and the design
+  left lock where the model kept it.
+
+``cdr_events`` also checks its own stimulus: it fails unless the model shows
+a lock loss, an escape, at least four limit events, ``F`` frozen at the
+lower limit before the write of ``MAX_STEP`` 2, and lock kept over
+``presetn``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - kind
+     - test
+     - first difference
+   * - M39
+     - ``tme_cdr_freq.sv`` 37
+     - control
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 44, 126 expected, 127 seen
+   * - M40
+     - ``tme_cdr_lock.sv`` 136
+     - control
+     - ``cdr_smoke``
+     - ``lock`` at cycle 237, 1 expected, 0 seen
+   * - M41
+     - ``tme_cdr_csr.sv`` 143
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x000) at cycle 10, 0x544D4302 expected, 0 seen
+   * - M42
+     - ``tme_cdr_lock.sv`` 76
+     - control
+     - ``cdr_smoke``
+     - ``lock`` at cycle 237, 1 expected, 0 seen
+   * - M43
+     - ``tme_cdr_ted.sv`` 134
+     - control
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 5, 0 expected, X seen
+   * - M44
+     - ``tme_cdr_lock.sv`` 125
+     - control
+     - ``cdr_smoke``
+     - ``lock`` at cycle 237, 1 expected, 0 seen
+   * - M45
+     - ``tme_cdr_csr.sv`` 353
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x040) at cycle 261, 0x1 expected, 0 seen
+   * - M46
+     - ``tme_cdr_lock.sv`` 103
+     - control
+     - ``cdr_events``
+     - ``lock`` at cycle 315, 0 expected, 1 seen
+   * - M47
+     - ``tme_cdr_lock.sv`` 68
+     - control
+     - ``cdr_smoke``
+     - ``lock`` at cycle 237, 1 expected, 0 seen
+   * - M48
+     - ``tme_cdr_ted.sv`` 97
+     - control
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 249, 1 expected, 0 seen
+   * - M49
+     - ``tme_cdr_csr.sv`` 136
+     - control
+     - ``cdr_regs``
+     - ``pslverr`` (write 0x008) at cycle 268, 0 expected, 1 seen
+   * - M50
+     - ``tme_cdr_csr.sv`` 328
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x03c) at cycle 7250, 0x1 expected, 0 seen
+   * - M51
+     - ``tme_cdr_freq.sv`` 20
+     - control
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 26, 127 expected, 0 seen
+   * - M52
+     - ``tme_cdr_csr.sv`` 152
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x028) at cycle 60, 0x2 expected, 0x3 seen
+   * - M53
+     - ``tme_cdr_csr.sv`` 322
+     - control
+     - ``cdr_regs``
+     - ``prdata`` (read 0x038) at cycle 871, 0x8CF7E0 expected, 0x8CA10A seen
+   * - M54
+     - ``tme_cdr_csr.sv`` 249
+     - data
+     - ``cdr_regs``
+     - ``pslverr`` (write 0x020) at cycle 973, 0 expected, 1 seen
+   * - M55
+     - ``tme_cdr_csr.sv`` 250
+     - data
+     - ``cdr_events``
+     - ``pslverr`` (write 0x020) at cycle 818, 1 expected, 0 seen
+   * - M56
+     - ``tme_cdr_loop.sv`` 57
+     - data
+     - ``cdr_events``
+     - ``irq`` at cycle 3828, 0 expected, 1 seen
+   * - M57
+     - ``tme_cdr_ted.sv`` 284
+     - data
+     - ``cdr_events``
+     - ``pi_code`` at cycle 1035, 13 expected, 12 seen
+   * - M58
+     - ``tme_cdr_ted.sv`` 171
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 9, 127 expected, X seen
+   * - M59
+     - ``tme_cdr_csr.sv`` 320
+     - data
+     - ``cdr_events``
+     - ``lock`` at cycle 894, 1 expected, 0 seen
+   * - M60
+     - ``tme_cdr_csr.sv`` 267
+     - data
+     - ``cdr_regs``
+     - ``pi_code`` at cycle 17, 1 expected, 0 seen
+   * - M61
+     - ``tme_cdr_slicer.sv`` 29
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 9, 127 expected, 0 seen
+   * - M62
+     - ``tme_cdr_csr.sv`` 147
+     - data
+     - ``cdr_events``
+     - ``prdata`` (read 0x028) at cycle 2691, 0x22 expected, 0x2 seen
+   * - M63
+     - ``tme_cdr_csr.sv`` 160
+     - data
+     - ``cdr_regs``
+     - ``pslverr`` (read 0x000) at cycle 10, 0 expected, 1 seen
+   * - M64
+     - ``tme_cdr_ted.sv`` 199
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 9, 127 expected, 3 seen
+   * - M65
+     - ``tme_cdr_ted.sv`` 205
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 25, 0 expected, 127 seen
+   * - M66
+     - ``tme_cdr_csr.sv`` 218
+     - data
+     - ``cdr_regs``
+     - ``pslverr`` (write 0x034) at cycle 744, 1 expected, 0 seen
+   * - M67
+     - ``tme_cdr_lock.sv`` 88
+     - data
+     - ``cdr_smoke``
+     - ``lock`` at cycle 237, 1 expected, 0 seen
+   * - M68
+     - ``tme_cdr_tree.sv`` 31
+     - data
+     - ``cdr_smoke``
+     - ``pi_code`` at cycle 9, 127 expected, 0 seen
+
+No row of the block needed an equivalence proof or a waiver, and none was
+removed, so the table still has two waivers in all. The first differences
+above are from ``make mutants MUTANT_ARGS="--jobs 3 --units tme_cdr_ted
+tme_cdr_freq tme_cdr_loop tme_cdr_lock tme_cdr_csr tme_cdr"`` on the merged
+design, which killed all 30 rows in 19 s of wall time and 54 s of CPU time,
+each row taking 1 s to 3 s.
 
 Coverage
 --------
@@ -1776,6 +2010,11 @@ exclusion that no longer matches a coverage point.
 - ``tb_tme_mlse``, ``tb_tme_mon_snr``, ``tb_tme_dfe_prefix`` and
   ``tb_tme_slicer_search`` run with coverage as well. Generate branches of
   parameters other than those built have no coverage points.
+- The clock-recovery testbench (``dv/tb/tb_cdr.f``) is built once, at
+  P = 100, one sample per symbol and 8-bit samples, and runs its tests marked
+  ``coverage``. The report gives the lines and branches of
+  ``rtl/tme_cdr*.sv`` on a line of their own as well as in the total, and
+  fails below 90% for either.
 - Lines and branches that cannot be reached are listed in
   ``dv/coverage_exclusions.tsv``, one line each with its reason. An exclusion
   takes every point on its line.
@@ -1783,10 +2022,36 @@ exclusion that no longer matches a coverage point.
   only condition compares a loop index with a constant argument. Instrumented,
   it unrolls into one C++ function that was still compiling after ten minutes.
 
-The last run of ``make coverage``, in the CI run below, reached 98.7% of lines
-(2365 of 2396) and 98.0% of branches (2688 of 2744), with 52 excluded lines,
-and hit all 26 cover points. The missed points are written to
-``build/coverage/missed.txt``.
+The last run of ``make coverage`` in the CI run below, before the
+clock-recovery block was added, reached 98.7% of lines (2365 of 2396) and
+98.0% of branches (2688 of 2744), with 52 excluded lines, and hit all 26
+cover points. The missed points are written to ``build/coverage/missed.txt``.
+
+With the clock-recovery block, ``make coverage`` (run alone with three jobs)
+gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - scope
+     - lines
+     - branches
+     - cover points
+   * - all of ``rtl/``
+     - 2722 of 2754 (98.8%)
+     - 2829 of 2887 (98.0%)
+     - 50 of 50
+   * - ``rtl/tme_cdr*.sv``
+     - 346 of 347 (99.7%)
+     - 127 of 129 (98.4%)
+     - 24 of 24
+
+No line of the clock-recovery block is excluded. One line of
+``tme_cdr_tree.sv`` (18) and the two branches of its condition (line 17) are
+never reached by the tests. They are not excluded, because we did not judge
+them unreachable. Four of the block's tests (``cdr_smoke``, ``cdr_regs``,
+``cdr_resets`` and ``cdr_events``) alone reached the same lines, 126 of the
+129 branches and all 24 cover points of the block.
 
 Verilator 5.052 keeps one sampled copy of a variable declared inside a
 generate loop for all iterations of the loop, both for ``$past`` and for the
@@ -1797,8 +2062,8 @@ expected accumulator and its two rail conditions. A module-level signal
 indexed by the loop variable is sampled correctly.
 
 The cover points are concurrent ``cover property`` statements in bound
-checkers (``dv/checkers/tme_edc_cover.sv`` and
-``dv/checkers/tme_mlse_cover.sv``).
+checkers (``dv/checkers/tme_edc_cover.sv``,
+``dv/checkers/tme_mlse_cover.sv`` and ``dv/checkers/tme_cdr_cover.sv``).
 
 .. list-table::
    :header-rows: 1
@@ -1840,6 +2105,30 @@ checkers (``dv/checkers/tme_edc_cover.sv`` and
    * - ``c_output_waits_for_gap``
      - a word is still in the reorder FIFO when input resumes after a gap
        longer than the read delay
+   * - ``c_cdr_lock``, ``c_cdr_lock_lost``, ``c_cdr_escape``
+     - the clock-recovery loop locks, loses lock, or escapes by half a UI
+   * - ``c_cdr_f_limit_step1`` to ``c_cdr_f_limit_step4``
+     - ``F`` reaches its limit at ``MAX_STEP`` 1, 2, 3 and 4
+   * - ``c_cdr_freeze_in_lock``, ``c_cdr_override_in_lock``,
+       ``c_cdr_disable_in_lock``
+     - ``CTRL.FREEZE`` or ``CTRL.OVERRIDE`` is set, or ``CTRL.ENABLE``
+       cleared, in ``TRACK``
+   * - ``c_cdr_los_set``
+     - ``los`` rises outside ``rst_n``
+   * - ``c_cdr_source_switch``
+     - ``CTRL.SRC`` changes in ``TRACK``
+   * - ``c_cdr_pam4_early``, ``c_cdr_nrz_early``, ``c_cdr_pam4_decided``,
+       ``c_cdr_nrz_decided``
+     - a PAM4 or NRZ word of the active source, early or decided
+   * - ``c_cdr_rst_n_alone_in_traffic``, ``c_cdr_presetn_alone_in_traffic``
+     - one reset of the block falls while the other stays high, after a cycle
+       with an early word
+   * - ``c_cdr_access_after_rst_n``, ``c_cdr_access_after_presetn``
+     - an APB access cycle right after a reset of the block ends
+   * - ``c_cdr_refused_unaligned``, ``c_cdr_refused_unmapped``,
+       ``c_cdr_refused_read_only``, ``c_cdr_refused_illegal``
+     - a write refused for an unaligned address, an unmapped address, a
+       read-only register, or a value out of range
 
 Layout and equivalence
 ----------------------
@@ -2379,3 +2668,36 @@ about 4 s more for ``cdr_loop`` with its new properties (28 s before, 31 s to
 ``mlse_banks``, the longest proof, so on eight cores they should add CPU
 time but no wall time to the stage. ``make ci`` was not run whole after these
 changes.
+
+The clock-recovery block adds one coverage configuration and 30 mutant rows
+to CI. We measured them with three jobs on this machine while other work
+loaded it (load average between about 20 and 60), so the wall times are
+upper figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - make target
+     - wall time
+     - CPU time
+   * - the block's coverage configuration (P = 100) built with coverage, and
+       its nine tests marked ``coverage``
+     - ``make coverage-top ONLY="cdr_smoke cdr_regs cdr_resets
+       cdr_random_init cdr_track_ppm cdr_acquire cdr_nrz
+       cdr_override_freeze_gap cdr_events"``
+     - 68 s (build 40 s, the longest test ``cdr_track_ppm`` 24 s)
+     - 159 s
+   * - the 30 rows M39 to M68
+     - ``make mutants MUTANT_ARGS="--jobs 3 --units tme_cdr_ted
+       tme_cdr_freq tme_cdr_loop tme_cdr_lock tme_cdr_csr tme_cdr"``
+     - 45 s
+     - 57 s
+   * - the whole coverage stage with the block
+     - ``make -j3 coverage COVERAGE_JOBS=3``
+     - 1560 s
+     - 2125 s
+
+Inside the whole coverage stage the block's configuration built in 97 s,
+beside the MLSE configuration at 912 s, so it does not lengthen the longest
+path. A ``make ci`` with the block was not run.

@@ -75,6 +75,7 @@ package tme_cdr_tb_tests_pkg;
         "cdr_override_freeze_gap": override_freeze_gap();
         "cdr_p8": small_word();
         "cdr_p16_sps2": small_word();
+        "cdr_events": events();
         default: $fatal(1, "unknown test %s", name);
       endcase
       $display("%s: %0d slips, %0d loop notes%s", name, slips, notes, strict ? ", loop figures checked" : "");
@@ -568,6 +569,121 @@ package tme_cdr_tb_tests_pkg;
       env.cycles(2000);
       read_all();
       if (env.vif.lock !== 1'b1) loop_figure("holdover: no lock 2000 cycles after a far override");
+    endtask
+
+    // STATUS and FREQ read every few cycles
+    task poll_status(int count);
+      int unsigned data;
+      repeat (count) begin
+        env.read(REG_STATUS, data);
+        env.read(REG_FREQ, data);
+        env.cycles(rng.range(4, 40));
+      end
+    endtask
+
+    // Freezes the loop with F at the lower limit of MAX_STEP 1
+    task freeze_at_lower_limit();
+      int ph, f, lvi;
+      bit track;
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        for (int waited = 0; waited < 2000; waited++) begin
+          env.loop_state(ph, f, track, lvi);
+          if (f == -(1 << 25) + 1) break;
+          env.cycles(1);
+        end
+        env.write_ok(REG_CTRL, CTRL_RESET | CTRL_FREEZE);
+        env.cycles(6);
+        env.loop_state(ph, f, track, lvi);
+        if (f == -(1 << 25) + 1) return;
+        env.write_ok(REG_CTRL, CTRL_RESET);
+      end
+      sb.fail("F was never frozen at the lower limit of MAX_STEP 1");
+    endtask
+
+    // Events of the loop, each with its interrupt enabled
+    task events();
+      int bad_windows[7] = '{0, 1, 11, 12, 13, 14, 15};
+      int unsigned data;
+      int ph, f, lvi;
+      bit track;
+      longint locks, losses, escapes, limits, windows, active;
+      signal.tau0 = 0.2;
+      words.gap_percent = 3;
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+
+      // lock at the reset settings, then lose it with THR_LOST 1
+      expect_lock("events", 4000);
+      env.cycles(100);
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & 32'h0F00_000F | 1 << 8 | 1 << 16);
+      env.cycles(300);
+      read_all();
+      env.loop_state(ph, f, track, lvi);
+      if (track) sb.fail("the model kept lock with THR_LOST 1");
+
+      // relock and track NRZ on both sources
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+      expect_lock("events relock", 4000);
+
+      // LOCK_WIN out of its range with every other field legal
+      foreach (bad_windows[i]) env.write(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'hF | 32'(bad_windows[i]));
+
+      // presetn alone in lock: the registers return to their reset values,
+      // which the loop already uses, and the lock stays
+      env.cycles(50);
+      env.vif.presetn = 1'b0;
+      env.cycles(2);
+      env.vif.presetn = 1'b1;
+      env.cycles(100);
+      env.loop_state(ph, f, track, lvi);
+      if (!track) sb.fail("the model left lock over presetn");
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+
+      signal.pam4 = 1'b0;
+      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4);
+      env.cycles(600);
+      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4 | CTRL_SRC);
+      env.cycles(600);
+      signal.pam4 = 1'b1;
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      env.cycles(300);
+
+      // F to its limit at each MAX_STEP, alternately down and up, with a
+      // large aid step in an acquisition that never locks. The offset is a
+      // quarter above the one that FMAX follows, 2^-7 UI per cycle per step.
+      // F stays frozen at the lower limit of MAX_STEP 1 across the write of
+      // MAX_STEP 2. It is then inside the new range with its low 25 bits at 1,
+      // so no limit is reached, and with the interrupt bits cleared a wrong
+      // limit event shows on irq.
+      env.write_ok(REG_GAIN, GAIN_RESET & ~32'h1F_0000 | 32'd22 << 16);
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & 32'h0F00_000F);
+      for (int step = 1; step <= 4; step++) begin
+        if (step == 2) begin
+          freeze_at_lower_limit();
+          env.write_ok(REG_IRQ_STATUS, 'hF);
+        end
+        env.write_ok(REG_SLEW, step);
+        if (step == 2) begin
+          env.cycles(8);
+          env.write_ok(REG_CTRL, CTRL_RESET);
+        end
+        set_offset(eye_offset(), (step % 2 ? -1.25 : 1.25) * step * 1.0e6 / (128.0 * prm.p));
+        poll_status(40);
+      end
+      env.read(REG_IRQ_STATUS, data);
+      env.write(REG_IRQ_STATUS, data);
+
+      // back to lock at the reset settings, from F at 0
+      set_offset(eye_offset(), 0.0);
+      env.write_ok(REG_GAIN, GAIN_RESET);
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
+      loop_reset(1);
+      expect_lock("events after the limits", 6000);
+      read_all();
+      env.events(locks, losses, escapes, limits, windows, active);
+      if (losses == 0) sb.fail("no lock was lost");
+      if (escapes == 0) sb.fail("no half-UI escape");
+      if (limits < 4) sb.fail($sformatf("F reached its limit %0d times, expected one at each MAX_STEP", limits));
     endtask
 
     // P = 8 and P = 16 with two samples per symbol
