@@ -65,6 +65,9 @@ UNIT_TESTS = {
     "tme_cdr_loop": "cdr_smoke",
     "tme_cdr_lock": "cdr_smoke",
     "tme_cdr_csr": "cdr_regs",
+    "tme_adapt_gear": "gear_commit",
+    "tme_adapt_search_table": "mlse_search_thresholds_p16",
+    "tme_ingress_level": "level_monitor",
 }
 
 # The clock-recovery detector's slicer and adder tree belong to the detector.
