@@ -16,7 +16,7 @@ LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
 
-.PHONY: all ci tools-check lint elab formal formal-sim-cdr_loop synth mutants test-units clean lint-mlse-unit synth-mlse-unit \
+.PHONY: all ci tools-check flow-check lint elab formal formal-sim-cdr_loop synth mutants test-units clean lint-mlse-unit synth-mlse-unit \
   lint-cdr elab-cdr synth-cdr
 
 all: lint test elab
@@ -86,9 +86,13 @@ tools-check:
 	  command -v $$tool > /dev/null || missing="$$missing $$tool"; \
 	done; \
 	python3 -c 'import numpy' 2> /dev/null || missing="$$missing python3-numpy"; \
-	[ -f "$(FLOW_HOME)/Makefile" ] || missing="$$missing FLOW_HOME"; \
 	[ -z "$$missing" ] || { echo "missing tools:$$missing"; exit 1; }; \
-	echo "tools-check: $(words $(ALL_TOOLS)) commands, NumPy and the layout flow found"
+	echo "tools-check: $(words $(ALL_TOOLS)) commands and NumPy found"
+
+# Synthesis, layout and the netlist runs also need the cell libraries and the
+# layout flow, which the CI stages do not use.
+flow-check: tools-check
+	@[ -f "$(FLOW_HOME)/Makefile" ] || { echo "flow-check: FLOW_HOME does not hold the layout flow"; exit 1; }
 
 # The MLSE build at the product, the smallest layout and T/2
 MLSE_LINT_CONFIGS := \
@@ -269,7 +273,7 @@ SYNTH_DECISION_mlse-p8 := tme_mlse
 
 synth: $(addprefix synth-,$(SYNTH_CONFIGS)) synth-cdr
 
-synth-%:
+synth-%: flow-check
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	$(call SYNTH,$(SYNTH_LIST_$*),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*,$(SYNTH_DECISION_$*))
 	@$(call SYNTH_CHECK,synth-$*,$(BUILD_DIR)/synth/$*)
@@ -283,7 +287,7 @@ CDR_SYNTH_PARAMS_p8 := P=8 SPS=1 ADC_W=8
 
 synth-cdr: $(addprefix synth-cdr-,$(CDR_SYNTH_CONFIGS))
 
-synth-cdr-%:
+synth-cdr-%: flow-check
 	@mkdir -p $(BUILD_DIR)/synth/cdr-$*
 	$(call SYNTH_CDR,$(CDR_LIST),$(foreach p,$(CDR_SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/cdr-$*)
 	@$(call SYNTH_CHECK,synth-cdr-$*,$(BUILD_DIR)/synth/cdr-$*)

@@ -24,7 +24,7 @@ GLS_KNOWN_RESET_CYCLES :=
 .PHONY: gls
 .PRECIOUS: $(GLS_BUILD)/%/tme_edc_netlist.v
 
-gls:
+gls: flow-check
 	@status=0; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS) $(GLS_LANE_CONFIGS); do \
 	  rm -f $(GLS_BUILD)/$$config/summary.txt; \
 	  $(MAKE) --no-print-directory gls-$$config || status=1; \

@@ -45,7 +45,7 @@ pnr-synth: $(addprefix pnr-synth-,$(PNR_UNITS))
 pnr-equiv: $(addprefix pnr-equiv-,$(PNR_UNITS))
 
 # SYNTHESIS OF ONE UNIT
-pnr-synth-%:
+pnr-synth-%: flow-check
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@echo "pnr-synth $*: $(PNR_PARAMS_$*)"
 	@start=$$(date +%s); \
