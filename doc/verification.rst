@@ -1282,7 +1282,7 @@ centre. Lock was then lost about 200 cycles later with a slip
 lock (``lane_track_p16``). Windows of 256 words removed both, and a lower
 THR_LOCK of 64 with 128 words did not. A run of four windows of 128 words
 (``LOCK_RUN`` 4) failed four of the CI lane tests: two of the four CI
-acquisitions ended 0.062 UI from the centre, |H| in NRZ at f_b was 1.47 dB
+acquisitions ended 0.062 UI from the centre, ``|H|`` in NRZ at f_b was 1.47 dB
 above the loop model, the mean offset on the decided port in
 ``lane_bring_up`` was -0.073 UI, and ``lane_track_p8`` slipped twice at
 +200 ppm. With windows of 256 words all of them passed. At the eye centre the window error per word is about 51/256 of
@@ -1376,7 +1376,7 @@ test-lane-long`` runs the long forms (suite ``lane-long`` of
        lock must be within 0.5 dB of the first.
    * - ``lane_jitter_transfer``, ``lane_jitter_transfer_long``,
        ``lane_jitter_transfer_nrz_long``
-     - Sinusoidal jitter of 0.1 UI in lock at 0 ppm. |H| is the ratio of the
+     - Sinusoidal jitter of 0.1 UI in lock at 0 ppm. ``|H|`` is the ratio of the
        unwrapped code's component at the jitter frequency to the jitter's,
        over whole periods and at least 2000 cycles after a settling period.
        It must be within 1 dB of the loop model at the record's Kd and D = 14
@@ -1550,7 +1550,7 @@ Known issues
   words). The CI form over 2^14 symbols gave 1.2e-4. Tracking gains of KP 10,
   KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over 2^14 symbols.
 - ``lane_jitter_transfer_nrz_long``: after the far end and both blocks
-  change from NRZ to PAM4, |H| at 10 f_b is 1.05 dB above the loop model
+  change from NRZ to PAM4, ``|H|`` at 10 f_b is 1.05 dB above the loop model
   (-19.62 against -20.67 dB). The code's response there is about 1.3 steps,
   and the same frequency measured 0.47 dB above the model in
   ``lane_jitter_transfer_long``, so the rounding of the code is a likely cause,
