@@ -1747,8 +1747,8 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds 67 deliberate test bugs, one line each, with the
-test that catches each. 65 were drawn with ``shuf`` across the units (half in
+``dv/mutants.tsv`` holds 73 deliberate test bugs, one line each, with the
+test that catches each. 71 were drawn with ``shuf`` across the units (half in
 control logic) by ``dv/scripts/mutants.py``. M37 and M38 were written by hand
 for the ingress level monitor: a restart that leaves ``LEVEL_MON`` standing,
 and every sample counted in place of the on-time samples, which only a build
@@ -1759,6 +1759,17 @@ threshold control and training as black boxes because both copies share those
 modules unchanged), and two rows are waived with their reasons in the table.
 The same eqy setup finds the waived NRZ padding fault not equivalent, so the
 proof can fail.
+
+Rows M69 to M74 cover the new RTL of the equalizer after the release. They
+were drawn by ``mutants.py draw --seed schedule_level_table --count 6`` over
+the step schedule (``tme_adapt_gear``), the start-point tables of the MLSE
+build (``tme_adapt_search_table``) and the ingress level monitor
+(``tme_ingress_level``), three in control logic and three in data, and
+committed before their first run. ``make mutants MUTANT_ARGS="--ids M69 M70
+M71 M72 M73 M74"`` killed all six, in 29 s to 41 s each, with ``gear_commit``,
+``level_monitor`` and ``mlse_search_thresholds_p16``. The changes of the NRZ
+branch metric and the flat-histogram rule sit in files of older units, and no
+draw was made over those lines alone.
 
 Clock recovery
 ~~~~~~~~~~~~~~
