@@ -224,12 +224,12 @@ each runs.
 | jitter transfer at the product gains against the linear loop model, PAM4 and NRZ, with a modulation change | within 1 dB, peaking at most 2 dB | CI form within 0.91 dB; long sweep within 0.47 dB in PAM4 with 0.65 dB of peaking, and within 0.6 dB in NRZ but 1.05 dB at 10 f_b after the change to PAM4 (known issue) | `make test` (`lane_jitter_transfer`), `make test-lane-long` |
 | jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 5.9e-5, 5.0e-4 and 7.1e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
 | bring-up with training after lock, each reset alone with an access right after it, random start, P = 8 and 16 | no slip, models match | pass | `make test` (`lane_bring_up`, `lane_random_init_p8`, `lane_track_p8`, `lane_track_p16`) |
-| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 2 ps to spare by the layout estimate, 1,399,303 cells | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 84 ps to spare by the layout estimate, 371,089 cells | `make synth-p8` |
-| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 31 ps to spare by the layout estimate, 2,203,916 cells, release RTL without the level monitor (not run again) | `make synth-mlse-p100` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 92 ps to spare by the layout estimate, 657,939 cells | `make synth-mlse-p8` |
-| synthesis, clock-recovery block, P = 100 | 1882 ps | met, 1 ps to spare by the layout estimate, 45,827 cells | `make synth-cdr-p100` |
-| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 15 ps to spare by the layout estimate, 7,017 cells, with the reset fix | `make synth-cdr-p8` (run by `make gls`) |
+| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 34 ps to spare by the layout estimate, 1,409,701 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 49 ps to spare by the layout estimate, 366,883 cells | `make synth-p8` |
+| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 38 ps to spare by the layout estimate, 2,220,994 cells | `make synth-mlse-p100` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 43 ps to spare by the layout estimate, 668,582 cells | `make synth-mlse-p8` |
+| synthesis, clock-recovery block, P = 100 | 1882 ps | met, 11 ps to spare by the layout estimate, 45,845 cells | `make synth-cdr-p100` |
+| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 15 ps to spare by the layout estimate, 7,017 cells | `make synth-cdr-p8` |
 | layout of each unit alone and of the clock-recovery block at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | met by all seven units and the clock-recovery block, the table below | `make pnr` |
 | routed netlist of each unit equal to its RTL | proved | proved for all seven units and the clock-recovery block | `make pnr` (`pnr-equiv`) |
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
@@ -269,18 +269,10 @@ Cells per unit (`make synth`, units kept as modules):
 | registers | 62,353 | 178,879 | 102,602 | 339,221 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
-The DFE columns and the MLSE column at P = 8 were measured again with the
-ingress level monitor, which sits in `tme_mon_csr` (821 and 634 more cells
-there at P = 8, 2,762 at P = 100). The latest paths of these runs lie outside
-the monitor. The MLSE column at P = 100 is from the release RTL, without the
-monitor.
-
-The figures above are those of release 1.0. With the step schedule added,
-`make synth-p8` gave 369,584 cells (127,345 in `tme_adapt`) and met 1882 ps
-with 1 ps to spare, and `make synth-mlse-p8` gave 656,178 cells (145,998 in
-`tme_adapt`) and met it with 48 ps to spare, both by the layout estimate. In
-neither run was the latest path in the schedule. The P = 100 configurations
-were not synthesized again.
+Every synthesis figure above was measured on the final RTL with `make synth`.
+The cells per unit in the table were measured on the RTL with the level
+monitor, before the step schedule, the MLSE start-point tables and the halved
+NRZ branch metric, and the MLSE column at P = 100 on the release RTL.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
 (BC) corners (`make pnr`, slack in ps, area in um²). A unit past 40,000 cells
