@@ -2025,20 +2025,18 @@ gave these figures:
      - branches
      - cover points
    * - all of ``rtl/``
-     - 2722 of 2754 (98.8%)
-     - 2829 of 2887 (98.0%)
+     - 2862 of 2899 (98.7%)
+     - 2980 of 3049 (97.7%)
      - 50 of 50
    * - ``rtl/tme_cdr*.sv``
-     - 346 of 347 (99.7%)
-     - 127 of 129 (98.4%)
+     - 359 of 360 (99.7%)
+     - 131 of 133 (98.5%)
      - 24 of 24
 
 No line of the clock-recovery block is excluded. One line of
 ``tme_cdr_tree.sv`` (18) and the two branches of its condition (line 17) are
 never reached by the tests. They are not excluded, because we did not judge
-them unreachable. Four of the block's tests (``cdr_smoke``, ``cdr_regs``,
-``cdr_resets`` and ``cdr_events``) alone reached the same lines, 126 of the
-129 branches and all 24 cover points of the block.
+them unreachable.
 
 Verilator 5.052 keeps one sampled copy of a variable declared inside a
 generate loop for all iterations of the loop, both for ``$past`` and for the
@@ -2539,18 +2537,18 @@ upper figures:
      - ``make coverage-top ONLY="cdr_smoke cdr_regs cdr_resets
        cdr_random_init cdr_track_ppm cdr_acquire cdr_nrz
        cdr_override_freeze_gap cdr_events"``
-     - 68 s (build 40 s, the longest test ``cdr_track_ppm`` 24 s)
-     - 159 s
+     - 72 s (build 40 s, the longest test ``cdr_track_ppm`` 26 s)
+     - 177 s
    * - the 30 rows M39 to M68
      - ``make mutants MUTANT_ARGS="--jobs 3 --units tme_cdr_ted
        tme_cdr_freq tme_cdr_loop tme_cdr_lock tme_cdr_csr tme_cdr"``
-     - 45 s
-     - 57 s
+     - 19 s
+     - 54 s
    * - the whole coverage stage with the block
      - ``make -j3 coverage COVERAGE_JOBS=3``
-     - 1560 s
-     - 2125 s
+     - 827 s
+     - 2108 s
 
-Inside the whole coverage stage the block's configuration built in 97 s,
-beside the MLSE configuration at 912 s, so it does not lengthen the longest
+Inside the whole coverage stage the block's configuration built in 77 s,
+beside the MLSE configuration at 344 s, so it does not lengthen the longest
 path. A ``make ci`` with the block was not run.

@@ -171,8 +171,8 @@ each runs.
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
 | MLSE netlist, P = 8, 31 taps, MLSE 4/16/16, against the model | all match | `gls_mlse_table_p8` and `gls_mlse_reconfig_p8` pass, no difference | `make gls` |
 | `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
-| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.8% (2,722 of 2,754), branches 98.0% (2,829 of 2,887), 50 of 50 cover points hit | `make coverage` |
-| same, clock-recovery block alone | 90% | lines 99.7% (346 of 347), branches 98.4% (127 of 129), 24 of 24 cover points hit | `make coverage` |
+| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.7% (2,862 of 2,899), branches 97.7% (2,980 of 3,049), 50 of 50 cover points hit | `make coverage` |
+| same, clock-recovery block alone | 90% | lines 99.7% (359 of 360), branches 98.5% (131 of 133), 24 of 24 cover points hit | `make coverage` |
 | CI on a clean clone with an empty HOME, 8 cores | half an hour | 1708 s (28.5 minutes), 6 of 6 stages passed; the machine also ran other work during the first ten minutes | `.ci/run` (`make ci`) |
 
 The MSE is measured against the transmitted symbols over the last quarter of
