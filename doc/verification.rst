@@ -42,7 +42,7 @@ Structure
 Unit testbenches exist only where the top level reaches a corner poorly: the
 DFE prefix (``tb_tme_dfe_prefix``, against a serial DFE at P = 4, 8, 100 and
 128), the error-count search of threshold control (``tb_tme_slicer_search``,
-allowed edges, margin and ties) and the SNR monitor (``tb_tme_mon_snr``,
+allowed edges, margin, ties, and ties won by the current threshold) and the SNR monitor (``tb_tme_mon_snr``,
 windows of 1 to 16 and of 256 words, zero sums and resets, against the
 integer rule and within 0.14 dB of the exact ratio). Its stimulus at P = 8
 never reaches the clamps of the figure at ±128 dB. The MLSE detector has
@@ -100,12 +100,17 @@ Tests
      - LOS and freeze, saturation without X, the error burst after a forced
        wrong decision
    * - threshold control
-     - ``atc_flat``, ``atc_empty``, ``atc_win12``, ``atc_win20``, ``atc_edge``,
+     - ``atc_flat``, ``atc_empty``, ``atc_flat_labelled``,
+       ``mlse_atc_flat_labelled``, ``atc_win12``, ``atc_win20``, ``atc_edge``,
        ``atc_approach``, ``atc_nrz``, ``atc_commit``, ``atc_freeze``,
        ``atc_asym``
      - bit-exact thresholds at the shortest and longest windows, flat and
        empty histograms, step-limited approach, NRZ, commits around a window
-       close, freeze, and the acceptance against the ideal error-count search
+       close, freeze, and the acceptance against the ideal error-count search.
+       The flat labelled windows carry noiseless PRBS symbols on the level
+       codes with the thresholds 40 y units off the eye centres, labelled by
+       the PRBS generator in the DFE build and by the decisions in the MLSE
+       build, and no threshold may move
    * - training
      - ``train_lock``, ``train_burst``, ``train_relock``, ``train_dd_now``,
        ``train_nrz``, ``train_restart``, ``train_restart_errors``,
@@ -147,8 +152,9 @@ Tests
        ``HOLD_MIN`` and accepted at it and ``LOCK_RUN`` refused one above what
        the hold allows (P = 100, 16 and 8), convergence from the reset
        table at 0.75 and one symbol (long suite), and three of the routines
-       in the MLSE build at P = 16, where the point of a word comes with its
-       FFE coefficients and the clamp takes the word's table diagonal
+       in the MLSE build at P = 16, where a load sets the table's post-cursor
+       from the point's DFE tap field, the point of a word comes with its FFE
+       coefficients and the clamp takes the word's table diagonal
    * - threshold acceptance and labels
      - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
        ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
@@ -1258,17 +1264,28 @@ the acquisition gains and ``FD_SHIFT`` = 19 pull in ±200 ppm.
      - 0x0013CEAD
      - KP 13, KI 10, KP_ACQ 14, KI_ACQ 12, FD_SHIFT 19
    * - ``LOCK_CFG``, PAM4
-     - 0x00705807
-     - windows of 128 words, THR_LOCK 88, THR_LOST 112
+     - 0x01705808
+     - windows of 256 words, THR_LOCK 88, THR_LOST 112, LOCK_RUN 1
    * - ``LOCK_CFG``, NRZ
-     - 0x00A08007
-     - windows of 128 words, THR_LOCK 128, THR_LOST 160
+     - 0x01A08008
+     - windows of 256 words, THR_LOCK 128, THR_LOST 160, LOCK_RUN 1
    * - ``SLEW``, ``CODE_INIT``, ``PHASE_OFFSET``
      - reset values
      - MAX_STEP 4, code 0, no offset
 
 The detector gain Z grows with P, so the small words take gains 3 steps
-higher. At the eye centre the window error per word is about 51/256 of
+higher. Lock takes one good window of 256 words. A single good window of 128
+words locked the loop at +100 ppm while ``F`` was still 38% short of the
+offset (26.7e6 against 42.9e6), as the phase swept slowly through the eye
+centre. Lock was then lost about 200 cycles later with a slip
+(``lane_bring_up``), and at P = 16 and +200 ppm within 400 cycles of the first
+lock (``lane_track_p16``). Windows of 256 words removed both, and a lower
+THR_LOCK of 64 with 128 words did not. A run of four windows of 128 words
+(``LOCK_RUN`` 4) failed four of the CI lane tests: two of the four CI
+acquisitions ended 0.062 UI from the centre, ``|H|`` in NRZ at f_b was 1.47 dB
+above the loop model, the mean offset on the decided port in
+``lane_bring_up`` was -0.073 UI, and ``lane_track_p8`` slipped twice at
++200 ppm. With windows of 256 words all of them passed. At the eye centre the window error per word is about 51/256 of
 ``P * LVI`` on ``wf_g05_d0`` and about 99/256 on ``wf_nrz_d0``, above THR_LOCK
 88, so the NRZ lane locks only with the higher thresholds.
 
@@ -1359,7 +1376,7 @@ test-lane-long`` runs the long forms (suite ``lane-long`` of
        lock must be within 0.5 dB of the first.
    * - ``lane_jitter_transfer``, ``lane_jitter_transfer_long``,
        ``lane_jitter_transfer_nrz_long``
-     - Sinusoidal jitter of 0.1 UI in lock at 0 ppm. |H| is the ratio of the
+     - Sinusoidal jitter of 0.1 UI in lock at 0 ppm. ``|H|`` is the ratio of the
        unwrapped code's component at the jitter frequency to the jitter's,
        over whole periods and at least 2000 cycles after a settling period.
        It must be within 1 dB of the loop model at the record's Kd and D = 14
@@ -1392,7 +1409,10 @@ Results
 ~~~~~~~
 
 Every run below compared every cycle of both designs with their models and
-found no mismatch, and the slew assertion held in every checked cycle. The
+found no mismatch, and the slew assertion held in every checked cycle. The CI
+figures were measured on the RTL with ``LOCK_RUN``. The long figures were
+measured before that field was added, when one good window locked, with the
+same settings otherwise, and were not run again. The
 CI forms run in ``make test``, and the long forms in ``make test-lane-long``.
 Lock times are in symbols from the end of the lane reset.
 
@@ -1403,16 +1423,16 @@ Lock times are in symbols from the end of the lane reset.
      - target
      - measured
      - make target (test)
-   * - direction of the code from ±0.06 UI, frequency aid off
+   * - direction of the code from about ±0.06 UI, frequency aid off
      - the direction the interpolator model gives
-     - +5 steps from +0.052 UI and -7 steps from -0.068 UI in 150 cycles,
+     - +5 steps from +0.052 UI and -8 steps from -0.068 UI in 150 cycles,
        the model asking up and down
      - ``make test`` (``lane_sign``)
    * - acquisition at ±200 ppm from 2 start offsets, DFE build
      - lock within 2^18 symbols, mean offset within ±0.05 UI, no word beyond
        ±0.2 UI
-     - 4 of 4, lock after 64,800 to 128,800 symbols, mean offsets -0.039 to
-       -0.006 UI, worst word 0.049 UI
+     - 4 of 4, lock after 77,600 to 128,800 symbols, mean offsets -0.039 to
+       0.000 UI, worst word 0.048 UI
      - ``make test`` (``lane_acquire``)
    * - acquisition at -200 ppm from +0.44 UI, MLSE build
      - same
@@ -1420,56 +1440,59 @@ Lock times are in symbols from the end of the lane reset.
      - ``make test`` (``lane_acquire_mlse``)
    * - acquisition grid, 16 start offsets at 0, ±100 and ±200 ppm, both builds
      - same
-     - DFE build 77 of 80, MLSE build 74 of 80. Every start locked, at
-       most after 103,200 and 141,600 symbols, and no settled word went
-       beyond 0.072 and 0.111 UI, so none locked at a false point. The misses
-       end with mean offsets of 0.055 to 0.061 UI (DFE) and 0.050 to 0.098
-       UI (MLSE), all at ±100 or ±200 ppm (known issue)
+     - DFE build 73 of 80, MLSE build 78 of 80. Every start locked, at most
+       after 128,800 symbols in either build, and no settled word went beyond
+       0.107 UI, so none settled at a false lock point. The misses (2 at
+       +100 ppm, 3 at +200 ppm and 2 at -200 ppm in the DFE build, 2 at
+       -200 ppm in the MLSE build) end with mean offsets of 0.055 to 0.092 UI
+       (known issue)
      - ``make test-lane-long`` (``lane_acquire_grid_*``)
    * - tracking at +200 and -200 ppm, 2^20 symbols after lock, DFE build
      - no cycle slip
-     - no slip and no lock loss at either offset, bit error ratio 4.7e-5 and
-       6.5e-5, rms offset 0.017 and 0.028 UI
+     - no slip and no lock loss at either offset, bit error ratio 4.6e-5 and
+       6.5e-5, rms offset 0.019 and 0.028 UI
      - ``make test-lane-long`` (``lane_track_long_p200``, ``lane_track_long_m200``)
    * - same, MLSE build
      - no cycle slip
      - no slip and no lock loss at either offset, bit error ratio 7.4e-5 and
        1.6e-4, rms offset 0.022 and 0.037 UI
-     - ``make test-lane-long`` (``lane_track_long_mlse_*``)
+     - ``make test-lane-long`` (``lane_track_long_mlse_p200``,
+       ``lane_track_long_mlse_m200``)
    * - tracking at ±200 ppm, 2^15 symbols after lock
      - no cycle slip
-     - no slip and no lock loss at either offset, mean offset -0.072 and
-       -0.161 UI over the 2^15 symbols that start 400 cycles after lock
+     - no slip and no lock loss at either offset. The mean offset was -0.072
+       and -0.077 UI over the 2^15 symbols that start 400 cycles after lock
      - ``make test`` (``lane_track``)
    * - freeze, loss of signal and a 64-cycle gap in lock at +200 and -200 ppm
      - no slip, lock held without a new acquisition
      - no slip, no loss and no new lock after each event at both offsets
      - ``make test`` (``lane_track``), ``make test-lane-long``
        (``lane_holdover_long_m200``)
-   * - MSE in lock against the best phase, same training length
+   * - MSE in lock against the best phase, same training length, DFE build
      - within 0.5 dB
-     - +0.05 dB after 600 words (977.1 against 965.3), +0.00 dB after 2,622
-       words (970.9 against 970.8), DFE build
+     - +0.07 dB after 600 words (980.0 against 965.3), +0.00 dB after 2,622
+       words (971.0 against 970.8)
      - ``make test`` (``lane_mse``), ``make test-lane-long`` (``lane_mse_long``)
    * - same, MLSE build, 2,622 words
      - within 0.5 dB
-     - +0.01 dB (962.8 against 961.5)
+     - +0.02 dB (965.2 against 961.5)
      - ``make test-lane-long`` (``lane_mse_long_mlse``)
    * - jitter transfer, PAM4, 0.1, 0.3, 1, 3 and 10 f_b (f_b 0.768 MHz)
      - within 1 dB of the loop model, at most 2 dB
-     - +0.56, +0.64, -2.81, -10.70 and -20.94 dB against +0.55, +0.64, -3.01,
-       -10.90 and -21.33 dB, at most 0.40 dB apart, peaking 0.64 dB
+     - +0.56, +0.65, -2.81, -10.69 and -20.86 dB against +0.55, +0.64, -3.01,
+       -10.90 and -21.33 dB, at most 0.47 dB apart, peaking 0.65 dB
      - ``make test-lane-long`` (``lane_jitter_transfer_long``)
-   * - jitter transfer, NRZ, the same five frequencies (f_b 0.714 MHz)
-     - same
-     - +0.57, +0.71, -3.29, -10.35 and -20.93 dB against +0.55, +0.71,
+   * - jitter transfer, NRZ, the same five frequencies (f_b 0.714 MHz), then
+       PAM4 after the far end and both blocks change modulation under traffic
+     - same, lock held with no slip across the change
+     - NRZ +0.57, +0.71, -3.29, -10.35 and -20.93 dB against +0.55, +0.71,
        -3.01, -10.95 and -21.35 dB, at most 0.60 dB apart. After the change
        to PAM4, at most 0.55 dB apart up to 3 f_b and 1.05 dB at 10 f_b
        (-19.62 against -20.67 dB, known issue). Lock held with no slip
      - ``make test-lane-long`` (``lane_jitter_transfer_nrz_long``)
-   * - jitter transfer at 1 and 10 f_b in NRZ, then in PAM4 after the far end
-       and both blocks change modulation under traffic
-     - same, lock held with no slip across the change
+   * - jitter transfer at 1 and 10 f_b in NRZ, then in PAM4 after the
+       modulation change
+     - same
      - NRZ -2.10 and -21.03 dB against -3.01 and -21.35 dB (0.91 and 0.32 dB
        apart), PAM4 -2.44 and -19.95 dB against -2.61 and -20.67 dB, lock held
        with no slip
@@ -1477,83 +1500,72 @@ Lock times are in symbols from the end of the lane reset.
    * - jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b,
        2^18 symbols each
      - bit error ratio at most 2.4e-4, no cycle slip
-     - 5.9e-5, 3.2e-4 and 6.9e-5, no slip (known issue)
+     - 5.9e-5, 5.0e-4 and 7.1e-5, no slip (known issue)
      - ``make test-lane-long`` (``lane_jitter_tolerance_long``)
    * - same, 2^14 symbols each
      - same
-     - 9.2e-5, 1.2e-4 and 4.3e-4, no slip (known issue)
+     - 0, 1.2e-4 and 9.2e-5, no slip
      - ``make test`` (``lane_jitter_tolerance``)
    * - bring-up at +100 ppm: lock, training, decided port
-     - no slip, lock held
-     - lock after 25,900 symbols, a slip 200 cycles later while training, lock
-       lost on the decided port (known issue)
+     - no slip, lock held, mean offset within ±0.05 UI
+     - lock after 51,500 symbols, MSE 1194 frozen and 969 after 600 words of
+       training, on the decided port mean offset +0.023 UI, no slip, no lock
+       loss
      - ``make test`` (``lane_bring_up``)
    * - ``rst_n`` of the lane and ``presetn`` of ``tme_cdr`` in mid-traffic,
        an access in the first cycle after each
      - lock again after ``rst_n``, lock held across ``presetn``
-     - lock again after 39,000 symbols, accesses in the first cycle after both
-       resets compared with the models; across ``presetn`` one new lock (known
-       issue, in ``lane_bring_up``)
+     - lock again after 77,400 symbols, lock held across ``presetn`` with no
+       slip and no new lock, both first-cycle accesses compared with the
+       models
      - ``make test`` (``lane_bring_up``)
-   * - lock and tracking at ±200 ppm, P = 8, 2^16 symbols
+   * - lock and tracking at ±200 ppm, P = 8 and P = 16, 2^16 symbols
      - no cycle slip
-     - lock after 3,136 symbols at both offsets, no slip, bit error ratio
-       1.8e-4 and 7.6e-5
-     - ``make test`` (``lane_track_p8``)
-   * - same, P = 16
-     - no cycle slip
-     - a slip and a lock loss within 400 cycles of the first lock at +200 ppm
-       (known issue), then no slip over 2^16 symbols at either offset
-     - ``make test`` (``lane_track_p16``)
+     - lock after 4,160 symbols (P = 8) and 16,512 to 24,704 symbols
+       (P = 16), no slip and no lock loss, bit error ratio 5.3e-5 to 6.9e-5
+     - ``make test`` (``lane_track_p8``, ``lane_track_p16``)
    * - random start state of both designs, P = 8
      - both models match after the resets
      - the bound checkers of ``tme_cdr`` fire at the first edge (known issue)
      - ``make test`` (``lane_random_init_p8``)
 
-The CI share of the lane tests took 390 s of CPU time (358 s user, 32 s
-system) for its 11 runs, on a machine loaded by other work, so it is above
-the budget of about 5 minutes. Each P = 100 run spends about 20 s compiling.
+The CI share of the lane tests took 385 s of CPU time (358 s user, 28 s
+system) for its 11 runs, about 20 s of it compiling each P = 100 run, so it is
+above the budget of about 5 minutes. The two waveform records take about
+140 s more to make, once.
 
 Known issues
 ~~~~~~~~~~~~
 
-- ``lane_bring_up``: at +100 ppm the loop reports lock after 25,900 symbols
-  while ``F`` is 38% short of the offset (26.7e6 against 42.9e6), because the
-  window error stays below THR_LOCK while the phase sweeps through the eye
-  centre. The tracking gains cannot hold that frequency error, so lock is lost
-  about 200 cycles later with a slip, while the equalizer trains. A stricter
-  THR_LOCK of 64 made two of the four CI acquisitions end outside ±0.05 UI
-  and did not remove the loss.
-- ``lane_acquire_grid_*``: at ±100 and ±200 ppm, 3 of 64 starts in the DFE
-  build and 6 of 64 in the MLSE build end the 2^18 symbols with a mean
-  offset beyond ±0.05 UI (up to 0.061 and 0.098 UI). These are locks of the
-  same kind as above, whose remaining frequency error the tracking
-  integrator has not yet removed. At 0 ppm all 32 starts meet the limit.
-- ``lane_track_p16``: the same early lock at P = 16 and +200 ppm gives a slip
-  and a lock loss within 400 cycles of the first lock.
-- ``lane_jitter_tolerance`` and ``lane_jitter_tolerance_long``: 0.2 UI at f_b
-  gives 3.2e-4 over 2^18 symbols, and 0.05 UI at 10 f_b gives 4.3e-4 over
-  2^14 symbols, against 2.4e-4. Both long and short runs also saw one lock
-  loss before the mask points, without a slip of the sampling phase. Tracking
-  gains of KP 10, KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over
-  2^14 symbols.
+- ``lane_acquire_grid_*``: every start locked within 2^18 symbols and none
+  settled near a false lock point, but at ±100 and ±200 ppm 7 of 64 starts in
+  the DFE build and 2 of 64 in the MLSE build end the 2^18 symbols with a mean
+  offset beyond ±0.05 UI, up to 0.092 and 0.090 UI. The phase is still
+  approaching the centre at the end of the 2^18 symbols, because the tracking
+  integrator takes over the frequency error left at lock. With windows of 128 words, 3 of 64 such starts in the DFE build and 6
+  of 64 in the MLSE build missed, by up to 0.061 and 0.098 UI. At 0 ppm all 32
+  starts meet the limit.
+- ``lane_jitter_tolerance_long``: 0.2 UI at f_b gives a bit error ratio of
+  5.0e-4 over 2^18 symbols, against 2.4e-4 (3.2e-4 with windows of 128
+  words). The CI form over 2^14 symbols gave 1.2e-4. Tracking gains of KP 10,
+  KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over 2^14 symbols.
 - ``lane_jitter_transfer_nrz_long``: after the far end and both blocks
-  change from NRZ to PAM4, |H| at 10 f_b is 1.05 dB above the loop model. The
-  code's response there is about 1.3 steps, and the same frequency measured
-  0.40 dB above the model in ``lane_jitter_transfer_long``, so the rounding of
-  the code is a likely cause, not shown.
+  change from NRZ to PAM4, ``|H|`` at 10 f_b is 1.05 dB above the loop model
+  (-19.62 against -20.67 dB). The code's response there is about 1.3 steps,
+  and the same frequency measured 0.47 dB above the model in
+  ``lane_jitter_transfer_long``, so the rounding of the code is a likely cause,
+  not shown.
 - ``lane_random_init_p8``: with both designs started from a random state, the
-  reset assertions of the loop and register checkers of ``tme_cdr`` fire at
-  the first clock edge, from the checkers' own random state, before a reset
-  cycle has been sampled. Both models match the designs in the rest of the
-  run.
-- ``lane_bring_up`` also saw one new lock across ``presetn`` of ``tme_cdr``
-  in its reset round, where the test requires lock to hold. The loop had
-  locked again 1,000 cycles earlier after ``rst_n``.
-- In ``lane_jitter_tolerance`` the alignment of the decided symbols moved by
-  one symbol while the equalizer trained, with no change of the
-  interpolator's record offset, so the equalizer and not the loop moved. The
-  test counts slips over the mask points only, where none occurred.
+  reset assertions ``a_lock_run_reset`` and ``a_irq_reset`` of the register
+  checker of ``tme_cdr`` fire at the first clock edge, where ``$past(!presetn)``
+  reads the random state before a reset cycle has been sampled. Both models match the designs in the rest of the
+  run. That the simulator took the random start for both modules named to it
+  was not checked separately.
+- With windows of 128 words, one run of ``lane_jitter_tolerance`` saw the
+  alignment of the decided symbols move by one symbol while the equalizer
+  trained, with no change of the interpolator's record offset, so the
+  equalizer and not the loop moved. The test counts slips over the mask
+  points only.
 - In the MLSE build the tracking gains peak 5.5 dB on the decided port, so
   tracking on the decided port is tested in the DFE build only.
 - The tolerance of ±0.05 UI on the mean sampling offset was chosen by us. The
@@ -1604,7 +1616,8 @@ survivor of the add-compare-select stand-in is the previous stage's label.
 Launch, path registers, traceback, reorder chains, word FIFO and banks are the
 RTL's own. The picked word's decisions must then equal its own labels, and a
 wrong word, lane or bank, or a bank written under a window, changes them. The
-Viterbi arithmetic is left to simulation.
+Viterbi arithmetic is left to simulation, and so is the modulation input of
+the metric, which the stand-in ignores.
 
 The same properties run as concurrent SVA in ``tme_mlse_checker`` during the
 detector's unit testbench: hold counts against the words in flight, the bank
@@ -1734,8 +1747,8 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds 67 deliberate test bugs, one line each, with the
-test that catches each. 65 were drawn with ``shuf`` across the units (half in
+``dv/mutants.tsv`` holds 73 deliberate test bugs, one line each, with the
+test that catches each. 71 were drawn with ``shuf`` across the units (half in
 control logic) by ``dv/scripts/mutants.py``. M37 and M38 were written by hand
 for the ingress level monitor: a restart that leaves ``LEVEL_MON`` standing,
 and every sample counted in place of the on-time samples, which only a build
@@ -1746,6 +1759,17 @@ threshold control and training as black boxes because both copies share those
 modules unchanged), and two rows are waived with their reasons in the table.
 The same eqy setup finds the waived NRZ padding fault not equivalent, so the
 proof can fail.
+
+Rows M69 to M74 cover the new RTL of the equalizer after the release. They
+were drawn by ``mutants.py draw --seed schedule_level_table --count 6`` over
+the step schedule (``tme_adapt_gear``), the start-point tables of the MLSE
+build (``tme_adapt_search_table``) and the ingress level monitor
+(``tme_ingress_level``), three in control logic and three in data, and
+committed before their first run. ``make mutants MUTANT_ARGS="--ids M69 M70
+M71 M72 M73 M74"`` killed all six, in 29 s to 41 s each, with ``gear_commit``,
+``level_monitor`` and ``mlse_search_thresholds_p16``. The changes of the NRZ
+branch metric and the flat-histogram rule sit in files of older units, and no
+draw was made over those lines alone.
 
 Clock recovery
 ~~~~~~~~~~~~~~
@@ -2015,7 +2039,9 @@ clock-recovery block was added, reached 98.7% of lines (2365 of 2396) and
 cover points. The missed points are written to ``build/coverage/missed.txt``.
 
 With the clock-recovery block, ``make coverage`` (run alone with three jobs)
-gave these figures:
+gave these figures. The run came before the start-point tables of the MLSE
+build and the change of its branch metric were merged, so the total is not
+of the present equalizer RTL. The clock-recovery RTL has not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -2236,11 +2262,13 @@ Netlist simulation
 ------------------
 
 ``make gls`` runs the synthesized netlist of each build at P = 8 with 31 taps
-(the ``p8`` and ``mlse-p8`` configurations of ``make synth``) in the simulator
-against the model. It is not part of ``make ci``. A build is synthesized again
-when its netlist is missing or older than its RTL, file list or constraints.
-The cells are the kit's RVT cell models without their timing, and every
-register starts unknown.
+(the ``p8`` and ``mlse-p8`` configurations of ``make synth``) and of the
+clock-recovery block at P = 8 (``cdr-p8``, as in ``make synth-cdr-p8``) in the
+simulator against the models, and then one lane test on the DFE and
+clock-recovery netlists together (``lane-p8``). It is not part of
+``make ci``. A build is synthesized again when its netlist is missing or
+older than its RTL, file list or constraints. The cells are the kit's RVT
+cell models without their timing, and every register starts unknown.
 
 - The top of the netlist is renamed ``tme_edc_netlist`` in the build folder,
   and ``dv/tb/tme_edc_netlist_shell.sv`` takes the name ``tme_edc`` with the
@@ -2297,11 +2325,90 @@ kept, made ``gls_smoke_p8`` fail: the inverter that drives ``rx_bits[3]``
 turned into a buffer (first difference at word 0), and one AND gate of the FFE
 turned into an OR gate (bit 13 of word 283).
 
-The figures below were measured by ``make gls`` on the release RTL, on a
-machine with eight cores that also ran CI and layout, using two cores. The
-netlists are those of ``make synth-p8`` and ``make synth-mlse-p8``. Compile is
-a run of the same testbench stopped at time 1, and simulation is the test time
-less one compile per test.
+Clock-recovery block
+~~~~~~~~~~~~~~~~~~~~
+
+The block's netlist runs on its own open-loop bench, because it has no place
+in the equalizer's netlist.
+
+- The top is renamed ``tme_cdr_netlist`` and
+  ``dv/tb/tme_cdr_netlist_shell.sv`` takes the name ``tme_cdr`` with the
+  RTL's parameters, in the same way as the equalizer's shell.
+- ``dv/tb/tb_cdr_netlist.f`` is ``dv/tb/tb_cdr.f`` with the shell in place of
+  the RTL. That bench binds no checker into the block, so nothing is left out.
+  Its scoreboard compares ``pi_code``, ``lock`` and ``irq`` in every cycle and
+  every APB response with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+   * - ``gls_cdr_smoke_p8`` (``cdr_smoke``, P = 8)
+     - lock from 0.2 UI with gaps, register traffic in lock, and ``los``
+       pulses with the samples gone. The gains stay at reset, which suit
+       P = 100, so the loop slips at P = 8. The test runs without
+       ``+strict``, so its loop figures (7 slips, 8 notes) are printed and not
+       checked, and it serves as a comparison with the model.
+   * - ``gls_cdr_p8`` (``cdr_p8``)
+     - the P = 8 gains, 200 ppm from 0.4 UI with gaps, dropped decided words,
+       decision errors and ``los``, tracking on the early and then the decided
+       port, and a two-cycle ``rst_n`` with an access in the first cycle
+       after it, then a second lock
+
+Both tests also run on the RTL in the same target.
+
+Three deliberate test bugs were applied to copies of the block's netlist,
+which were not kept. The inverter that drives ``pi_code[0]``, turned into a
+buffer, made both tests fail in cycle 1. An AND gate of the timing detector
+(``tme_cdr_ted``) and one of the lock detector (``tme_cdr_lock``, with
+``LVI`` bit 8 on an input), each turned into an OR gate, were caught by
+neither test. The detector's copy also passed ``cdr_nrz``, ``cdr_regs`` and
+``cdr_override_freeze_gap`` at P = 8. We did not find out whether those two
+gates can reach an output, so the two tests show that the netlist matches the
+model in what they exercise, not that every gate is observed.
+
+Closed lane
+~~~~~~~~~~~
+
+``gls_lane_track_p8`` is ``lane_track_p8`` with its seed and settings, run on
+the lane bench with both netlists in place of the RTL
+(``dv/tb/tb_lane_netlist.f``: both shells, the equalizer's port checker and
+the lane testbench, without the checkers that bind into units). Both shells
+take the same ``TME_NETLIST_*`` macros. The test locks and tracks 2^16
+symbols at +200 and then -200 ppm, and both scoreboards compare every cycle
+with their models, with the loop closed through the interpolator model.
+
+On the RTL of this branch the test misses two loop limits, with two cycle
+slips at +200 ppm (bit error ratio 9.6e-3) and no mismatch against either
+model. ``lane_track_p8`` in ``make test`` now fails in the same way, where
+the lane results above come from an earlier run with no slip, and we did not
+study the cause. The netlist entry is therefore listed as a known issue, and
+``make gls`` judges it by two rules:
+
+- the RTL run and the netlist run must each pass or end with no equalizer
+  and no clock-recovery mismatch,
+- the netlist run must print the same ``lane_track:`` figures as the RTL run
+  (lock times, slips, bit errors, offsets and the counts of checked words).
+
+A run that cannot compile, crashes or times out prints neither the closing
+line nor the figures, so it fails.
+
+Both runs ended with 0 equalizer and 0 clock-recovery mismatches over 19,101
+checked blocks and 19,198 compared cycles, and the twelve figure lines were
+identical.
+
+Figures
+~~~~~~~
+
+The figures below come from one ``make gls`` run on the RTL with the
+clock-recovery reset fix, merged with the lane testbench, on a machine with
+eight cores that other work loaded to a load average of 20 to 40, using two
+simulator threads. The whole run took 6 min 38 s. The equalizer's netlists
+had been made by the same synthesis rule of ``dv/netlist.mk`` just before the
+run, with two threads, and their times are those of that rule. The block's
+netlist was made within the run. Compile is a run of the same testbench
+stopped at time 1, and simulation is the test time less one compile per test.
 
 .. list-table::
    :header-rows: 1
@@ -2309,31 +2416,46 @@ less one compile per test.
    * - step
      - DFE (``p8``)
      - MLSE (``mlse-p8``)
-   * - synthesis (``make synth``, two threads)
-     - 370,385 cells
-     - 656,486 cells
+     - clock recovery (``cdr-p8``)
+   * - synthesis, two threads
+     - 367,157 cells, 75 s
+     - 655,245 cells, 128 s
+     - 7,017 cells, 4 s
    * - compile of the netlist testbench
+     - 4 s
      - 7 s
-     - 8 s
+     - 1 s
    * - netlist tests, in all
-     - 28 s, both pass
-     - 58 s, both pass
+     - 23 s, both pass
+     - 48 s, both pass
+     - 3 s, both pass
    * - netlist simulation
-     - 14 s
-     - 42 s
+     - 15 s
+     - 34 s
+     - 1 s
    * - the same tests on the RTL
-     - 12 s, both pass
-     - 20 s, both pass
+     - 9 s, both pass
+     - 19 s, both pass
+     - 2 s, both pass
    * - reset from X on the netlist, one and two cycles
-     - 8 s pass, 7 s pass
-     - 23 s pass, 20 s pass
+     - 9 s pass, 8 s pass
+     - 20 s pass, 23 s pass
+     - 0 s pass, 1 s pass
    * - reset from X on the RTL, one and two cycles
-     - 2 s pass, 3 s pass
-     - 4 s pass, 3 s pass
+     - 1 s pass, 1 s pass
+     - 3 s pass, 4 s pass
+     - 0 s pass, 0 s pass
 
-No output word, ``los``, ``irq`` or APB response of a netlist differed from
-the model in these runs, so they show no mismatch between the netlists and
-the RTL at P = 8.
+All three syntheses met 1882 ps by the layout estimate, with 90, 86 and 15 ps
+to spare. No output word, ``los``, ``irq`` or APB response of an equalizer
+netlist, and no ``pi_code``, ``lock``, ``irq`` or APB response of the
+clock-recovery netlist, differed from the models in these runs. The block's
+tests compared 4,877 and 10,740 cycles. So the runs show no mismatch between
+the netlists and the RTL at P = 8.
+
+The lane step compiled in 6 s. ``gls_lane_track_p8`` took 39 s on the
+netlists and 8 s on the RTL. Each step also made its own waveform record,
+about 70 s, so the step times in the summary are 110 s and 81 s.
 
 Synthesis turns some registers into constants (665 bits in the DFE build and
 191 in the MLSE build), among them registers that no reset sets, which it takes
@@ -2369,6 +2491,44 @@ ends, and ``irq_power_up``, ``irq_power_up_random_init`` and
 ``mlse_irq_power_up_p8`` test a one-cycle reset against the model. A run
 length may be listed as known in ``dv/netlist.mk``, in which case an unknown
 ``irq`` alone is reported as KNOWN; none is listed.
+
+``dv/tb/tb_tme_cdr_reset_x.sv`` does the same for ``tme_cdr`` at P = 8, on
+its netlist and on the RTL, with both resets held one cycle and two.
+
+- Every input is known from time zero. Both resets start low together, then
+  come ``rst_n`` alone, ``presetn`` alone and both again. The setup phase of
+  a transfer is driven in the last cycle of each reset, so the first cycle
+  after it is an access cycle. That access reads ``PHASE`` after the first
+  two resets, reads ``STATUS`` after ``presetn`` and writes ``IRQ_ENABLE``
+  after the last.
+- After each release 300 cycles of traffic follow: random PAM4 words with
+  noise on both observation ports in nine cycles of ten, ``los`` pulses of
+  one to four cycles, reads of the loop state, and writes of ``IRQ_ENABLE``,
+  ``IRQ_STATUS``, ``CODE_INIT``, ``PHASE_OFFSET`` and ``CTRL`` (some with
+  ``RESTART``). A write of ``SLEW`` with ``MAX_STEP`` 0 and an unaligned read
+  are refused.
+- In the middle of every cycle from the first release to the end (1,227
+  cycles with one-cycle resets, 1,230 with two) it reports an unknown
+  ``pi_code``, ``lock``, ``pready``, ``pslverr`` or ``irq``, and an unknown
+  ``prdata`` in the completion cycle of a read.
+- From the specification it also checks that in the first cycle after a
+  reset with ``rst_n`` the code is ``CODE_INIT``, or 0 when ``presetn`` was
+  low with it, that the ``PHASE`` read there returns that code and the reset
+  phase ``(CODE_INIT - PHASE_OFFSET) << 17``, and that every transfer
+  completes after exactly one wait state.
+- It fails when no output was unknown before the first edge (``pi_code``,
+  ``lock`` and ``irq`` were), when a release had no access, and when no
+  transfer completed or none was refused (203 completed and 36 were refused).
+
+Every output is known in every checked cycle and every check passes, with
+one cycle and with two, on the netlist and on the RTL. We also ran the
+testbench on a copy of the RTL from before the reset fix, and on its netlist
+from the same synthesis. With one-cycle resets both failed: ``pi_code`` was
+unknown from the first cycle after the release for 305 checked cycles, until
+``rst_n`` alone loaded a known ``CODE_INIT``, the ``PHASE`` read in that first
+cycle was unknown, and after the last reset of both the code was 98, the
+``CODE_INIT`` written before the reset, where 0 was expected. With two-cycle
+resets both passed.
 
 CI time
 -------

@@ -161,6 +161,20 @@ static void mlse_load_table(const struct config *cfg)
             ml.wt[i][j] = shift_left(cfg->table_init[i][j], AF);
 }
 
+/* Start point Q: g*L_l is row 0 of TABLE_INIT about the mean of its outer
+   entries, and the tap field of the point is the post-cursor. */
+static void mlse_load_point(const struct config *cfg, int point)
+{
+    int64_t outer = floor_shift((int64_t)cfg->table_init[0][0] + cfg->table_init[0][3], 1);
+    int64_t centre[4];
+
+    for (int l = 0; l < 4; l++)
+        centre[l] = saturate(cfg->table_init[0][l] - outer, m.y_w);
+    for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++)
+            ml.wt[i][j] = shift_left(saturate(centre[j] + floor_shift(cfg->spb[point] * centre[i], BF), m.y_w), AF);
+}
+
 static void mlse_owner_table(int table[4][4])
 {
     for (int i = 0; i < 4; i++)
@@ -191,10 +205,16 @@ static void mlse_adapt_table(const struct config *cfg, const int64_t *error, con
 }
 
 /* TRELLIS */
-static int64_t branch_metric(int64_t y, int level)
+/* NRZ halves the distance, so that its saturation lies beyond the decision region. */
+static int64_t branch_metric(int64_t y, int level, int pam4)
 {
     int64_t diff = y - level;
-    int64_t metric = (diff * diff) >> ml.bms;
+    int64_t distance = diff < 0 ? -diff : diff;
+    int64_t metric;
+
+    if (!pam4)
+        distance >>= 1;
+    metric = (distance * distance) >> ml.bms;
     return metric > BM_MAX ? BM_MAX : metric;
 }
 
@@ -241,7 +261,7 @@ static int mlse_window(long long first, int pam4, int table[4][4], int *decision
                 int64_t sum;
                 if (!state_active(pam4, i))
                     continue;
-                sum = pm[i] + branch_metric(y, table[i][j]);
+                sum = pm[i] + branch_metric(y, table[i][j], pam4);
                 if (chosen < 0 || sum < low) {
                     chosen = i;
                     low = sum;
@@ -295,7 +315,7 @@ static void untruncated_symbol(int64_t y, int pam4, int table[4][4], int decisio
                 int64_t sum;
                 if (!state_active(pam4, i) || ml.pm[i] >= UNREACHED)
                     continue;
-                sum = ml.pm[i] + branch_metric(y, table[i][j]);
+                sum = ml.pm[i] + branch_metric(y, table[i][j], pam4);
                 if (sum < low) {
                     chosen = i;
                     low = sum;
