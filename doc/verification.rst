@@ -2379,12 +2379,12 @@ take the same ``TME_NETLIST_*`` macros. The test locks and tracks 2^16
 symbols at +200 and then -200 ppm, and both scoreboards compare every cycle
 with their models, with the loop closed through the interpolator model.
 
-On the RTL of this branch the test misses two loop limits, with two cycle
-slips at +200 ppm (bit error ratio 9.6e-3) and no mismatch against either
-model. ``lane_track_p8`` in ``make test`` now fails in the same way, where
-the lane results above come from an earlier run with no slip, and we did not
-study the cause. The netlist entry is therefore listed as a known issue, and
-``make gls`` judges it by two rules:
+The first run was made with the lane's earlier lock settings (runs of four
+windows of 128 words), under which the test missed two loop limits with two
+cycle slips at +200 ppm on the RTL and the netlists alike, with no mismatch
+against either model. With the final settings (single windows of 256 words)
+``make gls-lane-p8`` passes on the RTL and on both netlists with no slip.
+``make gls`` judges the step by two rules:
 
 - the RTL run and the netlist run must each pass or end with no equalizer
   and no clock-recovery mismatch,

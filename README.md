@@ -237,7 +237,7 @@ each runs.
 | `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
 | clock-recovery netlist, P = 8, against the model | all match | `gls_cdr_smoke_p8` and `gls_cdr_p8` pass, no difference in 4,877 and 10,740 compared cycles | `make gls` |
 | `pi_code`, `lock`, `pready`, `pslverr` and `irq` of the clock-recovery block known after reset from X, both resets one and two cycles long, then each alone, with an access in the first cycle after each | all known | all known in every checked cycle (1,227 and 1,230 cycles), netlist and RTL | `make gls` |
-| DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8`: no mismatch in 19,101 blocks and 19,198 cycles, and the same lane figures as the RTL run (the test's slip limit is missed on both, a known issue) | `make gls` |
+| DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8` passes on both netlists and on the RTL, with the same lane figures, no slip | `make gls` (`gls-lane-p8`) |
 | RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.7% (2,862 of 2,899), branches 97.7% (2,980 of 3,049), 50 of 50 cover points hit, before the MLSE start-point tables were merged | `make coverage` |
 | same, clock-recovery block alone | 90% | lines 99.7% (359 of 360), branches 98.5% (131 of 133), 24 of 24 cover points hit | `make coverage` |
 | CI on a clean clone with an empty HOME, 8 cores | half an hour | 1708 s (28.5 minutes), 6 of 6 stages passed; the machine also ran other work during the first ten minutes | `.ci/run` (`make ci`) |
@@ -287,7 +287,7 @@ at full size is laid out with its own size parameters reduced:
 | tme_slicer | P = 8, 6-bit samples | 154,147 | 21,631 | 33.5 / 40.1 | 802.6 / 11.9 | 0 | 166,147 of 166,147 | proved |
 | tme_adapt | P = 8, 15 taps, 2 gradient positions | 43,822 | 5,636 | 54.9 / 49.5 | 811.0 / 19.9 | 0 | 48,265 of 48,265 | proved |
 | tme_mon_csr | P = 8, full size | 29,666 | 3,737 | 138.0 / 46.5 | 667.4 / 17.1 | 0 | 31,309 of 31,309 | proved |
-| tme_cdr | P = 8, whole block | 7,647 | 1,001 | 164.6 / 43.4 | 856.4 / 17.7 | 0 | 8,526 of 8,526 | proved |
+| tme_cdr | P = 8, whole block | 7,609 | 1,004 | 145.9 / 37.8 | 845.5 / 16.4 | 0 | 8,500 of 8,500 | proved |
 
 The FFE at 31 taps has 66,172 cells and adaptation at full size 127,669, so
 both drop to 15 taps, and adaptation to two gradient positions. The MLSE
@@ -417,12 +417,6 @@ not figures from a floor plan of the top.
 - `gls_cdr_smoke_p8` runs `cdr_smoke` at P = 8 with the reset gains, which
   suit P = 100, so the loop slips there. Its loop figures are printed and not
   checked, and the test serves as a comparison of the netlist with the model.
-- `gls_lane_track_p8`, the lane on the DFE and clock-recovery netlists at
-  P = 8, was run with the lane's earlier lock settings (runs of four windows
-  of 128 words), under which `lane_track_p8` slipped twice at +200 ppm on the
-  RTL and the netlists alike, with no mismatch against either model. With the
-  final settings (single windows of 256 words) the RTL run passes, and the
-  netlist run was not repeated, so it stays listed.
 - Two deliberate test bugs in copies of the clock-recovery netlist, an AND
   gate of the timing detector and one of the lock detector each turned into
   an OR gate, pass both netlist tests of the block. Whether they can reach an
@@ -435,10 +429,10 @@ not figures from a floor plan of the top.
 Not run: layout of the whole top or of the MLSE-build forms of the shared
 units, the full-size units at P = 8 past 40,000 cells, layout or netlist
 simulation at P = 100, netlist simulation with timing, the MLSE netlist in
-the closed lane, and `make ci` on two cores. The layout table was made on the
-RTL before the MLSE start-point tables, the halved NRZ branch metric, the
-flat-histogram rule, the lock run of the clock-recovery block and its reset
-fix, and was not repeated after them.
+the closed lane, and `make ci` on two cores. The equalizer's rows of the
+layout table were made on the RTL before the MLSE start-point tables, the
+halved NRZ branch metric and the flat-histogram rule, and were not repeated
+after them. The clock-recovery row is from the final RTL.
 
 ## Folders
 
