@@ -2234,15 +2234,20 @@ the report printed it):
      - 2,436 of 2,436
      - proved
    * - ``tme_cdr``
-     - 7,647
-     - 164.6 / 43.4
-     - 856.4 / 17.7
+     - 7,609
+     - 145.9 / 37.8
+     - 845.5 / 16.4
      - 0
-     - 8,526 of 8,526
+     - 8,500 of 8,500
      - 247 of 247
      - proved
 
-The run took 46 minutes. The sizes of each unit are in ``README.md``. The
+The run took 46 minutes. The ``tme_cdr`` row is from a second run of
+``make pnr-tme_cdr pnr-equiv-tme_cdr`` on the final RTL, with the lock run and
+the reset fix (the first run gave 7,647 cells, 164.6 / 43.4 ps at WC and
+856.4 / 17.7 ps at BC, and was also proved). The equalizer's rows were not run
+again after the MLSE start-point tables, the halved NRZ branch metric and the
+flat-histogram rule. The sizes of each unit are in ``README.md``. The
 clock-recovery block is laid out at P = 8, SPS = 1 and ADC_W = 8, whole, with
 the equalizer's configuration and constraints (400 ps of late and 25 ps of
 early input delay, 400 ps and -10 ps of output delay), and its reset
