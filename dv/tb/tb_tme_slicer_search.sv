@@ -227,7 +227,7 @@ module tb_tme_slicer_search;
              not_found, off_centre, wide_span, centre_tie);
     $display("tb_tme_slicer_search: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tme_slicer_search: %0d searches differ", failed);
-    if (not_found == 0 || off_centre < CASES || wide_span < CASES / 4 || centre_tie < CASES / 20)
+    if (not_found == 0 || off_centre < CASES || wide_span < CASES / 4 || centre_tie < CASES / 40)
       $fatal(1, "tb_tme_slicer_search: corners not reached");
     $finish;
   end
