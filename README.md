@@ -1,6 +1,7 @@
 # Thames-EDC
 
-Release 1.0.
+Release 1.0 of the equalizer with its changes since, and the clock-recovery
+block `tme_cdr`.
 
 Thames-EDC is an adaptive receive equalizer for one 106 Gb/s PAM4 or NRZ
 intensity-modulated, direct-detection optical lane. Every cycle of its single
@@ -238,7 +239,7 @@ each runs.
 | clock-recovery netlist, P = 8, against the model | all match | `gls_cdr_smoke_p8` and `gls_cdr_p8` pass, no difference in 4,877 and 10,740 compared cycles | `make gls` |
 | `pi_code`, `lock`, `pready`, `pslverr` and `irq` of the clock-recovery block known after reset from X, both resets one and two cycles long, then each alone, with an access in the first cycle after each | all known | all known in every checked cycle (1,227 and 1,230 cycles), netlist and RTL | `make gls` |
 | DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8` passes on both netlists and on the RTL, with the same lane figures, no slip | `make gls` (`gls-lane-p8`) |
-| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.7% (2,862 of 2,899), branches 97.7% (2,980 of 3,049), 50 of 50 cover points hit, before the MLSE start-point tables were merged | `make coverage` |
+| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.6% (2,906 of 2,947), branches 97.6% (3,009 of 3,082), 50 of 50 cover points hit | `make coverage` |
 | same, clock-recovery block alone | 90% | lines 99.7% (359 of 360), branches 98.5% (131 of 133), 24 of 24 cover points hit | `make coverage` |
 | CI on a clean clone with an empty HOME, 8 cores | half an hour | 1708 s (28.5 minutes), 6 of 6 stages passed; the machine also ran other work during the first ten minutes | `.ci/run` (`make ci`) |
 
