@@ -241,7 +241,7 @@ each runs.
 | DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8` passes on both netlists and on the RTL, with the same lane figures, no slip | `make gls` (`gls-lane-p8`) |
 | RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.6% (2,906 of 2,947), branches 97.6% (3,009 of 3,082), 50 of 50 cover points hit | `make coverage` |
 | same, clock-recovery block alone | 90% | lines 99.7% (359 of 360), branches 98.5% (131 of 133), 24 of 24 cover points hit | `make coverage` |
-| CI on a clean clone with an empty HOME, 8 cores | half an hour | 1708 s (28.5 minutes), 6 of 6 stages passed; the machine also ran other work during the first ten minutes | `.ci/run` (`make ci`) |
+| CI on a clean clone with an empty HOME, 8 cores | half an hour | 1556 s (26 minutes), 6 of 6 stages passed, 217 tests passed and 0 failed, 189 minutes of user time | `.ci/run` (`make ci`) |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. The OSNR of each operating-point record is chosen by the rule in
