@@ -2718,7 +2718,7 @@ user time:
 
 A run on the commit before it failed only in ``coverage``, where the slicer
 search testbench, built in Verilator, reached 77 flat spans kept at the centre
-against its own demand of 100 (Poppy's run reaches 228). The demand is now 50.
+against its own demand of 100 (the simulator's run reaches 228). The demand is now 50.
 
 The clock-recovery checks that ``make formal`` gained were timed alone on the
 same shared machine, in CPU time: 26 s for ``cdr_slew``, 3 s for its cover,
