@@ -13,8 +13,9 @@ import tomllib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TESTS_FILE = ROOT / "dv" / "tests" / "tests.toml"
+TESTS_FILES = (ROOT / "dv" / "tests" / "tests.toml", ROOT / "dv" / "tests" / "rsfec.toml")
 CHANNEL = ROOT / "dv" / "scripts" / "tme_channel.py"
+STREAM = ROOT / "dv" / "scripts" / "tme_rsfec_stream.py"
 FILELIST = "dv/tb/tb.f"
 FILELISTS = {"DFE": "dv/tb/tb.f", "MLSE": "dv/tb/tb_mlse.f"}
 BUILDS = {"DFE": 0, "MLSE": 1}
@@ -43,6 +44,9 @@ BENCHES = {
              "sources": MODEL_SOURCES + ("dv/model/tme_cdr_model.c",),
              "included": MODEL_INCLUDED + ("dv/model/tme_cdr_model.h", "dv/model/tme_pi_adc.h"),
              "params": PARAM_ORDER + ("PI_DELAY",)},
+    "rsfec": {"top": "tb_tme_rsfec", "dut": "tme_rsfec", "filelist": "dv/tb/tb_rsfec.f",
+              "sources": ("dv/model/tme_rsfec_model.c", "dv/model/tme_rsfec_check.c"),
+              "included": ("dv/model/tme_rsfec_model.h",), "params": ("P", "CNT_W")},
 }
 
 
@@ -89,7 +93,21 @@ SLOTS = Slots()
 
 
 # TEST LIST
-def load_tests(path):
+def load_tests(paths):
+    tests = []
+    for path in paths:
+        tests += load_list(path)
+    names = [test["name"] for test in tests]
+    duplicates = {name for name in names if names.count(name) > 1}
+    if duplicates:
+        sys.exit(f"duplicate test names: {', '.join(sorted(duplicates))}")
+    return tests
+
+
+# Each list has its own defaults.
+def load_list(path):
+    if not path.exists():
+        return []
     with open(path, "rb") as handle:
         data = tomllib.load(handle)
     defaults = data.get("defaults", {})
@@ -107,10 +125,6 @@ def load_tests(path):
         if test["bench"] not in BENCHES:
             sys.exit(f"test {test['name']}: unknown bench {test['bench']}")
         tests.append(test)
-    names = [test["name"] for test in tests]
-    duplicates = {name for name in names if names.count(name) > 1}
-    if duplicates:
-        sys.exit(f"duplicate test names in {path}: {', '.join(sorted(duplicates))}")
     return tests
 
 
@@ -162,11 +176,15 @@ def random_init_args(test, pattern):
 # A test names a record of ADC codes (record) or of the received waveform, played
 # by the interpolator model (waveform). Both are made in the same folder, where
 # a waveform record also finds the record of its operating point.
-RECORD_KINDS = {"record": ".rec", "waveform": ".wfm", "waveform_other": ".wfm"}
+# A decoder test names a stream of codewords (stream), made by its own script
+# at the test's P.
+RECORD_KINDS = {"record": ".rec", "waveform": ".wfm", "waveform_other": ".wfm", "stream": ".str"}
 
 
 def record_path(build, test, kind="record"):
     params = test["params"]
+    if kind == "stream":
+        return build / "streams" / f"p{params.get('P', 100)}" / f"{test[kind]}.str"
     folder = build / "records" / f"sps{params.get('SPS', 1)}_adc{params.get('ADC_W', 8)}"
     return folder / f"{test[kind]}{RECORD_KINDS[kind]}"
 
@@ -181,6 +199,9 @@ def make_record(path, test, kind="record"):
     params = test["params"]
     command = [sys.executable, str(CHANNEL), "--out", str(path.parent), "--case", test[kind],
                "--sps", str(params.get("SPS", 1)), "--adc-w", str(params.get("ADC_W", 8))]
+    if kind == "stream":
+        command = [sys.executable, str(STREAM), "--out", str(path.parent), "--case", test[kind],
+                   "--p", str(params.get("P", 100))]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0 or not path.exists():
         return f"{kind} {test[kind]} not made: {result.stderr.strip()[-300:]}"
@@ -341,7 +362,7 @@ def main():
     parser.add_argument("--suite", default="ci", help="ci, long or all")
     parser.add_argument("--only", action="append", default=[], help="run only these test names")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "tests")
-    parser.add_argument("--tests", type=Path, default=TESTS_FILE)
+    parser.add_argument("--tests", type=Path, action="append", help="test list, by default both lists")
     parser.add_argument("--mode", choices=("sim", "build"), default="sim",
                         help="sim: one simulator command per test; build: TME_BUILD once per "
                              "configuration, then TME_RUN per test")
@@ -352,7 +373,7 @@ def main():
     parser.add_argument("--report", type=Path, help="write one verdict line per test to this file")
     args = parser.parse_args()
 
-    tests = load_tests(args.tests)
+    tests = load_tests(args.tests or TESTS_FILES)
     if args.only:
         unknown = set(args.only) - {t["name"] for t in tests}
         if unknown:
