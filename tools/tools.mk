@@ -47,6 +47,16 @@ SYNTH_CDR = gatesyn --top tme_cdr $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib))
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/tme_cdr.sdc --same-polarity \
   $(foreach unit,$(CDR_SYNTH_UNITS),--keep $(unit)) \
   --stat $(3)/cells.txt -o $(3)/tme_cdr.v $(2) -F $(1) > $(3)/synth.log 2>&1
+# The Reed-Solomon decoder, its units kept as modules and its data buffer on
+# the register-file macros: $(1) file list, $(2) parameters, $(3) output folder
+RSFEC_SYNTH_UNITS := tme_rsfec_align tme_rsfec_syndrome tme_rsfec_kes tme_rsfec_chien \
+  tme_rsfec_lock tme_rsfec_correct tme_rsfec_mon tme_rsfec_csr
+SYNTH_RSFEC = gatesyn --top tme_rsfec $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
+  -D TME_USE_MACROS \
+  --threads $(SYNTH_THREADS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+  --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/tme_rsfec.sdc --same-polarity \
+  $(foreach unit,$(RSFEC_SYNTH_UNITS),--keep $(unit)) \
+  --stat $(3)/cells.txt -o $(3)/tme_rsfec.v $(2) -F $(1) > $(3)/synth.log 2>&1
 # One unit alone: $(1) top, $(2) file list from the project folder, $(3) parameters,
 # $(4) output folder, $(5) constraints, $(6) modules kept for the cell report
 SYNTH_UNIT = gatesyn --top $(1) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
