@@ -41,9 +41,14 @@ Parameters
      - 6 to 8
      - 8
      - sample width
+   * - ``BUILD``
+     - 0 or 1
+     - 0 or 1
+     - build of the equalizer, 0 DFE and 1 MLSE
 
 The parameters must equal those of the equalizer instance that feeds the
-block.
+block. ``BUILD`` decides whether the decided source may be selected (see
+`Sources and states`_).
 
 Ports
 -----
@@ -92,7 +97,8 @@ Ports
    * - ``obs_pam4``
      - in
      - 1
-     - the decided word was decided in PAM4
+     - the decided word was decided in PAM4, and the modulation of the
+       early words (see `Modulation`_)
    * - ``los``
      - in
      - 1
@@ -178,6 +184,29 @@ All shifts written ``>>>`` are arithmetic (floor toward minus infinity).
 The widths are chosen so that nothing wraps except the phase accumulator and
 the code.
 
+Modulation
+~~~~~~~~~~
+
+The block takes the modulation from the equalizer and has no register for
+it. A decided word carries its own modulation in ``obs_pam4``. The early port
+carries none, so early words use the modulation register ``MOD``, which
+holds the ``obs_pam4`` of the last decided word:
+
+- ``MOD(c + 1) = obs_pam4(c)`` in a cycle c with ``obs_valid`` and ``rst_n``
+  high, and ``MOD`` keeps its value otherwise.
+- ``rst_n`` sets ``MOD`` to 1 (PAM4).
+- An early word at cycle c is sliced, scaled and given its error target in
+  the modulation ``MOD(c)``, which travels with the word.
+
+After a modulation change of the equalizer, early words therefore follow
+the old modulation until the first decided word of the new one arrives. The
+lag is the difference of the two port latencies, about 14 cycles in the DFE
+build and about 101 in the MLSE build. The lock window in progress is
+discarded when the first early word of the new modulation reaches it (see
+`Lock detection`_), so the mis-sliced words of the lag do not count toward a
+lock decision unless a window ends inside the lag. The host needs no freeze
+for a modulation change.
+
 Samples and levels
 ~~~~~~~~~~~~~~~~~~
 
@@ -200,8 +229,8 @@ thresholds follow the mean absolute sample, so no host setting is needed.
   is held, so that a loss of signal does not pull the level toward zero and
   cost the lock when the signal returns.
   ``LVI = LV >> 4``. After ``rst_n`` ``LV`` is 0.
-- The slicer of an early word at cycle c uses ``LVI(c)``. A symbol is outer
-  when ``P*|x_k| >= LVI``. In PAM4 ``d_k`` is 3 (outer) or 2 for
+- The slicer of an early word at cycle c uses ``LVI(c)`` and ``MOD(c)``. A
+  symbol is outer when ``P*|x_k| >= LVI``. In PAM4 ``d_k`` is 3 (outer) or 2 for
   ``x_k >= 0``, and 0 (outer) or 1 for ``x_k < 0``. In NRZ ``d_k`` is 3 for
   ``x_k >= 0`` and 0 otherwise, and every symbol is outer.
 
@@ -239,8 +268,8 @@ taps has false stable points near ±0.4 UI. In tracking every term counts.
 
 ``Z0_w`` is the sum of the counted terms. In PAM4 ``Z_w = Z0_w``. In NRZ the
 decisions at ±3 raise the detector gain by 9/5, so
-``Z_w = (Z0_w >>> 1) + (Z0_w >>> 4)``. The modulation is ``CTRL.PAM4`` for
-early words and ``obs_pam4`` for decided words.
+``Z_w = (Z0_w >>> 1) + (Z0_w >>> 4)``. The modulation is ``MOD(c)`` for an
+early word at cycle c and ``obs_pam4`` for a decided word.
 
 With ``h`` the sampled pulse, ``E[z] = h_1 - h_-1``, which is negative when
 the sampling is late. A larger code samples earlier, so the loop subtracts
@@ -258,10 +287,16 @@ The loop is in one of two states.
   0 and the decided port when it is 1. Every term counts, the frequency aid
   stops, and the tracking gains ``KP`` and ``KI`` apply.
 
-The state, ``CTRL.SRC`` and ``CTRL.PAM4`` are taken at the cycle c at which a
-word enters and travel with it. The gains are taken at cycle c + 4 from the
-state the word entered in. ``A_w``, ``E_w`` and the lock windows always come
-from the early port, whatever the active source.
+The state, ``CTRL.SRC`` and the word's modulation are taken at the cycle c at
+which a word enters and travel with it. The gains are taken at cycle c + 4
+from the state the word entered in. ``A_w``, ``E_w`` and the lock windows
+always come from the early port, whatever the active source.
+
+In the MLSE build (``BUILD`` = 1) the loop tracks on the early source. The
+decided port of that build is about 105 cycles late, and at the product gains
+the loop peaks far above the jitter transfer limit there, so a write of
+``CTRL`` with ``SRC`` set is refused and ``CTRL.SRC`` stays 0. The decided
+port still feeds ``MOD`` and its own carry in that build.
 
 Loop
 ----
@@ -275,6 +310,8 @@ Registers
   cycle. It saturates at ``FMAX = MAX_STEP * 2^25 - 1``, so holdover never
   moves the phase faster than the slew limit.
 - ``pi_code``, 7 bits.
+- ``OA``, the applied phase offset, 7 bits. It follows ``PHASE_OFFSET`` one
+  step at a time (below).
 
 Terms of a word
 ~~~~~~~~~~~~~~~
@@ -293,19 +330,51 @@ Every cycle
 ~~~~~~~~~~~
 
 - ``F(c + 1) = sat(F(c) - IT - FT, FMAX(c))``
-- ``PH(c + 1) = (PH(c) + (F(c) >>> 8) - PT + ESC) mod 2^24``
-- the target code is ``TGT(c) = (PH(c) >> 17) + PHASE_OFFSET mod 128``, or
-  ``OVERRIDE_CODE`` when ``CTRL.OVERRIDE`` is set
-- ``pi_code(c + 1) = (pi_code(c) + sat(wrap7(TGT(c) - pi_code(c)),
-  MAX_STEP(c))) mod 128``
+- ``PH(c + 1) = (PH(c) + (F(c) >>> 8) - PT + ESC - OS) mod 2^24`` while
+  ``CTRL.OVERRIDE`` is clear, and ``PH(c + 1) = ((OVERRIDE_CODE(c) - OA(c +
+  1)) mod 128) << 17`` while it is set. ``OS`` is ``(OA(c + 1) - OA(c)) *
+  2^17`` (one step up or down, or 0) in a cycle in which the loop is not held
+  (see `Holding the loop`_), and 0 in a held cycle
+- the target code is ``TGT(c) = (PH(c) >> 17) + OA(c) mod 128``, or
+  ``OVERRIDE_CODE(c)`` when ``CTRL.OVERRIDE`` is set
+- the pending steps are ``D(c) = wrap7(TGT(c) - pi_code(c))``
+- ``pi_code(c + 1) = (pi_code(c) + sat(D(c), MAX_STEP(c))) mod 128``
+- ``OA(c + 1) = (OA(c) + sgn_o(c)) mod 128`` when ``OA(c)`` differs from
+  ``PHASE_OFFSET(c)`` and ``|D(c)| <= MAX_STEP(c)``, and ``OA(c + 1) =
+  OA(c)`` otherwise. ``sgn_o(c)`` is +1 when ``wrap7(PHASE_OFFSET(c) -
+  OA(c))`` is positive and -1 when it is negative (so a difference of 64
+  steps is taken downward).
 
-The frequency register adds to the phase every cycle, also while the loop is
-held, overridden or without words (holdover), because at 200 ppm a held code
-walks off the eye centre in about 14 cycles. The slew limit never drops
-phase: the part of the target not yet reached stays between ``PH`` and the
-code and is applied in later cycles. It is bounded while ``|F| >>> 25`` and
-the proportional steps stay within ``MAX_STEP`` on average, which the
+The frequency register adds to the phase every cycle outside the override,
+also while the loop is frozen, without signal or without words (holdover),
+because at 200 ppm a held code walks off the eye centre in about 14 cycles.
+The slew limit never drops phase: the
+part of the target not yet reached stays between ``PH`` and the code and is
+applied in later cycles. It is bounded while ``|F| >>> 25`` and the
+proportional steps stay within ``MAX_STEP`` on average, which the
 saturation of ``F`` ensures for holdover.
+
+No register write moves the target by half a UI or more:
+
+- While the override is set, ``PH`` is pinned to the override code, so the
+  release finds ``TGT`` equal to the override code and moves nothing. ``F``
+  keeps its value through the override and adds to ``PH`` again from the
+  first cycle after the release. The sampling instant does not move while
+  the code is held, so an override that lasts longer than half a UI of
+  frequency offset leaves the loop to lock on a neighbouring symbol. That
+  is the host's choice of code and duration, not an effect of the release.
+- A change of ``PHASE_OFFSET`` moves ``OA`` one step at a time, the short
+  way round, in cycles in which the code reaches its target. While the loop
+  runs, each step is taken out of ``PH`` in the same cycle (``OS``), so the
+  target and the sampling instant do not move and the change only shifts
+  ``PH`` against the code. While the loop is held, the step moves the
+  target, so the pending steps stay within ``MAX_STEP`` plus the cycle's own
+  phase change.
+- A ``KP`` or ``KP_ACQ`` for which ``PT`` could reach half a UI is refused
+  (see `Register map`_), so ``PT`` never wraps.
+- A ``MAX_STEP`` below the frequency in use clips ``F`` and sets the
+  frequency-limit interrupt (see `Interrupts`_). The code then cannot follow
+  the offset and will slip unless the host raises ``MAX_STEP`` again.
 
 Holding the loop
 ~~~~~~~~~~~~~~~~
@@ -371,6 +440,16 @@ change, and every state change clears the count of good windows.
 ``WINDOW_ERROR`` takes the ``S`` of every window that ends, whatever
 the decision.
 
+An early word whose modulation differs from that of the early word before it
+(PAM4 for the first early word after ``rst_n``) is a change word. At its
+cycle c + 4 the window in progress is discarded with no decision, escape or
+update of ``WINDOW_ERROR``. Its sum and word count clear, and the count of
+good windows and the escape count are kept. When the loop is not held in
+that cycle the change word is the first word of a new window and takes
+``LOCK_CFG`` there. A change word in a held cycle only discards the window.
+A restart that drops a window in the same cycle wins, and the word is not
+counted.
+
 Half-UI escape
 ~~~~~~~~~~~~~~
 
@@ -380,36 +459,23 @@ adds half a UI to ``PH`` in that cycle, the escape interrupt is set and the
 count starts again. Every state change clears the count. The frequency register
 is kept. The code then moves to the new phase at the slew limit.
 
-Operating rules
+Operating notes
 ---------------
-
-The host must keep to the rules below. The block does not check them.
 
 - Time runs in every cycle. A cycle without an observation word still
   carries P symbols, because the clock is divided from the ADC clock, so
   holdover adds ``F`` in every cycle, with or without words.
-- The pending part ``wrap7(TGT - pi_code)`` must stay within -64 to 63
-  steps. A release of ``CTRL.OVERRIDE`` after the phase has moved half a UI
-  or more (for example 25 cycles of holdover at 200 ppm and P = 100), or a
-  change of ``PHASE_OFFSET`` by 64 steps or more, moves the code the short
-  way round and slips one symbol.
-- In lock the loop returns the sampling instant to the detector's zero, so
-  ``PHASE_OFFSET`` only shifts ``PH`` against the code. It moves the sampling
-  instant only while the loop is held or overridden.
-- ``CTRL.PAM4`` must follow the equalizer's modulation. Set ``CTRL.FREEZE``
-  before a modulation change of the equalizer and clear it once the first
-  word of the new modulation has reached the early port, because a window
-  of words sliced in the wrong modulation can lose the lock.
-- The reset gains suit P = 100 with 8-bit samples. The detector gain grows
-  with P and with the square of the sample level, so at another P the host
-  adds ``round(log2(100/P))`` to ``KP``, ``KI``, ``KP_ACQ`` and ``KI_ACQ``.
-  Below P = 64 the four-word lag of the frequency aid spans too little
-  phase, so the host clears ``CTRL.FD_EN`` and relies on the loop's own
-  pull-in, which covers the smaller phase step per cycle there.
-- ``PT`` is taken modulo one UI, so ``|Z_w| * 2^KP`` must stay below
-  ``2^29``. At P = 128 with 8-bit samples this holds for ``KP`` up to 11.
-- Lowering ``MAX_STEP`` below the frequency in use clips ``F`` without
-  setting the interrupt bit, and the code then falls behind and slips.
+- ``PHASE_OFFSET`` moves the sampling instant only while the loop is held.
+  When the loop runs again it returns the sampling instant to the
+  detector's zero, so an offset of half a UI or more set while held can
+  leave the loop to settle on a neighbouring symbol, as a long override can.
+- The reset gains are the product gains at P = 100 with 8-bit samples. The
+  detector gain grows with P and with the square of the sample level, so at
+  another P the host adds ``round(log2(100/P))`` to ``KP``, ``KI``,
+  ``KP_ACQ`` and ``KI_ACQ``. Below P = 64 the four-word lag of the frequency
+  aid spans too little phase, so the host clears ``CTRL.FD_EN`` and relies on
+  the loop's own pull-in, which covers the smaller phase step per cycle
+  there.
 
 Resets
 ------
@@ -418,10 +484,12 @@ Both resets are synchronous and active low, and one cycle is enough for
 either.
 
 ``rst_n`` resets the loop. While it is low, no word is accepted, ``PH`` is
-``(CODE_INIT - PHASE_OFFSET) << 17``, ``F`` is 0, ``pi_code`` is
-``CODE_INIT``, the state is ``ACQ``, and the carries, ``LV``, the ``E``
-history, the pipeline, the lock window, ``WINDOW_ERROR`` and the escape count
-are cleared.
+``(CODE_INIT - PHASE_OFFSET) << 17``, ``OA`` is ``PHASE_OFFSET``, ``F`` is 0,
+``pi_code`` is ``CODE_INIT``, the state is ``ACQ``, ``MOD`` and the
+modulation of the last early word are PAM4, and the carries, ``LV``, the
+``E`` history, the pipeline, the lock window, ``WINDOW_ERROR`` and the
+escape count are cleared. In a cycle c with ``rst_n`` low, ``PH(c + 1)`` and
+``OA(c + 1)`` are formed from ``CODE_INIT(c)`` and ``PHASE_OFFSET(c)``.
 The slew limit does not apply in a cycle with ``rst_n`` low, so the code jumps
 to ``CODE_INIT`` there. From the first cycle with ``rst_n`` high it applies
 again, and a word at that cycle is accepted. The interpolator accepts a jump
@@ -433,11 +501,12 @@ In a cycle with ``presetn`` low the loop takes ``CODE_INIT`` and
 cycle from power-up leaves a known code.
 
 ``presetn`` resets the APB slave, the ``irq`` output and every read-write
-and write-one-to-clear register of the map. The read-only registers show loop
-state, which ``presetn`` keeps, so ``WINDOW_ERROR`` still holds the last
-window after it. The loop runs on with the new register values from the first
-cycle after the reset. While
-``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing is
+and write-one-to-clear register of the map. A reset of ``presetn`` alone
+clears ``CTRL.OVERRIDE`` and ``PHASE_OFFSET`` like a write would, so the
+release moves nothing and ``OA`` steps back to 0. The read-only registers
+show loop state, which ``presetn`` keeps, so ``WINDOW_ERROR`` still holds the
+last window after it. The loop runs on with the new register values from the
+first cycle after the reset. While ``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing is
 judged or written. A transfer in progress is judged in its first access
 cycle after reset ends and completes normally in the next.
 
@@ -449,7 +518,9 @@ where a read samples its data and every refusal is decided, and it completes
 in the second, where a write takes effect. ``pstrb`` merges byte lanes into
 the old value before the legality check. ``pslverr`` is set, and a write has
 no effect, for an unmapped address, an address that is not a multiple of
-four, a write to a read-only register and an illegal value. A refused read
+four, a write to a read-only register and an illegal value (the ranges in
+the register map, ``KP`` and ``KP_ACQ`` above ``KP_LIMIT``, and ``CTRL.SRC``
+set in the MLSE build). A refused read
 returns zero. Reserved bits are ignored on write and read as zero.
 
 Register map
@@ -465,22 +536,23 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x544D4302
+     - 0x544D4303
    * - 0x004
      - ``PARAM``
      - RO
-     - [7:0] P, [9:8] SPS, [13:10] ADC_W
+     - [7:0] P, [9:8] SPS, [13:10] ADC_W, [14] BUILD, [19:16] ``KP_LIMIT``
    * - 0x008
      - ``CTRL``
      - RW
      - [0] ENABLE, reset 1. [1] FREEZE, reset 0. [2] OVERRIDE, reset 0.
-       [3] SRC, 0 early or 1 decided, reset 0. [4] PAM4, reset 1.
+       [3] SRC, 0 early or 1 decided, reset 0, must be 0 in the MLSE build.
        [5] FD_EN, reset 1. [8] RESTART, write 1 to return to ``ACQ``, reads 0
    * - 0x00C
      - ``GAIN``
      - RW
-     - [3:0] KP, reset 9. [7:4] KI, reset 5. [11:8] KP_ACQ, reset 11.
-       [15:12] KI_ACQ, reset 9. [20:16] FD_SHIFT, 0 to 24, reset 19
+     - [3:0] KP, 0 to ``KP_LIMIT``, reset 10. [7:4] KI, reset 6.
+       [11:8] KP_ACQ, 0 to ``KP_LIMIT``, reset 11. [15:12] KI_ACQ, reset 11.
+       [20:16] FD_SHIFT, 0 to 24, reset 19
    * - 0x010
      - ``SLEW``
      - RW
@@ -500,9 +572,9 @@ Register map
    * - 0x020
      - ``LOCK_CFG``
      - RW
-     - [3:0] LOCK_WIN, 2 to 10, reset 5. [15:8] THR_LOCK, reset 112.
-       [23:16] THR_LOST, at least THR_LOCK, reset 128. [27:24] LOCK_RUN,
-       1 to 15, reset 4
+     - [3:0] LOCK_WIN, 2 to 10, reset 8. [15:8] THR_LOCK, reset 88.
+       [23:16] THR_LOST, at least THR_LOCK, reset 112. [27:24] LOCK_RUN,
+       1 to 15, reset 1
    * - 0x024
      - ``ACQ_CFG``
      - RW
@@ -512,7 +584,8 @@ Register map
      - RO
      - [0] lock, [1] frequency aid running (``ACQ``, ``FD_EN`` set and the
        loop not held), [2] held, [3] override, [4] RESET (``rst_n`` low),
-       [5] ``F`` at its limit (``|F| >= FMAX``)
+       [5] ``F`` at its limit (``|F| >= FMAX``), [6] ``MOD`` (1 PAM4),
+       [7] offset moving (``OA`` differs from ``PHASE_OFFSET``)
    * - 0x02C
      - ``FREQ``
      - RO
@@ -548,17 +621,46 @@ A write of ``CTRL.RESTART`` that completes at ``t_w`` makes the state
 A window that ends at ``t_w + 1`` is dropped with no event, escape or update
 of ``WINDOW_ERROR``, so the restart wins over a lock decided in that cycle.
 It does not clear ``PH`` or ``F``. A write of ``GAIN``, ``SLEW``, ``LOCK_CFG`` or ``ACQ_CFG`` with a
-field out of its range is refused. A write of ``LOCK_CFG`` in the middle of a
-window takes effect from the next window. ``STATUS``, ``FREQ``, ``PHASE``,
-``LEVEL`` and ``WINDOW_ERROR`` are sampled in the first access cycle.
+field out of its range is refused, and so is a write of ``CTRL`` with
+``SRC`` set in the MLSE build. Bit 4 of ``CTRL`` is reserved.
+
+``KP_LIMIT`` is the largest ``k`` up to 15 with ``3*P*2^(ADC_W + k) <
+2^29``. The largest ``|Z_w|`` is ``3*P*2^ADC_W`` (every term at
+``2*3*2^(ADC_W - 1)``), so at ``KP_LIMIT`` the phase term stays below half
+a UI and never wraps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - ADC_W
+     - ``KP_LIMIT``
+   * - 8
+     - 8
+     - 15
+   * - 16
+     - 6
+     - 15
+   * - 64
+     - 8
+     - 13
+   * - 100 or 128
+     - 8
+     - 12
+
+A write of ``LOCK_CFG`` in the middle of a window takes effect from the next
+window. ``STATUS``, ``FREQ``, ``PHASE``, ``LEVEL`` and ``WINDOW_ERROR`` are
+sampled in the first access cycle.
 
 Interrupts
 ----------
 
 ``IRQ_STATUS`` bits are set at the end of the cycle of their event. A write
 of 1 clears a bit when byte lane 0 is strobed, and a set and a clear in the
-same cycle leave the bit set. The ``F`` bit is set in a cycle c in which
-``|F(c + 1)|`` equals ``FMAX(c)`` and ``|F(c)|`` is below it. A write of
+same cycle leave the bit set. The ``F`` bit is set in a cycle c with ``rst_n``
+high in which ``|F(c + 1)|`` equals ``FMAX(c)`` and ``|F(c)|`` differs from
+it. That includes the cycle in which a lower ``MAX_STEP`` clips ``F``, and
+the bit is set again each time ``F`` leaves its limit and returns. A write of
 ``LOCK_LOST`` and a loss in the same cycle leave the count at 1.
 ``irq`` is the registered OR of the enabled bits, one cycle after them.
 
@@ -571,18 +673,22 @@ needs a usable eye at unity taps.
 
 - Release both resets of both blocks, with ``CTRL.FREEZE`` of the equalizer
   set.
-- Keep ``tme_cdr`` at its reset settings, or write ``GAIN``, ``SLEW`` and
-  ``LOCK_CFG`` first and then ``CTRL.RESTART``.
+- Keep ``tme_cdr`` at its reset settings, which are the product settings at
+  P = 100 in PAM4, or write ``GAIN``, ``SLEW`` and ``LOCK_CFG`` first and
+  then ``CTRL.RESTART``.
 - Wait for ``lock`` (or the lock interrupt).
 - Clear the equalizer's ``CTRL.FREEZE`` and start its training as its own
   specification describes.
-- Optionally set ``CTRL.SRC`` to track on the equalized decisions, with the
-  tracking gains of the decided source.
+- In the DFE build, optionally set ``CTRL.SRC`` to track on the equalized
+  decisions, with the tracking gains of the decided source. The MLSE build
+  tracks on the early source.
 
 At P = 100 the product settings are ``GAIN`` 0x0013BB6A (``KP`` 10, ``KI``
-6, ``KP_ACQ`` 11, ``KI_ACQ`` 11, ``FD_SHIFT`` 19) and ``LOCK_CFG`` 0x01705808
-in PAM4 or 0x01A08008 in NRZ (single windows of 256 words, with the NRZ
-thresholds raised because its slicer error at the eye centre is about twice
-that of PAM4 relative to the level unit). They differ from the reset values,
-so the host writes them before ``CTRL.RESTART``. The verification notes give
-the settings at P = 8 and 16 and the measured jitter transfer.
+6, ``KP_ACQ`` 11, ``KI_ACQ`` 11, ``FD_SHIFT`` 19), ``SLEW`` 4, ``ACQ_CFG``
+16 and ``LOCK_CFG`` 0x01705808 in PAM4 or 0x01A08008 in NRZ (single windows
+of 256 words, with the NRZ thresholds raised because its slicer error at the
+eye centre is about twice that of PAM4 relative to the level unit). The PAM4
+settings are the reset values. In NRZ the host writes the NRZ ``LOCK_CFG``,
+which takes effect from the next window, so it can be written under traffic
+before a change of modulation. The verification notes give the settings at
+P = 8 and 16 and the measured jitter transfer.

@@ -4,7 +4,7 @@
 /* IDENTIFICATION */
 /* Masks are in register position, so a field is (reg & MASK) >> SHIFT. */
 #define TME_CDR_ID_OFFSET                        0x000u
-#define TME_CDR_ID_VALUE                         0x544D4302u
+#define TME_CDR_ID_VALUE                         0x544D4303u
 
 #define TME_CDR_PARAM_OFFSET                     0x004u
 #define TME_CDR_PARAM_P_MASK                     0x000000FFu
@@ -13,6 +13,10 @@
 #define TME_CDR_PARAM_SPS_SHIFT                  8
 #define TME_CDR_PARAM_ADC_W_MASK                 0x00003C00u
 #define TME_CDR_PARAM_ADC_W_SHIFT                10
+#define TME_CDR_PARAM_BUILD_MASK                 0x00004000u  /* 0 DFE, 1 MLSE */
+#define TME_CDR_PARAM_BUILD_SHIFT                14
+#define TME_CDR_PARAM_KP_LIMIT_MASK              0x000F0000u  /* largest legal KP and KP_ACQ */
+#define TME_CDR_PARAM_KP_LIMIT_SHIFT             16
 
 /* CONTROL */
 #define TME_CDR_CTRL_OFFSET                      0x008u
@@ -22,28 +26,26 @@
 #define TME_CDR_CTRL_FREEZE_SHIFT                1
 #define TME_CDR_CTRL_OVERRIDE_MASK               0x00000004u
 #define TME_CDR_CTRL_OVERRIDE_SHIFT              2
-#define TME_CDR_CTRL_SRC_MASK                    0x00000008u  /* 0 early port, 1 decided port */
+#define TME_CDR_CTRL_SRC_MASK                    0x00000008u  /* 0 early, 1 decided; refused in the MLSE build */
 #define TME_CDR_CTRL_SRC_SHIFT                   3
-#define TME_CDR_CTRL_PAM4_MASK                   0x00000010u
-#define TME_CDR_CTRL_PAM4_SHIFT                  4
 #define TME_CDR_CTRL_FD_EN_MASK                  0x00000020u
 #define TME_CDR_CTRL_FD_EN_SHIFT                 5
 #define TME_CDR_CTRL_RESTART_MASK                0x00000100u  /* write 1, reads 0 */
 #define TME_CDR_CTRL_RESTART_SHIFT               8
-#define TME_CDR_CTRL_RESET                       0x00000031u
+#define TME_CDR_CTRL_RESET                       0x00000021u
 
 #define TME_CDR_GAIN_OFFSET                      0x00Cu
-#define TME_CDR_GAIN_KP_MASK                     0x0000000Fu
+#define TME_CDR_GAIN_KP_MASK                     0x0000000Fu  /* 0 to KP_LIMIT */
 #define TME_CDR_GAIN_KP_SHIFT                    0
 #define TME_CDR_GAIN_KI_MASK                     0x000000F0u
 #define TME_CDR_GAIN_KI_SHIFT                    4
-#define TME_CDR_GAIN_KP_ACQ_MASK                 0x00000F00u
+#define TME_CDR_GAIN_KP_ACQ_MASK                 0x00000F00u  /* 0 to KP_LIMIT */
 #define TME_CDR_GAIN_KP_ACQ_SHIFT                8
 #define TME_CDR_GAIN_KI_ACQ_MASK                 0x0000F000u
 #define TME_CDR_GAIN_KI_ACQ_SHIFT                12
 #define TME_CDR_GAIN_FD_SHIFT_MASK               0x001F0000u  /* 0 to 24 */
 #define TME_CDR_GAIN_FD_SHIFT_SHIFT              16
-#define TME_CDR_GAIN_RESET                       0x00139B59u
+#define TME_CDR_GAIN_RESET                       0x0013BB6Au
 
 #define TME_CDR_SLEW_OFFSET                      0x010u
 #define TME_CDR_SLEW_MAX_STEP_MASK               0x00000007u  /* 1 to 4 */
@@ -72,7 +74,8 @@
 #define TME_CDR_LOCK_CFG_THR_LOST_SHIFT          16
 #define TME_CDR_LOCK_CFG_LOCK_RUN_MASK           0x0F000000u  /* 1 to 15, good windows in a row for lock */
 #define TME_CDR_LOCK_CFG_LOCK_RUN_SHIFT          24
-#define TME_CDR_LOCK_CFG_RESET                   0x04807005u
+#define TME_CDR_LOCK_CFG_RESET                   0x01705808u  /* product setting in PAM4 */
+#define TME_CDR_LOCK_CFG_NRZ                     0x01A08008u  /* product setting in NRZ */
 
 #define TME_CDR_ACQ_CFG_OFFSET                   0x024u
 #define TME_CDR_ACQ_CFG_ACQ_WINDOWS_MASK         0x000000FFu  /* 1 to 255 */
@@ -93,6 +96,10 @@
 #define TME_CDR_STATUS_RESET_SHIFT               4
 #define TME_CDR_STATUS_F_LIMIT_MASK              0x00000020u  /* F at +FMAX or -FMAX */
 #define TME_CDR_STATUS_F_LIMIT_SHIFT             5
+#define TME_CDR_STATUS_PAM4_MASK                 0x00000040u  /* modulation of the early words */
+#define TME_CDR_STATUS_PAM4_SHIFT                6
+#define TME_CDR_STATUS_OFFSET_MOVING_MASK        0x00000080u  /* applied offset still moving */
+#define TME_CDR_STATUS_OFFSET_MOVING_SHIFT       7
 
 #define TME_CDR_FREQ_OFFSET                      0x02Cu  /* F sign-extended, 2^-32 UI per cycle */
 

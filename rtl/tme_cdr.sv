@@ -2,7 +2,8 @@
 module tme_cdr #(
     parameter int P     = 100,
     parameter int SPS   = 1,
-    parameter int ADC_W = 8
+    parameter int ADC_W = 8,
+    parameter int BUILD = tme_cdr_pkg::BUILD_DFE
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,19 +48,24 @@ module tme_cdr #(
   if (SPS < 1 || SPS > 2) begin : g_bad_sps
     $error("SPS must be 1 or 2");
   end
+  if (BUILD != BUILD_DFE && BUILD != BUILD_MLSE) begin : g_bad_build
+    $error("BUILD must be 0 (DFE) or 1 (MLSE)");
+  end
 
   // UNIT CONNECTIONS
   tme_cdr_cfg_if cfg ();
   tme_cdr_sums_if sums ();
   tme_cdr_state_if state ();
 
-  logic signed [ F_W-1:0] freq;
-  logic        [PH_W-1:0] phase;
-  logic signed [     1:0] fd_sign;
-  logic                   f_limit_event;
-  logic                   lock_event;
-  logic                   lost_event;
-  logic        [ S_W-1:0] window_error;
+  logic signed [   F_W-1:0] freq;
+  logic        [  PH_W-1:0] phase;
+  logic signed [       1:0] fd_sign;
+  logic                     f_limit_event;
+  logic                     lock_event;
+  logic                     lost_event;
+  logic        [   S_W-1:0] window_error;
+  logic                     early_pam4;
+  logic        [CODE_W-1:0] offset_applied;
 
   // DETECTOR
   tme_cdr_ted #(
@@ -77,7 +83,8 @@ module tme_cdr #(
       .obs_pam4         (obs_pam4),
       .cfg              (cfg),
       .state            (state),
-      .sums             (sums)
+      .sums             (sums),
+      .pam4             (early_pam4)
   );
 
   // FREQUENCY AID
@@ -107,47 +114,51 @@ module tme_cdr #(
 
   // LOOP FILTER AND CODE
   tme_cdr_loop u_loop (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .state        (state),
-      .sums         (sums),
-      .fd_sign      (fd_sign),
-      .pi_code      (pi_code),
-      .phase        (phase),
-      .freq         (freq),
-      .f_limit_event(f_limit_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .state         (state),
+      .sums          (sums),
+      .fd_sign       (fd_sign),
+      .pi_code       (pi_code),
+      .phase         (phase),
+      .freq          (freq),
+      .f_limit_event (f_limit_event),
+      .offset_applied(offset_applied)
   );
 
   // REGISTERS
   tme_cdr_csr #(
       .P    (P),
       .SPS  (SPS),
-      .ADC_W(ADC_W)
+      .ADC_W(ADC_W),
+      .BUILD(BUILD)
   ) u_csr (
-      .clk          (clk),
-      .presetn      (presetn),
-      .rst_n        (rst_n),
-      .paddr        (paddr),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq),
-      .cfg          (cfg),
-      .state        (state),
-      .level        (sums.lvi),
-      .pi_code      (pi_code),
-      .phase        (phase),
-      .freq         (freq),
-      .window_error (window_error),
-      .lock_event   (lock_event),
-      .lost_event   (lost_event),
-      .f_limit_event(f_limit_event)
+      .clk           (clk),
+      .presetn       (presetn),
+      .rst_n         (rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq),
+      .cfg           (cfg),
+      .state         (state),
+      .level         (sums.lvi),
+      .pi_code       (pi_code),
+      .phase         (phase),
+      .freq          (freq),
+      .window_error  (window_error),
+      .pam4          (early_pam4),
+      .offset_applied(offset_applied),
+      .lock_event    (lock_event),
+      .lost_event    (lost_event),
+      .f_limit_event (f_limit_event)
   );
 
   assign lock = ~state.acq;

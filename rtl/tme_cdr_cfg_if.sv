@@ -6,7 +6,6 @@ interface tme_cdr_cfg_if;
   logic                     freeze;
   logic                     override;
   logic                     src_decided;
-  logic                     pam4;
   logic                     fd_en;
   logic                     restart;  // CTRL.RESTART written the cycle before
   logic [       GAIN_W-1:0] kp;
@@ -29,7 +28,6 @@ interface tme_cdr_cfg_if;
       output freeze,
       output override,
       output src_decided,
-      output pam4,
       output fd_en,
       output restart,
       output kp,
@@ -52,7 +50,6 @@ interface tme_cdr_cfg_if;
       input freeze,
       input override,
       input src_decided,
-      input pam4,
       input fd_en,
       input restart,
       input kp,

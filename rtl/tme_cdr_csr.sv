@@ -4,7 +4,8 @@ module tme_cdr_csr
 #(
     parameter int P     = 100,
     parameter int SPS   = 1,
-    parameter int ADC_W = 8
+    parameter int ADC_W = 8,
+    parameter int BUILD = BUILD_DFE
 ) (
     input logic clk,
     input logic presetn,
@@ -29,6 +30,8 @@ module tme_cdr_csr
     input logic        [  PH_W-1:0] phase,
     input logic signed [   F_W-1:0] freq,
     input logic        [   S_W-1:0] window_error,
+    input logic                     pam4,
+    input logic        [CODE_W-1:0] offset_applied,
     input logic                     lock_event,
     input logic                     lost_event,
     input logic                     f_limit_event
@@ -36,13 +39,17 @@ module tme_cdr_csr
 
   localparam int DATA_W = 32;
   localparam logic [11:0] LAST_OFFSET = REG_IRQ_ENABLE;
+  localparam int KP_LIMIT = kp_limit(P, ADC_W);
+  localparam int GAIN_VALUES = 1 << GAIN_W;
+  // One bit per KP value, set where the value is legal, so that a limit of 15
+  // needs no compare that is always false.
+  localparam logic [GAIN_VALUES-1:0] KP_LEGAL = GAIN_VALUES'((longint'(1) << (KP_LIMIT + 1)) - 1);
 
   // FIELD POSITIONS
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_FREEZE = 1;
   localparam int CTRL_OVERRIDE = 2;
   localparam int CTRL_SRC = 3;
-  localparam int CTRL_PAM4 = 4;
   localparam int CTRL_FD_EN = 5;
   localparam int CTRL_RESTART = 8;
   localparam int GAIN_KP = 0;
@@ -56,6 +63,8 @@ module tme_cdr_csr
   localparam int LOCK_CFG_RUN = 24;
   localparam int PARAM_SPS = 8;
   localparam int PARAM_ADC_W = 10;
+  localparam int PARAM_BUILD = 14;
+  localparam int PARAM_KP_LIMIT = 16;
   localparam int PHASE_CODE = 24;
 
   // STATUS BITS
@@ -65,6 +74,8 @@ module tme_cdr_csr
   localparam int STATUS_OVERRIDE = 3;
   localparam int STATUS_RESET = 4;
   localparam int STATUS_F_LIMIT = 5;
+  localparam int STATUS_PAM4 = 6;
+  localparam int STATUS_OFFSET_MOVING = 7;
 
   logic                            access;
   logic                            first_access;
@@ -90,7 +101,6 @@ module tme_cdr_csr
   logic                            freeze_q;
   logic                            override_q;
   logic                            src_q;
-  logic                            pam4_q;
   logic                            fd_en_q;
   logic                            restart_q;
   logic        [       GAIN_W-1:0] kp_q;
@@ -155,6 +165,8 @@ module tme_cdr_csr
     status[STATUS_OVERRIDE] = override_q;
     status[STATUS_RESET] = ~rst_n;
     status[STATUS_F_LIMIT] = f_at_limit;
+    status[STATUS_PAM4] = pam4;
+    status[STATUS_OFFSET_MOVING] = offset_applied != phase_offset_q;
   end
 
   assign aligned = paddr[1:0] == 2'b00;
@@ -172,6 +184,8 @@ module tme_cdr_csr
         current[7:0] = 8'(P);
         current[PARAM_SPS+:2] = 2'(SPS);
         current[PARAM_ADC_W+:4] = 4'(ADC_W);
+        current[PARAM_BUILD] = BUILD == BUILD_MLSE;
+        current[PARAM_KP_LIMIT+:GAIN_W] = GAIN_W'(KP_LIMIT);
         read_only = 1'b1;
       end
       REG_CTRL: begin
@@ -179,7 +193,6 @@ module tme_cdr_csr
         current[CTRL_FREEZE] = freeze_q;
         current[CTRL_OVERRIDE] = override_q;
         current[CTRL_SRC] = src_q;
-        current[CTRL_PAM4] = pam4_q;
         current[CTRL_FD_EN] = fd_en_q;
       end
       REG_GAIN: begin
@@ -241,7 +254,11 @@ module tme_cdr_csr
   always_comb begin
     illegal = 1'b0;
     case (paddr)
-      REG_GAIN: illegal = merged[GAIN_FD_SHIFT+:FD_SHIFT_W] > FD_SHIFT_W'(FD_SHIFT_MAX);
+      REG_CTRL: illegal = (BUILD == BUILD_MLSE) && merged[CTRL_SRC];
+      REG_GAIN: begin
+        illegal = (merged[GAIN_FD_SHIFT+:FD_SHIFT_W] > FD_SHIFT_W'(FD_SHIFT_MAX))
+            || !KP_LEGAL[merged[GAIN_KP+:GAIN_W]] || !KP_LEGAL[merged[GAIN_KP_ACQ+:GAIN_W]];
+      end
       REG_SLEW: begin
         illegal = (merged[STEP_W-1:0] == '0) || (merged[STEP_W-1:0] > STEP_W'(MAX_STEP_LIMIT));
       end
@@ -263,7 +280,6 @@ module tme_cdr_csr
       freeze_q <= 1'b0;
       override_q <= 1'b0;
       src_q <= 1'b0;
-      pam4_q <= 1'b1;
       fd_en_q <= 1'b1;
       kp_q <= GAIN_W'(KP_RESET);
       ki_q <= GAIN_W'(KI_RESET);
@@ -287,7 +303,6 @@ module tme_cdr_csr
           freeze_q <= merged[CTRL_FREEZE];
           override_q <= merged[CTRL_OVERRIDE];
           src_q <= merged[CTRL_SRC];
-          pam4_q <= merged[CTRL_PAM4];
           fd_en_q <= merged[CTRL_FD_EN];
         end
         REG_GAIN: begin
@@ -366,7 +381,6 @@ module tme_cdr_csr
   assign cfg.freeze = freeze_q;
   assign cfg.override = override_q;
   assign cfg.src_decided = src_q;
-  assign cfg.pam4 = pam4_q;
   assign cfg.fd_en = fd_en_q;
   assign cfg.restart = restart_q;
   assign cfg.kp = kp_q;

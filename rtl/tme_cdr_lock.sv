@@ -26,6 +26,7 @@ module tme_cdr_lock
 
   logic                            held;
   logic                            word;
+  logic                            change;
   logic                            first;
   logic                            last;
   logic                            drop;
@@ -53,16 +54,17 @@ module tme_cdr_lock
   logic        [          S_W-1:0] window_error_q;
 
   // HOLD AND WORDS
-  assign held  = cfg.freeze | cfg.override | los | ~cfg.enable;
-  assign word  = sums.early_valid & ~held;
-  assign first = word & (count_q == '0);
-  assign last  = word & (count_q == last_count_q);
-  assign drop  = cfg.restart;
+  assign held = cfg.freeze | cfg.override | los | ~cfg.enable;
+  assign word = sums.early_valid & ~held;
+  assign change = sums.early_valid & sums.early_change;
+  assign first = word & ((count_q == '0) | change);
+  assign last = word & ~change & (count_q == last_count_q);
+  assign drop = cfg.restart;
 
   // WINDOW SETTINGS
   // LOCK_CFG is taken with the first word of a window, so the threshold and
   // its product with P are constant over the window.
-  assign thr   = acq_q ? cfg.thr_lock : cfg.thr_lost;
+  assign thr = acq_q ? cfg.thr_lock : cfg.thr_lost;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -132,6 +134,10 @@ module tme_cdr_lock
         misses_q <= escape ? '0 : misses_next;
         run_q <= '0;
       end
+    end else if (change) begin
+      // A modulation change discards the window, and an unheld word opens the next.
+      count_q <= word ? COUNT_W'(1) : '0;
+      s_q <= word ? S_W'(sums.e) : '0;
     end else if (word) begin
       count_q <= count_q + COUNT_W'(1);
       s_q <= s_next;

@@ -14,7 +14,8 @@ module tme_cdr_loop
     output logic        [CODE_W-1:0] pi_code,
     output logic        [  PH_W-1:0] phase,
     output logic signed [   F_W-1:0] freq,
-    output logic                     f_limit_event
+    output logic                     f_limit_event,
+    output logic        [CODE_W-1:0] offset_applied
 );
 
   localparam int GAIN_MAX = (1 << GAIN_W) - 1;
@@ -77,20 +78,29 @@ module tme_cdr_loop
   limited_t                    f_fd_up;
   limited_t                    f_fd_down;
   limited_t                    f_next;
-  logic                        in_range;
+  logic                        at_limit;
 
   logic        [     PH_W-1:0] f_step;
   logic        [     PH_W-1:0] ph_sum;
   logic        [     PH_W-1:0] ph_next;
+  logic        [   CODE_W-1:0] ph_top;
+  logic        [   CODE_W-1:0] offset_taken;
+
+  logic        [     PH_W-1:0] ph_parked;
 
   logic        [   CODE_W-1:0] target;
   logic signed [   CODE_W-1:0] distance;
   logic signed [   CODE_W-1:0] step_limit;
   logic signed [   CODE_W-1:0] code_step;
+  logic                        code_reaches;
+
+  logic signed [   CODE_W-1:0] offset_distance;
+  logic        [   CODE_W-1:0] offset_next;
 
   logic        [     PH_W-1:0] ph_q;
   logic signed [      F_W-1:0] f_q;
   logic        [   CODE_W-1:0] code_q;
+  logic        [   CODE_W-1:0] offset_q;  // applied phase offset
 
   // WORD TERMS
   assign kp = sums.z_acq ? cfg.kp_acq : cfg.kp;
@@ -125,20 +135,28 @@ module tme_cdr_loop
   end
 
   // LIMIT EVENT
+  // F above a lowered limit is clipped to it, which counts as reaching it.
   assign fmax = (F_W'(cfg.max_step) << STEP_SHIFT) - F_W'(1);
-  assign in_range = (f_q < fmax) && (f_q > -fmax);
-  assign f_limit_event = rst_n & in_range & f_next.reached;
+  assign at_limit = (f_q == fmax) || (f_q == -fmax);
+  assign f_limit_event = rst_n & ~at_limit & f_next.reached;
 
   // PHASE ACCUMULATOR
-  // Half a UI is the top bit of the accumulator, so the escape flips it.
+  // A running loop takes each offset step out of the accumulator, so the
+  // target does not move. Half a UI is the top bit, so the escape flips it.
   assign f_step = PH_W'(f_q >>> F_TO_PH);
   assign ph_sum = ph_q + f_step - pt;
-  assign ph_next = {ph_sum[PH_W-1] ^ state.escape, ph_sum[PH_W-2:0]};
+  assign offset_taken = state.held ? '0 : offset_next - offset_q;
+  assign ph_top = ph_sum[CODE_SHIFT+:CODE_W] - offset_taken;
+  assign ph_next = {ph_top[CODE_W-1] ^ state.escape, ph_top[CODE_W-2:0], ph_sum[CODE_SHIFT-1:0]};
+
+  // The override parks the accumulator on its code, so the release moves nothing.
+  assign ph_parked = {cfg.override_code - offset_next, CODE_SHIFT'(0)};
 
   // SLEW-LIMITED CODE
-  assign target = cfg.override ? cfg.override_code : ph_q[CODE_SHIFT+:CODE_W] + cfg.phase_offset;
+  assign target = cfg.override ? cfg.override_code : ph_q[CODE_SHIFT+:CODE_W] + offset_q;
   assign distance = signed'(target - code_q);
   assign step_limit = CODE_W'(cfg.max_step);
+  assign code_reaches = (distance <= step_limit) && (distance >= -step_limit);
 
   always_comb begin
     if (distance > step_limit) begin
@@ -150,21 +168,36 @@ module tme_cdr_loop
     end
   end
 
+  // APPLIED OFFSET
+  // One step toward PHASE_OFFSET in a cycle in which the code reaches its
+  // target, so an offset write never leaves half a UI pending.
+  assign offset_distance = signed'(cfg.phase_offset - offset_q);
+
+  always_comb begin
+    offset_next = offset_q;
+    if (offset_distance != '0 && code_reaches) begin
+      offset_next = offset_distance > 0 ? offset_q + CODE_W'(1) : offset_q - CODE_W'(1);
+    end
+  end
+
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ph_q <= {cfg.code_init - cfg.phase_offset, CODE_SHIFT'(0)};
       f_q <= '0;
       code_q <= cfg.code_init;
+      offset_q <= cfg.phase_offset;
     end else begin
-      ph_q <= ph_next;
+      ph_q <= cfg.override ? ph_parked : ph_next;
       f_q <= f_next.value;
       code_q <= code_q + code_step;
+      offset_q <= offset_next;
     end
   end
 
   assign pi_code = code_q;
   assign phase = ph_q;
   assign freq = f_q;
+  assign offset_applied = offset_q;
 
 endmodule

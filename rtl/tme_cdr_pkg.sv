@@ -5,6 +5,11 @@ package tme_cdr_pkg;
   localparam int MAX_P = 128;
   localparam int CODE_W = 7;  // 128 interpolator steps per UI
 
+  // BUILDS
+  // The values of the equalizer's BUILD parameter.
+  localparam int BUILD_DFE = 0;
+  localparam int BUILD_MLSE = 1;
+
   // NUMBER FORMATS
   // Widths hold the largest build (P = 128, ADC_W = 8) without a wrap.
   localparam int Z_W = 18;  // timing error of a word
@@ -21,6 +26,7 @@ package tme_cdr_pkg;
   localparam int LV_SHIFT = 3;  // level filter time constant in words
   localparam int E_HISTORY = 4;  // frequency-aid lag in early words
   localparam int KP_FRAC = 6;
+  localparam int PT_LIMIT_LOG = PH_W - 1 + KP_FRAC;  // |Z| * 2**KP stays below this power of two
   localparam int KI_FRAC = 4;
 
   // PIPELINE TIMING
@@ -39,21 +45,21 @@ package tme_cdr_pkg;
   localparam int LOST_W = 16;
 
   // REGISTER DEFAULTS
-  localparam int ID_VALUE = 32'h544D_4302;
-  localparam int KP_RESET = 9;
-  localparam int KI_RESET = 5;
+  localparam int ID_VALUE = 32'h544D_4303;
+  localparam int KP_RESET = 10;
+  localparam int KI_RESET = 6;
   localparam int KP_ACQ_RESET = 11;
-  localparam int KI_ACQ_RESET = 9;
+  localparam int KI_ACQ_RESET = 11;
   localparam int FD_SHIFT_RESET = 19;
   localparam int FD_SHIFT_MAX = 24;
   localparam int MAX_STEP_RESET = 4;
   localparam int MAX_STEP_LIMIT = 4;
-  localparam int LOCK_WIN_RESET = 5;
+  localparam int LOCK_WIN_RESET = 8;
   localparam int LOCK_WIN_MIN = 2;
   localparam int LOCK_WIN_MAX = 10;
-  localparam int THR_LOCK_RESET = 112;
-  localparam int THR_LOST_RESET = 128;
-  localparam int LOCK_RUN_RESET = 4;
+  localparam int THR_LOCK_RESET = 88;
+  localparam int THR_LOST_RESET = 112;
+  localparam int LOCK_RUN_RESET = 1;
   localparam int LOCK_RUN_MIN = 1;
   localparam int ACQ_WINDOWS_RESET = 16;
 
@@ -83,6 +89,20 @@ package tme_cdr_pkg;
   localparam int IRQ_ESCAPE = 2;
   localparam int IRQ_F_LIMIT = 3;
   localparam int IRQ_BITS = 4;
+
+  // GAIN LIMIT
+  // The largest KP for which the largest timing error, 3 P 2**ADC_W, keeps
+  // the phase term below half a UI.
+  function automatic int kp_limit(input int p, input int adc_w);
+    int limit;
+    limit = 0;
+    for (int k = 0; k < (1 << GAIN_W); k++) begin
+      if ((longint'(3 * p) << (adc_w + k)) < (longint'(1) << PT_LIMIT_LOG)) begin
+        limit = k;
+      end
+    end
+    return limit;
+  endfunction
 
   // LEVEL VALUES
   // L(d) = 2d - 3 for a level index d.

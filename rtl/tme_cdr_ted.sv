@@ -16,7 +16,9 @@ module tme_cdr_ted #(
 
     tme_cdr_cfg_if.sink    cfg,
     tme_cdr_state_if.sink  state,
-    tme_cdr_sums_if.source sums
+    tme_cdr_sums_if.source sums,
+
+    output logic pam4
 );
 
   import tme_cdr_pkg::*;
@@ -74,6 +76,30 @@ module tme_cdr_ted #(
 
   assign level_int = LVI_W'(level_q >> LV_FRAC);
 
+  // MODULATION
+  // Early words take the modulation of the last decided word, and the
+  // modulation of the last early word marks the first word after a change.
+  logic pam4_q;  // early-word modulation, 1 for PAM4
+  logic last_early_pam4_q;
+  logic early_change;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pam4_q <= 1'b1;
+      last_early_pam4_q <= 1'b1;
+    end else begin
+      if (obs_valid) begin
+        pam4_q <= obs_pam4;
+      end
+      if (obs_early_valid) begin
+        last_early_pam4_q <= pam4_q;
+      end
+    end
+  end
+
+  assign early_change = pam4_q != last_early_pam4_q;
+  assign pam4 = pam4_q;
+
   // OWN SLICER
   decisions_t early_decision;
 
@@ -81,7 +107,7 @@ module tme_cdr_ted #(
       .P    (P),
       .ADC_W(ADC_W)
   ) u_slicer (
-      .pam4    (cfg.pam4),
+      .pam4    (pam4_q),
       .lvi     (level_int),
       .sample  (early_sample),
       .decision(early_decision)
@@ -118,6 +144,7 @@ module tme_cdr_ted #(
   // The active path carries the word of the active source to the timing
   // terms, the early path carries every early word to the error and level sums.
   logic       [ STAGES-1:0] early_valid_q;
+  logic       [ STAGES-1:0] early_change_q;
   logic       [ STAGES-1:0] active_valid_q;
   logic       [ STAGES-1:0] active_acq_q;
   logic       [        2:0] active_pam4_q;
@@ -133,16 +160,18 @@ module tme_cdr_ted #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_valid_q  <= '0;
+      early_change_q <= '0;
       active_valid_q <= '0;
       active_acq_q   <= '0;
       active_pam4_q  <= '0;
       early_pam4_q   <= 1'b0;
     end else begin
       early_valid_q  <= {early_valid_q[STAGES-2:0], obs_early_valid};
+      early_change_q <= {early_change_q[STAGES-2:0], obs_early_valid && early_change};
       active_valid_q <= {active_valid_q[STAGES-2:0], take_decided ? obs_valid : obs_early_valid};
       active_acq_q   <= {active_acq_q[STAGES-2:0], state.acq};
-      active_pam4_q  <= {active_pam4_q[1:0], take_decided ? obs_pam4 : cfg.pam4};
-      early_pam4_q   <= cfg.pam4;
+      active_pam4_q  <= {active_pam4_q[1:0], take_decided ? obs_pam4 : pam4_q};
+      early_pam4_q   <= pam4_q;
     end
   end
 
@@ -311,6 +340,7 @@ module tme_cdr_ted #(
   assign sums.z_acq = active_acq_q[STAGES-1];
   assign sums.z = timing_q;
   assign sums.early_valid = early_valid_q[STAGES-1];
+  assign sums.early_change = early_change_q[STAGES-1];
   assign sums.e = error_q;
   assign sums.lvi = level_int;
 

@@ -33,20 +33,25 @@ module tme_cdr_source_cover (
     input logic obs_early_valid,
     input logic obs_valid,
     input logic obs_pam4,
-    input logic cfg_pam4,
+    input logic pam4,
+    input logic early_change,
     input logic src_decided,
     input logic acq
 );
 
   // Words that the loop uses, by source and modulation
   c_cdr_pam4_early : cover property (@(posedge clk)
-      rst_n && obs_early_valid && cfg_pam4 && !(src_decided && !acq));
+      rst_n && obs_early_valid && pam4 && !(src_decided && !acq));
   c_cdr_nrz_early : cover property (@(posedge clk)
-      rst_n && obs_early_valid && !cfg_pam4 && !(src_decided && !acq));
+      rst_n && obs_early_valid && !pam4 && !(src_decided && !acq));
   c_cdr_pam4_decided : cover property (@(posedge clk)
       rst_n && obs_valid && obs_pam4 && src_decided && !acq);
   c_cdr_nrz_decided : cover property (@(posedge clk)
       rst_n && obs_valid && !obs_pam4 && src_decided && !acq);
+
+  // Modulation change reaching the early port in lock
+  c_cdr_modulation_change_in_lock : cover property (@(posedge clk)
+      rst_n && obs_early_valid && early_change && !acq);
 
   // Source switch in lock
   c_cdr_source_switch : cover property (@(posedge clk)
@@ -137,7 +142,8 @@ bind tme_cdr_ted tme_cdr_source_cover u_source_cover (
     .obs_early_valid(obs_early_valid),
     .obs_valid      (obs_valid),
     .obs_pam4       (obs_pam4),
-    .cfg_pam4       (cfg.pam4),
+    .pam4           (pam4_q),
+    .early_change   (early_change),
     .src_decided    (cfg.src_decided),
     .acq            (state.acq)
 );

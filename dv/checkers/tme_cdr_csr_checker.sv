@@ -1,7 +1,11 @@
 // APB handshake, setting ranges, interrupts and the lock-lost count of the clock-recovery registers.
 module tme_cdr_csr_checker
   import tme_cdr_pkg::*;
-(
+#(
+    parameter int P     = 100,
+    parameter int ADC_W = 8,
+    parameter int BUILD = BUILD_DFE
+) (
     input logic clk,
     input logic presetn,
 
@@ -18,6 +22,9 @@ module tme_cdr_csr_checker
     input logic        pslverr,
     input logic        irq,
 
+    input logic [       GAIN_W-1:0] kp,
+    input logic [       GAIN_W-1:0] kp_acq,
+    input logic                     src_decided,
     input logic [   FD_SHIFT_W-1:0] fd_shift,
     input logic [       STEP_W-1:0] max_step,
     input logic [        WIN_W-1:0] lock_win,
@@ -35,6 +42,8 @@ module tme_cdr_csr_checker
     input logic [IRQ_BITS-1:0] irq_enable,
     input logic [  LOST_W-1:0] lock_lost
 );
+
+  localparam int KP_LIMIT = kp_limit(P, ADC_W);
 
   logic                write_done;
   logic                past_valid = 1'b0;  // a previous edge has been sampled
@@ -101,6 +110,30 @@ module tme_cdr_csr_checker
       && thr_lost >= thr_lock && lock_run >= RUN_W'(LOCK_RUN_MIN) && acq_windows != '0)
   else $error("a setting is outside its legal range");
 
+  // The phase term of the largest timing error stays below half a UI.
+  a_kp_below_half_ui :
+  assert property (@(posedge clk) presetn |->
+      (longint'(3 * P) << (ADC_W + int'(kp))) < (longint'(1) << PT_LIMIT_LOG)
+      && (longint'(3 * P) << (ADC_W + int'(kp_acq))) < (longint'(1) << PT_LIMIT_LOG))
+  else $error("KP %0d or KP_ACQ %0d can wrap the phase term", kp, kp_acq);
+
+  a_kp_limit_refused :
+  assert property (@(posedge clk)
+      pready && pwrite && paddr == REG_GAIN && pstrb[0] && int'(pwdata[3:0]) > KP_LIMIT
+      |-> pslverr)
+  else $error("GAIN write with KP above %0d accepted", KP_LIMIT);
+
+  if (BUILD == BUILD_MLSE) begin : g_mlse
+    a_no_decided_source :
+    assert property (@(posedge clk) presetn |-> !src_decided)
+    else $error("decided source selected in the MLSE build");
+  end else begin : g_dfe
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_src_decided;
+    // verilator lint_on UNUSEDSIGNAL
+    assign unused_src_decided = src_decided;
+  end
+
   a_lock_run_zero_refused :
   assert property (@(posedge clk)
       pready && pwrite && paddr == REG_LOCK_CFG && pstrb[3] && pwdata[27:24] == '0
@@ -165,7 +198,11 @@ module tme_cdr_csr_checker
 
 endmodule
 
-bind tme_cdr_csr tme_cdr_csr_checker u_csr_checker (
+bind tme_cdr_csr tme_cdr_csr_checker #(
+    .P    (P),
+    .ADC_W(ADC_W),
+    .BUILD(BUILD)
+) u_csr_checker (
     .clk          (clk),
     .presetn      (presetn),
     .paddr        (paddr),
@@ -178,6 +215,9 @@ bind tme_cdr_csr tme_cdr_csr_checker u_csr_checker (
     .pready       (pready),
     .pslverr      (pslverr),
     .irq          (irq),
+    .kp           (cfg.kp),
+    .kp_acq       (cfg.kp_acq),
+    .src_decided  (cfg.src_decided),
     .fd_shift     (cfg.fd_shift),
     .max_step     (cfg.max_step),
     .lock_win     (cfg.lock_win),

@@ -19,6 +19,7 @@ module tme_cdr_lock_checker
     input logic [ACQ_WINDOWS_W-1:0] acq_windows,
 
     input logic             early_valid,
+    input logic             early_change,
     input logic [  E_W-1:0] e,
     input logic [LVI_W-1:0] lvi,
 
@@ -45,6 +46,8 @@ module tme_cdr_lock_checker
   logic [WIDE_W-1:0] window_error_m;
 
   logic              word;
+  logic              change;
+  logic              opens;
   logic [ WIN_W-1:0] win_now;
   logic [ THR_W-1:0] thr_now;
   logic [ RUN_W-1:0] run_setting_now;
@@ -59,10 +62,12 @@ module tme_cdr_lock_checker
 
   // WINDOW MODEL
   assign word = rst_n && early_valid && enable && !freeze && !override && !los;
-  assign win_now = (count_m == 0) ? lock_win : win_m;
-  assign thr_now = (count_m == 0) ? (acq_m ? thr_lock : thr_lost) : thr_m;
-  assign run_setting_now = (count_m == 0) ? lock_run : run_setting_m;
-  assign window_end = word && (count_m == (32'(1) << win_now) - 1) && !restart;
+  assign change = rst_n && early_valid && early_change;
+  assign opens = count_m == 0 || change;
+  assign win_now = opens ? lock_win : win_m;
+  assign thr_now = opens ? (acq_m ? thr_lock : thr_lost) : thr_m;
+  assign run_setting_now = opens ? lock_run : run_setting_m;
+  assign window_end = word && !change && (count_m == (32'(1) << win_now) - 1) && !restart;
   assign s_total = s_m + WIDE_W'(e);
   assign limit = (WIDE_W'(thr_now) * WIDE_W'(P) * WIDE_W'(lvi_q)) << win_now;
   assign below = (s_total << 8) < limit;
@@ -81,6 +86,14 @@ module tme_cdr_lock_checker
       misses_m <= 0;
       run_m <= 0;
       if (!rst_n) window_error_m <= '0;
+    end else if (change) begin
+      count_m <= word ? 1 : 0;
+      s_m <= word ? WIDE_W'(e) : '0;
+      if (word) begin
+        win_m <= win_now;
+        thr_m <= thr_now;
+        run_setting_m <= run_setting_now;
+      end
     end else if (word) begin
       if (count_m == 0) begin
         win_m <= win_now;
@@ -183,6 +196,7 @@ bind tme_cdr_lock tme_cdr_lock_checker #(
     .lock_run    (cfg.lock_run),
     .acq_windows (cfg.acq_windows),
     .early_valid (sums.early_valid),
+    .early_change(sums.early_change),
     .e           (sums.e),
     .lvi         (sums.lvi),
     .acq         (state.acq),

@@ -1,4 +1,4 @@
-// Slew limit, frequency saturation and phase update of the clock-recovery loop.
+// Slew limit, frequency saturation, applied offset and phase update of the clock-recovery loop.
 module tme_cdr_loop_checker
   import tme_cdr_pkg::*;
 (
@@ -22,6 +22,7 @@ module tme_cdr_loop_checker
     input logic [    CODE_W-1:0] override_code,
     input logic [    CODE_W-1:0] phase_offset,
     input logic [    CODE_W-1:0] code_init,
+    input logic [    CODE_W-1:0] offset_applied,
 
     input logic        [CODE_W-1:0] pi_code,
     input logic        [  PH_W-1:0] phase,
@@ -58,9 +59,11 @@ module tme_cdr_loop_checker
   logic        [CODE_W-1:0] target_q;
   logic        [STEP_W-1:0] step_q;
   logic                     escape_q;
+  logic                     held_q;
   logic                     reach_q;
   logic        [CODE_W-1:0] code_init_q;
   logic        [CODE_W-1:0] offset_q;
+  logic        [CODE_W-1:0] offset_applied_q;
   logic                     override_q;
   logic        [CODE_W-1:0] override_code_q;
   logic        [  CODE_W:0] unapplied_size_q;
@@ -81,6 +84,8 @@ module tme_cdr_loop_checker
   logic signed [WIDE_W-1:0] freq_wide;
   logic        [CODE_W-1:0] target;
   logic        [  CODE_W:0] unapplied_size;  // |wrap7(target - code)|
+  logic signed [  CODE_W:0] offset_distance_q;
+  logic        [CODE_W-1:0] offset_expected;
   logic                     settings_still;
   logic signed [WIDE_W-1:0] fmax;
   logic                     f_in_limit;
@@ -109,12 +114,14 @@ module tme_cdr_loop_checker
     freq_q <= WIDE_W'(freq);
     phase_q <= phase;
     code_q <= pi_code;
-    target_q <= override ? override_code : phase[PH_W-1-:CODE_W] + phase_offset;
+    target_q <= target;
     step_q <= max_step;
     escape_q <= escape;
+    held_q <= held;
     reach_q <= f_limit_event;
     code_init_q <= code_init;
     offset_q <= phase_offset;
+    offset_applied_q <= offset_applied;
     override_q <= override;
     override_code_q <= override_code;
     unapplied_size_q <= unapplied_size;
@@ -125,8 +132,9 @@ module tme_cdr_loop_checker
   assign freq_wide = WIDE_W'(freq);
   assign f_sum = freq_q - it_q - ft_q;
   assign f_expected = (f_sum > fmax_q) ? fmax_q : (f_sum < -fmax_q) ? -fmax_q : f_sum;
-  assign ph_expected = phase_q + PH_W'(freq_q >>> F_TO_PH) - pt_q
-      + (escape_q ? PH_W'(1) << (PH_W - 1) : '0);
+  assign ph_expected = override_q ? {override_code_q - offset_applied, (PH_W - CODE_W)'(0)}
+      : phase_q + PH_W'(freq_q >>> F_TO_PH) - pt_q + (escape_q ? PH_W'(1) << (PH_W - 1) : '0)
+      - (held_q ? '0 : {offset_applied - offset_applied_q, (PH_W - CODE_W)'(0)});
   assign step_limit = signed'((CODE_W + 1)'(step_q));
   assign code_change = wrap7(pi_code - code_q);
   assign code_distance = wrap7(target_q - code_q);
@@ -134,10 +142,14 @@ module tme_cdr_loop_checker
       : (code_distance < -step_limit) ? -step_limit : code_distance;
   assign fmax = fmax_of(max_step);
   assign f_in_limit = freq_wide <= fmax && freq_wide >= -fmax;
-  assign target = override ? override_code : phase[PH_W-1-:CODE_W] + phase_offset;
+  assign target = override ? override_code : phase[PH_W-1-:CODE_W] + offset_applied;
   assign unapplied_size = size7(target - pi_code);
   assign settings_still = override == override_q && override_code == override_code_q
-      && phase_offset == offset_q;
+      && offset_applied == offset_applied_q;
+  assign offset_distance_q = wrap7(offset_q - offset_applied_q);
+  assign offset_expected = (offset_distance_q == 0 || unapplied_size_q > (CODE_W + 1)'(step_q))
+      ? offset_applied_q : (offset_distance_q > 0) ? offset_applied_q + CODE_W'(1)
+      : offset_applied_q - CODE_W'(1);
 
   // SLEW LIMIT
   a_slew_limit :
@@ -176,10 +188,11 @@ module tme_cdr_loop_checker
   assert property (@(posedge clk) started_q && rst_n_q |-> freq_wide == f_expected)
   else $error("F is %0d, expected %0d", freq, f_expected);
 
+  // A lowered MAX_STEP that clips F counts as reaching the limit.
   a_f_limit_event :
   assert property (@(posedge clk) started_q && rst_n_q |->
       reach_q == ((freq_wide == fmax_q || freq_wide == -fmax_q)
-      && freq_q < fmax_q && freq_q > -fmax_q))
+      && freq_q != fmax_q && freq_q != -fmax_q))
   else $error("F limit event %0d does not match F reaching its limit", reach_q);
 
   a_fd_sign_range :
@@ -191,11 +204,33 @@ module tme_cdr_loop_checker
   assert property (@(posedge clk) started_q && rst_n_q |-> phase == ph_expected)
   else $error("PH is %0h, expected %0h", phase, ph_expected);
 
+  // APPLIED OFFSET AND OVERRIDE RELEASE
+  a_offset_step :
+  assert property (@(posedge clk) started_q && rst_n_q |-> offset_applied == offset_expected)
+  else $error("applied offset %0d, expected %0d", offset_applied, offset_expected);
+
+  a_offset_step_pending :
+  assert property (@(posedge clk) started_q && rst_n_q && offset_applied != offset_applied_q |->
+      unapplied_size_q <= (CODE_W + 1)'(step_q))
+  else $error("offset stepped with %0d steps pending", unapplied_size_q);
+
+  a_running_offset_still :
+  assert property (@(posedge clk)
+      started_q && rst_n_q && !held_q && !override_q && !override && offset_applied != offset_applied_q
+      && pt_q == '0 && freq_q == '0 && !escape_q |-> target == target_q)
+  else
+    $error("an offset step moved the target of a running loop from %0d to %0d", target_q, target);
+
+  a_release_moves_nothing :
+  assert property (@(posedge clk)
+      started_q && rst_n_q && override_q && !override |-> target == target_q)
+  else $error("override release moved the target from %0d to %0d", target_q, target);
+
   // RESET
   a_reset_values :
   assert property (@(posedge clk) started_q && !rst_n_q && !$isunknown(
       {code_init_q, offset_q}
-  ) |-> pi_code == code_init_q && freq == '0 &&
+  ) |-> pi_code == code_init_q && freq == '0 && offset_applied == offset_q &&
       phase == {code_init_q - offset_q, (PH_W - CODE_W)'(0)})
   else $error("loop registers not at their reset values after rst_n");
 
@@ -206,26 +241,27 @@ module tme_cdr_loop_checker
 endmodule
 
 bind tme_cdr_loop tme_cdr_loop_checker u_loop_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .z_valid      (sums.z_valid),
-    .z_acq        (sums.z_acq),
-    .z            (sums.z),
-    .held         (state.held),
-    .escape       (state.escape),
-    .fd_sign      (fd_sign),
-    .kp           (cfg.kp),
-    .ki           (cfg.ki),
-    .kp_acq       (cfg.kp_acq),
-    .ki_acq       (cfg.ki_acq),
-    .fd_shift     (cfg.fd_shift),
-    .max_step     (cfg.max_step),
-    .override     (cfg.override),
-    .override_code(cfg.override_code),
-    .phase_offset (cfg.phase_offset),
-    .code_init    (cfg.code_init),
-    .pi_code      (pi_code),
-    .phase        (phase),
-    .freq         (freq),
-    .f_limit_event(f_limit_event)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .z_valid       (sums.z_valid),
+    .z_acq         (sums.z_acq),
+    .z             (sums.z),
+    .held          (state.held),
+    .escape        (state.escape),
+    .fd_sign       (fd_sign),
+    .kp            (cfg.kp),
+    .ki            (cfg.ki),
+    .kp_acq        (cfg.kp_acq),
+    .ki_acq        (cfg.ki_acq),
+    .fd_shift      (cfg.fd_shift),
+    .max_step      (cfg.max_step),
+    .override      (cfg.override),
+    .override_code (cfg.override_code),
+    .phase_offset  (cfg.phase_offset),
+    .code_init     (cfg.code_init),
+    .offset_applied(offset_applied),
+    .pi_code       (pi_code),
+    .phase         (phase),
+    .freq          (freq),
+    .f_limit_event (f_limit_event)
 );

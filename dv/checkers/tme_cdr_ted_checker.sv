@@ -11,7 +11,9 @@ module tme_cdr_ted_checker #(
     input logic state_acq,
     input logic state_held,
     input logic src_decided,
-    input logic cfg_pam4,
+    input logic obs_pam4,
+    input logic pam4,
+    input logic early_change,
 
     input logic [                 P-1:0][ADC_W-1:0] early_sample,
     input logic [                 P-1:0][      1:0] early_decision,
@@ -35,6 +37,7 @@ module tme_cdr_ted_checker #(
     input logic                                 sums_z_acq,
     input logic signed [  tme_cdr_pkg::Z_W-1:0] sums_z,
     input logic                                 sums_early_valid,
+    input logic                                 sums_early_change,
     input logic        [  tme_cdr_pkg::E_W-1:0] sums_e,
     input logic        [tme_cdr_pkg::LVI_W-1:0] sums_lvi
 );
@@ -91,12 +94,38 @@ module tme_cdr_ted_checker #(
       magnitude = value < 0 ? -value : value;
       outer = early_decision[k][1] == early_decision[k][0];
       slicer_wrong[k] = (early_decision[k][1] != (value >= 0))
-          || (outer != (!cfg_pam4 || P * magnitude >= int'(level_int)));
+          || (outer != (!pam4 || P * magnitude >= int'(level_int)));
     end
   end
 
   a_slicer_rules :
   assert property (obs_early_valid |-> slicer_wrong == '0);
+
+  // MODULATION
+  // Early words take the modulation of the last decided word, and a change
+  // is flagged on the first early word after it, at its sums.
+  logic last_early_pam4_m = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_early_pam4_m <= 1'b1;
+    end else if (obs_early_valid) begin
+      last_early_pam4_m <= pam4;
+    end
+  end
+
+  a_modulation_follows_decided :
+  assert property (obs_valid |=> pam4 == $past(obs_pam4));
+  a_modulation_kept :
+  assert property (!obs_valid |=> $stable(pam4));
+  a_change_flag :
+  assert property (early_change == (pam4 != last_early_pam4_m));
+  a_change_at_sums :
+  assert property (obs_early_valid |-> ##(AT_SUMS) sums_early_change == $past(
+      early_change, AT_SUMS
+  ));
+  a_change_only_with_word :
+  assert property (sums_early_change |-> sums_early_valid);
 
   // ACQUISITION FILTER AND DETECTOR SIGNS
   // In acquisition only transitions between the outer levels count. On such a
@@ -162,7 +191,7 @@ module tme_cdr_ted_checker #(
   // RESET
   a_reset_clears :
   assert property (@(posedge clk) disable iff (1'b0)
-      !rst_n |=> !sums_z_valid && !sums_early_valid && level_q == '0
+      !rst_n |=> !sums_z_valid && !sums_early_valid && level_q == '0 && pam4
       && early_carry_sample == '0 && early_carry_decision == '0
       && decided_carry_sample == '0 && decided_carry_decision == '0);
 
@@ -179,7 +208,9 @@ bind tme_cdr_ted tme_cdr_ted_checker #(
     .state_acq             (state.acq),
     .state_held            (state.held),
     .src_decided           (cfg.src_decided),
-    .cfg_pam4              (cfg.pam4),
+    .obs_pam4              (obs_pam4),
+    .pam4                  (pam4_q),
+    .early_change          (early_change),
     .early_sample          (early_sample),
     .early_decision        (early_decision),
     .level_int             (level_int),
@@ -200,6 +231,7 @@ bind tme_cdr_ted tme_cdr_ted_checker #(
     .sums_z_acq            (sums.z_acq),
     .sums_z                (sums.z),
     .sums_early_valid      (sums.early_valid),
+    .sums_early_change     (sums.early_change),
     .sums_e                (sums.e),
     .sums_lvi              (sums.lvi)
 );

@@ -25,20 +25,22 @@ module tb_tme_cdr_loop_sva;
   logic [PH_W-1:0] phase;
   logic signed [F_W-1:0] freq;
   logic f_limit_event;
+  logic [CODE_W-1:0] offset_applied;
 
   always #1 clk = ~clk;
 
   tme_cdr_loop u_loop (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .state        (state),
-      .sums         (sums),
-      .fd_sign      (fd_sign),
-      .pi_code      (pi_code),
-      .phase        (phase),
-      .freq         (freq),
-      .f_limit_event(f_limit_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .state         (state),
+      .sums          (sums),
+      .fd_sign       (fd_sign),
+      .pi_code       (pi_code),
+      .phase         (phase),
+      .freq          (freq),
+      .f_limit_event (f_limit_event),
+      .offset_applied(offset_applied)
   );
 
   // FIXED SETTINGS
@@ -47,7 +49,6 @@ module tb_tme_cdr_loop_sva;
     cfg.enable = 1'b1;
     cfg.freeze = 1'b0;
     cfg.src_decided = 1'b0;
-    cfg.pam4 = 1'b1;
     cfg.fd_en = 1'b1;
     cfg.restart = 1'b0;
     cfg.lock_win = WIN_W'(LOCK_WIN_RESET);
@@ -55,6 +56,7 @@ module tb_tme_cdr_loop_sva;
     cfg.thr_lost = THR_W'(THR_LOST_RESET);
     cfg.acq_windows = '1;
     sums.early_valid = 1'b0;
+    sums.early_change = 1'b0;
     sums.e = '0;
     sums.lvi = '0;
   end
@@ -65,14 +67,26 @@ module tb_tme_cdr_loop_sva;
   int quiet_cycles = 0;
   int still_runs = 0;
   int limit_events = 0;
+  int offset_steps = 0;
+  int releases = 0;
   int still_length = 0;
   logic [CODE_W-1:0] target;
   logic [CODE_W-1:0] target_q;
+  logic [CODE_W-1:0] offset_applied_q;
+  logic override_q;
 
-  assign target = cfg.override ? cfg.override_code : phase[PH_W-1-:CODE_W] + cfg.phase_offset;
+  assign target = cfg.override ? cfg.override_code : phase[PH_W-1-:CODE_W] + offset_applied;
 
   always @(posedge clk) begin
     target_q <= target;
+    offset_applied_q <= offset_applied;
+    override_q <= cfg.override;
+    if (rst_n && offset_applied != offset_applied_q) begin
+      offset_steps <= offset_steps + 1;
+    end
+    if (rst_n && override_q && !cfg.override) begin
+      releases <= releases + 1;
+    end
     if (rst_n && !sums.z_valid && !state.escape) begin
       quiet_cycles <= quiet_cycles + 1;
     end
@@ -157,9 +171,10 @@ module tb_tme_cdr_loop_sva;
       end
     end
     @(negedge clk);
-    $display("tb_tme_cdr_loop_sva: %0d cycles, %0d without a word, %0d still targets, %0d F limits",
-             cycle, quiet_cycles, still_runs, limit_events);
-    if (still_runs == 0 || quiet_cycles == 0 || limit_events == 0) begin
+    $display(
+        "tb_tme_cdr_loop_sva: %0d cycles, %0d without a word, %0d still targets, %0d F limits, %0d offset steps, %0d override releases",
+        cycle, quiet_cycles, still_runs, limit_events, offset_steps, releases);
+    if (still_runs == 0 || quiet_cycles == 0 || limit_events == 0 || offset_steps == 0 || releases == 0) begin
       $error("tb_tme_cdr_loop_sva: a property had nothing to check");
     end
     $finish;

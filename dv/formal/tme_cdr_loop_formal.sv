@@ -1,4 +1,4 @@
-// Proof harness for the slew limit, the frequency saturation and the phase update of the loop.
+// Proof harness for the slew limit, the frequency saturation, the applied offset and the phase update of the loop.
 module tme_cdr_loop_formal
   import tme_cdr_pkg::*;
 (
@@ -35,13 +35,13 @@ module tme_cdr_loop_formal
   logic        [  PH_W-1:0] phase;
   logic signed [   F_W-1:0] freq;
   logic                     f_limit_event;
+  logic        [CODE_W-1:0] offset_applied;
 
   always_comb begin
     cfg.enable = 1'b1;
     cfg.freeze = 1'b0;
     cfg.override = override;
     cfg.src_decided = 1'b0;
-    cfg.pam4 = 1'b1;
     cfg.fd_en = 1'b1;
     cfg.restart = 1'b0;
     cfg.kp = kp;
@@ -65,21 +65,23 @@ module tme_cdr_loop_formal
     sums.z_acq = z_acq;
     sums.z = z;
     sums.early_valid = 1'b0;
+    sums.early_change = 1'b0;
     sums.e = '0;
     sums.lvi = '0;
   end
 
   tme_cdr_loop u_loop (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .state        (state),
-      .sums         (sums),
-      .fd_sign      (fd_sign),
-      .pi_code      (pi_code),
-      .phase        (phase),
-      .freq         (freq),
-      .f_limit_event(f_limit_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .state         (state),
+      .sums          (sums),
+      .fd_sign       (fd_sign),
+      .pi_code       (pi_code),
+      .phase         (phase),
+      .freq          (freq),
+      .f_limit_event (f_limit_event),
+      .offset_applied(offset_applied)
   );
 
   // START FROM RESET
@@ -115,6 +117,9 @@ module tme_cdr_loop_formal
   logic signed [  CODE_W:0] distance;
   logic signed [  CODE_W:0] limit;
   logic signed [  CODE_W:0] code_step;
+  logic signed [  CODE_W:0] offset_distance;
+  logic        [CODE_W-1:0] offset_expected;
+  logic        [CODE_W-1:0] offset_m;  // applied offset by the specification
 
   always_comb begin
     pt = '0;
@@ -138,9 +143,7 @@ module tme_cdr_loop_formal
     end else begin
       f_expected = f_sum;
     end
-    ph_expected = phase + PH_W'(WIDE_W'(freq) >>> F_TO_PH) - PH_W'(pt)
-        + (escape ? PH_W'(1) << (PH_W - 1) : '0);
-    target = override ? override_code : phase[PH_W-1-:CODE_W] + phase_offset;
+    target = override ? override_code : phase[PH_W-1-:CODE_W] + offset_m;
     distance = (CODE_W + 1)'(signed'(target - pi_code));
     limit = signed'((CODE_W + 1)'(max_step));
     if (distance > limit) begin
@@ -150,6 +153,23 @@ module tme_cdr_loop_formal
     end else begin
       code_step = distance;
     end
+    offset_distance = (CODE_W + 1)'(signed'(phase_offset - offset_m));
+    offset_expected = offset_m;
+    if (offset_distance != 0 && distance <= limit && distance >= -limit) begin
+      offset_expected = offset_distance > 0 ? offset_m + CODE_W'(1) : offset_m - CODE_W'(1);
+    end
+    // A running loop takes the offset step out of PH, so its target stays.
+    if (override) begin
+      ph_expected = {override_code - offset_expected, (PH_W - CODE_W)'(0)};
+    end else begin
+      ph_expected = phase + PH_W'(WIDE_W'(freq) >>> F_TO_PH) - PH_W'(pt)
+          + (escape ? PH_W'(1) << (PH_W - 1) : '0)
+          - (held ? '0 : {offset_expected - offset_m, (PH_W - CODE_W)'(0)});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offset_m <= rst_n ? offset_expected : phase_offset;
   end
 
   logic                     checked = 1'b0;
@@ -172,7 +192,7 @@ module tme_cdr_loop_formal
     code_step_q <= code_step;
     reach_q <= f_limit_event;
     reach_expected_q <= (f_expected == fmax || f_expected == -fmax)
-        && WIDE_W'(freq) < fmax && WIDE_W'(freq) > -fmax;
+        && WIDE_W'(freq) != fmax && WIDE_W'(freq) != -fmax;
   end
 
   // UNAPPLIED PHASE
@@ -186,7 +206,7 @@ module tme_cdr_loop_formal
   logic              quiet_q;
   logic              override_q;
   logic [CODE_W-1:0] override_code_q;
-  logic [CODE_W-1:0] phase_offset_q;
+  logic [CODE_W-1:0] offset_m_q;
   logic              target_still;
   logic              settings_still;
   logic [       6:0] still_cycles;  // saturates at 64
@@ -201,12 +221,12 @@ module tme_cdr_loop_formal
     quiet_q <= (!z_valid || held) && !escape && WIDE_W'(freq) <= fmax && WIDE_W'(freq) >= -fmax;
     override_q <= override;
     override_code_q <= override_code;
-    phase_offset_q <= phase_offset;
+    offset_m_q <= offset_m;
   end
 
   assign target_still = checked && target == target_q;
   assign settings_still = override == override_q && override_code == override_code_q
-      && phase_offset == phase_offset_q;
+      && offset_m == offset_m_q;
 
   assign still_cycles = !target_still ? '0 : (still_cycles_q == 7'd64) ? 7'd64 : still_cycles_q + 7'd1;
 
@@ -230,6 +250,9 @@ module tme_cdr_loop_formal
       assert (freq_wide == f_expected_q);
       assert (phase == ph_expected_q);
       assert (reach_q == reach_expected_q);
+    end
+    if (started) begin
+      assert (offset_applied == offset_m);
     end
     // Holdover never lets the unapplied part grow past MAX_STEP.
     if (checked && quiet_q && settings_still) begin

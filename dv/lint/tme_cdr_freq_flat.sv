@@ -10,6 +10,7 @@ module tme_cdr_freq_flat (
     input logic                                 sums_z_acq,
     input logic signed [  tme_cdr_pkg::Z_W-1:0] sums_z,
     input logic                                 sums_early_valid,
+    input logic                                 sums_early_change,
     input logic        [  tme_cdr_pkg::E_W-1:0] sums_e,
     input logic        [tme_cdr_pkg::LVI_W-1:0] sums_lvi,
 
@@ -26,6 +27,7 @@ module tme_cdr_freq_flat (
   assign sums.z_acq = sums_z_acq;
   assign sums.z = sums_z;
   assign sums.early_valid = sums_early_valid;
+  assign sums.early_change = sums_early_change;
   assign sums.e = sums_e;
   assign sums.lvi = sums_lvi;
 

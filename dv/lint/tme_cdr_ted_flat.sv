@@ -14,7 +14,6 @@ module tme_cdr_ted_flat #(
     input logic [        2*P-1:0] obs_decisions,
     input logic                   obs_pam4,
 
-    input logic cfg_pam4,
     input logic cfg_src_decided,
     input logic state_acq,
 
@@ -22,15 +21,16 @@ module tme_cdr_ted_flat #(
     output logic                                 sums_z_acq,
     output logic signed [  tme_cdr_pkg::Z_W-1:0] sums_z,
     output logic                                 sums_early_valid,
+    output logic                                 sums_early_change,
     output logic        [  tme_cdr_pkg::E_W-1:0] sums_e,
-    output logic        [tme_cdr_pkg::LVI_W-1:0] sums_lvi
+    output logic        [tme_cdr_pkg::LVI_W-1:0] sums_lvi,
+    output logic                                 pam4
 );
 
   tme_cdr_cfg_if cfg ();
   tme_cdr_state_if state ();
   tme_cdr_sums_if sums ();
 
-  assign cfg.pam4 = cfg_pam4;
   assign cfg.src_decided = cfg_src_decided;
   assign state.acq = state_acq;
 
@@ -49,13 +49,15 @@ module tme_cdr_ted_flat #(
       .obs_pam4         (obs_pam4),
       .cfg              (cfg),
       .state            (state),
-      .sums             (sums)
+      .sums             (sums),
+      .pam4             (pam4)
   );
 
   assign sums_z_valid = sums.z_valid;
   assign sums_z_acq = sums.z_acq;
   assign sums_z = sums.z;
   assign sums_early_valid = sums.early_valid;
+  assign sums_early_change = sums.early_change;
   assign sums_e = sums.e;
   assign sums_lvi = sums.lvi;
 
