@@ -738,8 +738,8 @@ chain is taken from the interpolator model and not from the RTL. It held on
 all four records: the mean ``Z`` on ``wf_g05_d0`` in tracking goes from +326
 at 6 steps early to -387 at 6 steps late.
 
-``make loop-model`` measured, at the reset gains (KP 9 and KI 7 in
-tracking, KP_ACQ 11 and KI_ACQ 9 in acquisition) and D = 14:
+``make loop-model`` measured, at KP 9 and KI 7 in tracking, KP_ACQ 11 and
+KI_ACQ 9 in acquisition, and D = 14:
 
 .. list-table::
    :header-rows: 1
@@ -832,7 +832,7 @@ with it the bandwidth. On ``wf_cd_pam4`` the own slicer at unity taps makes
 errors, because the noiseless eye there is closed, and its Kd is 27% below
 that of the decided source.
 
-At the reset gains the peaking is above the 2 dB limit of the jitter
+At those gains the peaking is above the 2 dB limit of the jitter
 transfer on ``wf_g05_d0`` and ``wf_nrz_d0`` in both states. With the Kd of
 ``wf_g05_d0`` (``tme_loop_model.py --kd 7596 --kp 9 --ki 5 --delay 14``), KI 5
 instead of 7 gives 1.38 dB at D = 14 and 2.09 dB at D = 115 (the MLSE build's
@@ -845,7 +845,7 @@ with the slew limit of 4 and the saturation of ``F``) with the own slicer on
 the early port, through the interpolator model with sinusoidal jitter, and
 takes ``|H|`` from the unwrapped code over at least 2^15 words of whole periods.
 This loop is no reference for the RTL, whose bit-exact model is separate. At
-the reset gains, ``make loop-model`` (0.05 UI of jitter) gave these
+the same gains, ``make loop-model`` (0.05 UI of jitter) gave these
 differences from the linear model, at 0.1, 0.3, 1, 3 and 10 times f_b:
 
 .. list-table::
@@ -1049,59 +1049,67 @@ Clock recovery
 cycle based. Every cycle it takes the port inputs (both resets, both
 observation words with their valids, ``obs_pam4``, ``los`` and the APB
 signals) and returns ``pi_code``, ``lock``, ``irq`` and the APB response of
-that cycle. It also gives ``PH``, ``F``, the state, ``LVI``, the lock
-window and the run of good windows for reports. A handle per instance lets the closed-loop lane
-testbench run it beside the equalizer's model and feed it the observation
-words that the equalizer RTL produced.
+that cycle. It also gives ``PH``, ``F``, ``OA``, ``MOD``, the state, ``LVI``,
+the lock window, the run of good windows and a count of change words for
+reports. A handle per instance, made with the block's P, SPS, ADC_W and
+BUILD, lets the closed-loop lane testbench run it beside the equalizer's
+model and feed it the observation words that the equalizer RTL produced.
 
 The model self-test (``dv/model/tme_cdr_model_selftest.c``, run by ``make
 test`` before the top-level tests) works through cases by hand at P = 8:
 
-- the sign chain: a late word gives Z = -156, PT = IT = -4992, FD = -1,
-  ``F`` = 529280 after the word at ``FD_SHIFT`` 19, and the code steps from
-  0 to 1 exactly 67 cycles after the word,
-- the NRZ scaling (Z0 = -156 gives -88), and the acquisition filter on a word
-  of inner and outer symbols (Z = -24 in ``ACQ``) against the decided port in
-  ``TRACK`` (Z = -252),
+- the sign chain at KP 9, KI 5, KP_ACQ 11 and KI_ACQ 9 (``GAIN``
+  0x00139B59): a late word gives Z = -156, PT = IT = -4992, FD = -1, ``F`` =
+  529280 after the word at ``FD_SHIFT`` 19, and the code steps from 0 to 1
+  exactly 67 cycles after the word,
+- the NRZ scaling (Z0 = -156 gives -88) on an early word after a decided word
+  with ``obs_pam4`` low, and the acquisition filter on a word of inner and
+  outer symbols (Z = -24 in ``ACQ``) against the decided port in ``TRACK``
+  (Z = -252),
 - the slew limit across the wrap (0 to 125 in one step, 125 to 1 to 3, 3 to
   126 through 0 at one step a cycle, a difference of -64 going down),
 - ``F`` stopping at exactly ``FMAX`` for every ``MAX_STEP`` with one limit
-  event, and clamping to the new limit one cycle after ``MAX_STEP`` is lowered
-  without an event,
+  event, clamping to the new limit one cycle after ``MAX_STEP`` is lowered
+  with a second event, and no further event while it stays there,
 - the half-UI escape after two windows, a restart from ``TRACK`` and a
   restart that drops a window ending at ``t_w + 1``, the code during
-  ``rst_n``,
+  ``rst_n`` with ``OA`` set to ``PHASE_OFFSET`` and ``MOD`` to PAM4,
 - the lock threshold on a window of E = 16 per word at ``LVI`` = 79, where
   ``THR`` 6 keeps ``ACQ`` and 7 locks (16384 against 4 × THR × 8 × 79),
-- the run of good windows at ``LOCK_RUN`` 3: two good windows do not lock, a
-  window with one rough word (same level, ``S`` = 312) clears the run and
-  counts one toward the escape, and the third good window of the next run
-  locks with ``TRACK`` from the next cycle,
-- at ``LOCK_RUN`` 15 and ``ACQ_WINDOWS`` 2, good windows leave the escape
-  count alone, so the escape comes at the second window that is not good,
-  after five good windows before the first and three between,
-- ``LVI`` kept at 79 over a ``los`` pulse of zero words in lock, including
-  the word entered four cycles before the pulse, with the lock kept after
-  it, against ``LVI`` 69 after one zero word without ``los``,
-- every refusal of the register map (``LOCK_RUN`` 0 among them, also by
-  strobe), byte strobes merged before the check, and ``presetn`` in the
-  completion cycle of a transfer.
+- the run of good windows at ``LOCK_RUN`` 3 and 15 and its interplay with
+  the escape count, and ``LVI`` kept over a ``los`` pulse,
+- the override pinning ``PH`` to its code, so that the release after 12
+  cycles moves nothing,
+- a ``PHASE_OFFSET`` change of 64 steps taken downward one step a cycle, out
+  of ``PH`` while the loop runs (the code stays) and into the target while it
+  is frozen (6 steps move the code by 6),
+- ``KP_LIMIT`` of 15, 15, 13, 12 and 12 at P = 8, 16 (6-bit samples), 64,
+  100 and 128, the refusal of ``KP`` and ``KP_ACQ`` 13 at P = 100, and of
+  ``CTRL.SRC`` in the MLSE build, also by a strobe of byte 0, while a write
+  that leaves byte 0 out is taken,
+- a change word that drops a window of three words and starts the next one,
+- every refusal of the register map, byte strobes merged before the check,
+  the reset values, and ``presetn`` in the completion cycle of a transfer.
 
 The testbench ``dv/tb/tb_tme_cdr.sv`` (file list ``dv/tb/tb_cdr.f``) drives
 the top alone. Its observation words are samples of PAM4 or NRZ symbols
 through a Gaussian pulse (h(±1) = 0.06), taken at an offset that moves with a
 chosen frequency offset and with the code that the block drives, fed back
 after 8 cycles, so the loop closes through the testbench. The decided port
-carries the same words 18 cycles later with some decisions wrong and some
-words dropped. Both ports have random valid gaps, ``los`` has random pulses,
-and idle data is random. The scoreboard compares ``pi_code`` and ``lock``
-every cycle once the loop state is known, ``irq`` every cycle once the
-registers are known, ``pready`` in every access cycle and while ``presetn``
-is low, and ``pslverr`` and read data at every completion. It reports the
-first mismatches with their cycle, field, expected and actual value, and a
+carries the same words 18 cycles later with their modulation in
+``obs_pam4``, some decisions wrong and some words dropped, and can replace
+them by a full-scale pattern whose every detector term is within 1% of
+3·2^ADC_W. Both ports have random valid gaps, ``los`` has random pulses, and
+idle data is random. The scoreboard compares ``pi_code`` and ``lock`` every
+cycle once the loop state is known, ``irq`` every cycle once the registers
+are known, ``pready`` in every access cycle and while ``presetn`` is low, and
+``pslverr`` and read data at every completion. It reports the first
+mismatches with their cycle, field, expected and actual value, and a
 watchdog ends a test that runs past its cycle limit or a transfer that waits
 64 cycles for ``pready``. The runner selects the bench by the ``bench`` key
-of ``dv/tests/tests.toml``.
+of ``dv/tests/tests.toml``. The bench has a ``BUILD`` parameter, but the
+runner passes only P, SPS and ADC_W to it, so it runs the DFE build, and the
+refusals of the MLSE build are tested in the lane bench.
 
 .. list-table::
    :header-rows: 1
@@ -1109,11 +1117,12 @@ of ``dv/tests/tests.toml``.
    * - test
      - what is driven
    * - ``cdr_smoke``
-     - P = 100, 0 ppm, from 0.2 UI, product settings, lock and eye centre
+     - P = 100, 0 ppm, from 0.2 UI, reset settings, lock and eye centre
        checked, then ``los`` pulses of up to 16 cycles in lock with the
        samples gone, after which lock and eye centre are checked again
    * - ``cdr_regs``
-     - every register, illegal values (``LOCK_RUN`` 0 among them), strobes,
+     - every register, illegal values (``LOCK_RUN`` 0 and ``KP`` above
+       ``KP_LIMIT`` among them), strobes, the reserved bit 4 of ``CTRL``,
        unmapped and unaligned addresses, reads in ``ACQ``, ``TRACK``,
        freeze, override, disable, ``los`` and ``rst_n`` low, lock after
        restarts at ``LOCK_RUN`` 1, 15 and 4, and at 2 after six restarts
@@ -1141,24 +1150,74 @@ of ``dv/tests/tests.toml``.
      - every interrupt enabled, a lock lost at ``THR_LOST`` 1, escapes, NRZ
        on both sources in ``TRACK``, and ``F`` at its limit at each
        ``MAX_STEP`` from 1 to 4 with ``STATUS`` and ``FREQ`` polled there
+   * - ``cdr_reset_settings``
+     - every reset value read and compared with the register map, then lock
+       and 2^16 symbols of tracking at +200 and -200 ppm with nothing
+       written
+   * - ``cdr_override_release``
+     - overrides at the current code of 4 to 160 cycles, at 0 ppm with the
+       slip monitor and at +200 ppm, where the far end drifts up to 3 UI
+       while the code is held. Nothing may be pending while held, and at most
+       7 steps after the release (from a read of ``PHASE``). Then a far
+       override released by ``presetn`` alone, with ``PHASE_OFFSET`` 20
+   * - ``cdr_offset_change``
+     - in lock at 0, +200 and -200 ppm, ``PHASE_OFFSET`` changes of 10, 64
+       (both ways), 11 and 63 steps, with short ``los`` pulses at 0 ppm.
+       ``STATUS`` must show the offset moving and then settled, with no
+       slip and the sampling within 0.2 UI of the eye centre. Frozen, a
+       16-step change must move the sampling by -0.125 UI. Then changes
+       during ``rst_n`` and under an override
+   * - ``cdr_slew_lowered``
+     - in lock at ±200 ppm (about 2.56 steps a cycle), ``MAX_STEP`` 3 sets no
+       interrupt, and frozen, ``MAX_STEP`` 2 (+200 ppm) or 1 (-200 ppm) must
+       set the ``F`` bit and ``irq`` and leave ``FREQ`` at the new limit, with
+       no new event after a clear while it stays there
+   * - ``cdr_kp_limit``, ``cdr_kp_limit_p64``, ``cdr_kp_limit_p128``
+     - ``KP_LIMIT`` of ``PARAM`` against the formula, every ``KP`` and
+       ``KP_ACQ`` from 0 to 15 (refused above the limit, also by strobe),
+       the loop at ``KP_LIMIT`` in both states at +200 ppm, and 40 cycles of
+       full-scale decided words of each sign in ``TRACK`` at ``KP_LIMIT``
+   * - ``cdr_modulation``
+     - eight changes of the far end's modulation in lock at +100 ppm with
+       ``LOCK_CFG`` of the new modulation written first and no freeze, four
+       on each source, with ``STATUS`` following ``obs_pam4`` and
+       ``WINDOW_ERROR`` polled throughout. Then 40 changes a few cycles from
+       a restart or a freeze, a change while frozen and one across ``rst_n``
+   * - ``cdr_stress``, ``cdr_stress_p16_sps2``
+     - 1500 random steps: writes of every setting that moves the code
+       (``CTRL`` with freeze, override, source and restart, ``PHASE_OFFSET``,
+       ``OVERRIDE_CODE``, ``SLEW``, ``GAIN`` up to ``KP_LIMIT`` and illegal,
+       ``LOCK_CFG``), modulation and frequency steps of the far end, ``los``,
+       gaps of up to 80 cycles and both resets with a first-cycle access,
+       compared with the model alone
 
 Slips, lock times and the distance from the eye centre are printed as notes,
-and fail only the tests run with ``+strict=1`` (``cdr_smoke`` and the two
-``_strict`` and ``_reset_lock`` tests), so that a loop figure never hides a
-comparison. The tests at ±200 ppm write windows of 128 words before they
-start, and take the other settings at reset (``FD_SHIFT`` 19, ``THR_LOCK``
-112, ``THR_LOST`` 128, ``LOCK_RUN`` 4). With ``LOCK_CFG`` left at reset
-(windows of 32 words), ``cdr_track_ppm_reset_lock`` passes with no slip and
-at most 0.174 UI (+200 ppm) and 0.238 UI (-200 ppm) from the eye centre
-(``make test``), and ``cdr_acquire_reset_lock`` fails, as listed below. The
-small-word tests raise the gains by 3 and by 2 steps (``+gain``), because Z
-grows with P and with the square of the sample amplitude.
+and fail only the tests run with ``+strict=1`` (``cdr_smoke``, the
+``_strict`` and ``_reset_lock`` tests, ``cdr_reset_settings``,
+``cdr_override_release``, ``cdr_offset_change`` and ``cdr_modulation``), so
+that a loop figure never hides a comparison. The tests at ±200 ppm that do
+not keep ``LOCK_CFG`` at reset write 0x04807007 (windows of 128 words,
+``THR_LOCK`` 112, ``THR_LOST`` 128, ``LOCK_RUN`` 4) and keep ``GAIN`` at
+reset. With both at reset, ``cdr_acquire_reset_lock`` locked from all six
+starts after 53,600 to 212,300 symbols and was within 0.15 UI of the eye
+centre 300 cycles after each lock, and ``cdr_track_ppm_reset_lock`` stayed
+within 0.028 and 0.034 UI of it over 2^20 symbols at +200 and -200 ppm
+(``make test``). The small-word tests raise the gains by 3 and by 2 steps
+(``+gain``), because Z grows with P and with the square of the sample
+amplitude. The tests from ``cdr_reset_settings`` to ``cdr_modulation`` also take
+expected reset values, refusals, interrupt bits, pending steps and sampling
+offsets from the register map and the testbench's interpolator, not from the
+model.
 
 In the samples of a ``los`` pulse the testbench drives zero only where the
 sums still arrive while ``los`` is high, as with a detector that releases
 ``los`` a little late. The override of ``cdr_override_freeze_gap`` lasts 4
-cycles, because the phase must move less than 64 steps between the read of
-``PHASE`` and the release.
+cycles, because the sampling instant is held with the code while the far
+end drifts at 200 ppm.
+
+In ``cdr_modulation`` the model counted 49 change words on seed 121, 1 of
+them in a restart cycle and 4 in a held cycle, so both orders of the
+specification were compared with the design.
 
 Where the specification leaves a choice, the model takes these readings:
 
@@ -1172,25 +1231,23 @@ Where the specification leaves a choice, the model takes these readings:
 - ``WINDOW_ERROR`` is loop state, like ``PH`` and ``F``: ``rst_n`` clears
   it and ``presetn`` keeps it, although ``presetn`` is said to reset every
   register of the map.
+- In a cycle with ``presetn`` low only ``CODE_INIT`` and ``PHASE_OFFSET``
+  are taken at their reset value by the loop. ``CTRL.OVERRIDE`` and the
+  other settings keep their old value in that cycle and reset at its end.
+- The modulation of the last early word is updated by every early word, held
+  or not, and compared when the word enters.
 
 Known issues:
 
-- ``cdr_acquire_strict``: 300 cycles after lock the sampling was 0.273 UI
-  from the eye centre from +0.50 UI at 0 ppm, 0.152 UI from -0.20 UI at
-  +200 ppm and 0.194 UI from +0.10 UI at -200 ppm, against the test's limit
-  of 0.15 UI, with the design equal to the model in every cycle
-  (``make test``). On the seed of ``cdr_acquire`` the same starts ended
-  within the limit, so the distance after lock depends on the noise.
-- ``cdr_acquire_reset_lock``: with windows of 32 words the sampling was
-  0.218 UI from the eye centre 300 cycles after lock from +0.45 UI at
-  -100 ppm, and at -200 ppm it ended 0.386 UI from the eye centre, with one
-  loss of lock and one escape over the run (``make test``). A run of four short
-  windows is therefore not enough at large offsets, and the tests there keep
-  windows of 128 words.
-- At 200 ppm with the raised gains the loop still slipped 25 times in
-  ``cdr_p16_sps2`` (P = 16, 6-bit samples, 14085 cycles, 5 losses of lock)
-  and not at all in ``cdr_p8`` (10740 cycles, ``make test``), so these
+- At 200 ppm with the raised gains the monitor counted 32 slips in
+  ``cdr_p16_sps2`` (P = 16, 6-bit samples, 12201 cycles, 4 losses of lock),
+  most of them the sampling offset swinging across ±0.5 UI in consecutive
+  cycles, and none in ``cdr_p8`` (10740 cycles, ``make test``), so these
   tests print slips as notes.
+- With ``RESTART`` after an acquisition at ``KP_LIMIT`` had left ``F`` at
+  its limit, the loop at P = 128 did not lock again within 2^18 symbols
+  (178 limit events). ``RESTART`` keeps ``F``, so ``cdr_kp_limit`` starts
+  its later runs with ``rst_n``.
 
 Closed-loop lane
 ----------------
@@ -1246,8 +1303,9 @@ end of the lane reset to the first cycle with ``lock`` high.
 Product settings
 ~~~~~~~~~~~~~~~~
 
-The lane tests write these settings before the lane reset ends. The gains
-were chosen with the loop model on ``wf_g05_d0`` and checked by the lane
+The lane tests write these settings before the lane reset ends. At P = 100
+in PAM4 they are the reset values of ``tme_cdr``, and ``lane_reset_settings``
+writes none of them. The gains were chosen with the loop model on ``wf_g05_d0`` and checked by the lane
 tests. The tracking gains give the jitter transfer of the table below, and
 the acquisition gains and ``FD_SHIFT`` = 19 pull in ±200 ppm.
 
@@ -1332,7 +1390,8 @@ for the tracking gains:
      - 5.53 dB
 
 In the MLSE build the decided port is 102 cycles late, and the tracking gains
-peak 5.5 dB there, so the MLSE lane tracks on the early port.
+peak 5.5 dB there. The specification therefore has the MLSE build track on
+the early port and refuse ``CTRL.SRC``, which ``lane_track_mlse`` checks.
 
 Tests
 ~~~~~
@@ -1382,9 +1441,15 @@ test-lane-long`` runs the long forms (suite ``lane-long`` of
        It must be within 1 dB of the loop model at the record's Kd and D = 14
        and at most 2 dB. The CI test measures 1 and 10 f_b in NRZ, then the
        far end changes to PAM4 under traffic (the model opens the PAM4 record
-       at the phase it had reached) and the host changes both blocks, which
-       must hold lock with no slip, and measures again in PAM4. The long forms
-       measure 0.1, 0.3, 1, 3 and 10 f_b.
+       at the phase and frequency offset it had reached). The host writes the
+       ``LOCK_CFG`` of the new modulation and commits the equalizer's mode,
+       with no freeze and no write of ``CTRL``, since ``tme_cdr`` takes the
+       modulation from ``obs_pam4``. Lock must hold with no slip, and the
+       test measures again in PAM4. The long forms measure 0.1, 0.3, 1, 3 and
+       10 f_b.
+   * - ``lane_jitter_transfer_pam4_nrz``,
+       ``lane_jitter_transfer_pam4_nrz_long``
+     - The same in the other direction, PAM4 first and NRZ after the change.
    * - ``lane_jitter_tolerance``, ``lane_jitter_tolerance_long``
      - After lock and training, 1 UI at f_b/10, 0.2 UI at f_b and 0.05 UI at
        10 f_b, f_b the loop model's bandwidth at the product gains. Bit error
@@ -1404,16 +1469,34 @@ test-lane-long`` runs the long forms (suite ``lane-long`` of
    * - ``lane_random_init_p8``
      - Both designs start from a random state at P = 8, then both resets, lock
        and the settled phase.
+   * - ``lane_reset_settings``
+     - ``lane_track`` with nothing written to ``tme_cdr`` but ``IRQ_ENABLE``,
+       so the reset values must acquire and track ±200 ppm.
+   * - ``lane_modulation``, ``lane_modulation_mlse``
+     - In lock at +200 ppm (DFE build, 6 changes) and -200 ppm (MLSE build,
+       12 changes), the far end alternates between PAM4 and NRZ 100 to 700
+       cycles apart, with the host as in ``lane_jitter_transfer``. After
+       every change lock must hold with no slip, no loss and no new lock.
+       The random spacing lets some windows end while early words of the new
+       record are still sliced in the old modulation, and the test counts
+       them from the model.
+   * - ``lane_track_mlse``
+     - MLSE build, lock at ±200 ppm, then a write of ``CTRL.SRC`` that must be
+       refused (also by a strobe of byte 0, while a write that leaves its byte
+       out is taken and ``CTRL`` reads back unchanged), then 2^15 symbols of
+       tracking on the early port with no slip.
+   * - ``lane_track_sps2``
+     - ``lane_track`` at P = 16 with two samples per symbol (15 taps,
+       ``MAX_POS`` 4), 2^16 symbols at each of ±200 ppm.
 
 Results
 ~~~~~~~
 
 Every run below compared every cycle of both designs with their models and
 found no mismatch, and the slew assertion held in every checked cycle. The CI
-figures were measured on the RTL with ``LOCK_RUN``. The long figures were
-measured before that field was added, when one good window locked, with the
-same settings otherwise, and were not run again. The
-CI forms run in ``make test``, and the long forms in ``make test-lane-long``.
+and long figures were measured on the RTL whose reset values are the product
+settings and which takes the modulation from ``obs_pam4``. The CI forms run
+in ``make test``, and the long forms in ``make test-lane-long``.
 Lock times are in symbols from the end of the lane reset.
 
 .. list-table::
@@ -1425,7 +1508,7 @@ Lock times are in symbols from the end of the lane reset.
      - make target (test)
    * - direction of the code from about ±0.06 UI, frequency aid off
      - the direction the interpolator model gives
-     - +5 steps from +0.052 UI and -8 steps from -0.068 UI in 150 cycles,
+     - +5 steps from +0.052 UI and -7 steps from -0.068 UI in 150 cycles,
        the model asking up and down
      - ``make test`` (``lane_sign``)
    * - acquisition at ±200 ppm from 2 start offsets, DFE build
@@ -1490,6 +1573,13 @@ Lock times are in symbols from the end of the lane reset.
        to PAM4, at most 0.55 dB apart up to 3 f_b and 1.05 dB at 10 f_b
        (-19.62 against -20.67 dB, known issue). Lock held with no slip
      - ``make test-lane-long`` (``lane_jitter_transfer_nrz_long``)
+   * - jitter transfer, PAM4, the same five frequencies, then NRZ after the
+       far end and ``tme_cdr`` change modulation under traffic
+     - within 1 dB of the loop model, at most 2 dB, lock held with no slip
+     - PAM4 as in ``lane_jitter_transfer_long``. NRZ +0.62, +0.65, -2.93,
+       -11.12 and -21.16 dB against +0.60, +0.64, -3.43, -11.56 and
+       -22.01 dB, at most 0.85 dB apart. Lock held with no slip
+     - ``make test-lane-long`` (``lane_jitter_transfer_pam4_nrz_long``)
    * - jitter transfer at 1 and 10 f_b in NRZ, then in PAM4 after the
        modulation change
      - same
@@ -1526,13 +1616,45 @@ Lock times are in symbols from the end of the lane reset.
      - ``make test`` (``lane_track_p8``, ``lane_track_p16``)
    * - random start state of both designs, P = 8
      - both models match after the resets
-     - the bound checkers of ``tme_cdr`` fire at the first edge (known issue)
+     - both match, lock after 2,112 symbols, mean offset +0.006 UI, no slip
      - ``make test`` (``lane_random_init_p8``)
+   * - lock and tracking at ±200 ppm with ``tme_cdr`` at its reset values,
+       2^15 symbols
+     - no cycle slip
+     - lock after 103,200 symbols at each offset, no slip and no lock loss,
+       bit error ratio 7.6e-5 and 2.4e-4, mean offset +0.027 and +0.117 UI
+     - ``make test`` (``lane_reset_settings``)
+   * - jitter transfer at 1 and 10 f_b in PAM4, then in NRZ after the
+       modulation change
+     - within 1 dB of the loop model, at most 2 dB, lock held with no slip
+     - PAM4 -2.96 and -20.66 dB against -3.01 and -21.33 dB, NRZ -2.78 and
+       -21.44 dB against -3.43 and -22.01 dB (at most 0.68 dB apart), lock
+       held with no slip
+     - ``make test`` (``lane_jitter_transfer_pam4_nrz``)
+   * - modulation changes under traffic, 6 at +200 ppm (DFE build) and 12 at
+       -200 ppm (MLSE build)
+     - lock held, no slip, no new acquisition
+     - held after every change in both builds, no slip, no loss. 1 and 4
+       windows ended between a change of record and its change word
+     - ``make test`` (``lane_modulation``, ``lane_modulation_mlse``)
+   * - tracking at ±200 ppm, MLSE build, early port, 2^15 symbols, with the
+       decided source refused
+     - no cycle slip, ``CTRL.SRC`` refused
+     - refused (4 refusals compared with the model), lock after 128,800 and
+       77,600 symbols, no slip and no loss, bit error ratio 4.6e-5 and
+       9.2e-5, mean offset +0.002 and +0.049 UI
+     - ``make test`` (``lane_track_mlse``)
+   * - tracking at ±200 ppm, P = 16, ``SPS`` = 2, 2^16 symbols
+     - no cycle slip
+     - lock after 36,992 and 16,512 symbols, no slip and no loss, bit error
+       ratio 2.4e-4 and 2.5e-4, rms offset 0.011 and 0.009 UI
+     - ``make test`` (``lane_track_sps2``)
 
-The CI share of the lane tests took 385 s of CPU time (358 s user, 28 s
-system) for its 11 runs, about 20 s of it compiling each P = 100 run, so it is
-above the budget of about 5 minutes. The two waveform records take about
-140 s more to make, once.
+The 18 CI runs of the lane bench and the 24 of the clock-recovery bench took
+2 min 13 s together with two jobs (6 min 13 s of user CPU time) on a shared
+machine, from the runner (``dv/scripts/run_tests.py``), once the waveform
+records existed. Making the records in an empty build folder took about 2
+minutes more.
 
 Known issues
 ~~~~~~~~~~~~
@@ -1555,24 +1677,23 @@ Known issues
   and the same frequency measured 0.47 dB above the model in
   ``lane_jitter_transfer_long``, so the rounding of the code is a likely cause,
   not shown.
-- ``lane_random_init_p8``: with both designs started from a random state, the
-  reset assertions ``a_lock_run_reset`` and ``a_irq_reset`` of the register
-  checker of ``tme_cdr`` fire at the first clock edge, where ``$past(!presetn)``
-  reads the random state before a reset cycle has been sampled. Both models match the designs in the rest of the
-  run. That the simulator took the random start for both modules named to it
-  was not checked separately.
+- In ``lane_random_init_p8`` it was not checked separately that the
+  simulator took the random start for both modules named to it.
 - With windows of 128 words, one run of ``lane_jitter_tolerance`` saw the
   alignment of the decided symbols move by one symbol while the equalizer
   trained, with no change of the interpolator's record offset, so the
   equalizer and not the loop moved. The test counts slips over the mask
   points only.
-- In the MLSE build the tracking gains peak 5.5 dB on the decided port, so
-  tracking on the decided port is tested in the DFE build only.
+- Tracking on the decided port is tested in the DFE build only, because the
+  MLSE build refuses it.
+- ``lane_track`` and its variants check slips and lock but not the mean
+  offset. Over the first 2^15 symbols after lock the mean offset reached
+  +0.117 UI in ``lane_reset_settings`` at -200 ppm and -0.077 UI in
+  ``lane_track``.
 - The tolerance of ±0.05 UI on the mean sampling offset was chosen by us. The
   Wiener MMSE of ``wf_g05_d0`` changes by 0.04 dB over ±6 steps (±0.047 UI)
   about its best phase.
-- The P = 16 runs use one sample per symbol, and no lane test runs
-  ``SPS`` = 2.
+- ``SPS`` = 2 runs only in ``lane_track_sps2`` and ``cdr_p16_sps2``, at P = 16.
 
 Formal
 ------

@@ -38,16 +38,15 @@
 #define REG_LOCK_LOST 0x03C
 #define REG_IRQ_STATUS 0x040
 #define REG_IRQ_ENABLE 0x044
-#define ID_VALUE 0x544D4302u
+#define ID_VALUE 0x544D4303u
 
 #define CTRL_ENABLE 0x01u
 #define CTRL_FREEZE 0x02u
 #define CTRL_OVERRIDE 0x04u
 #define CTRL_SRC 0x08u
-#define CTRL_PAM4 0x10u
 #define CTRL_FD_EN 0x20u
 #define CTRL_RESTART 0x100u
-#define CTRL_STORED 0x3Fu
+#define CTRL_STORED 0x2Fu
 
 #define IRQ_LOCK 0x1u
 #define IRQ_LOCK_LOST 0x2u
@@ -99,6 +98,7 @@ struct word_sums {
     int64_t e;
     int active;
     int acq;  /* entered in ACQ */
+    int change;  /* early word of another modulation than the early word before it */
     int64_t z;
 };
 
@@ -120,7 +120,8 @@ struct regs {
 
 struct cdr {
     int used;
-    int p, sps, adc_w;
+    int p, sps, adc_w, build;
+    uint32_t kp_limit;
     long long cycle;
     int known;
 
@@ -140,6 +141,9 @@ struct cdr {
     int64_t ph;
     int64_t f;
     int code;
+    int oa;  /* applied phase offset */
+    int mod;  /* modulation of early words, 1 PAM4 */
+    int last_early_mod;
     int track;
     int64_t lv;
     int64_t lvi_before;  /* LVI of the cycle before */
@@ -160,6 +164,7 @@ struct cdr {
     /* debug */
     int64_t last_z, last_e, last_pt, last_it, last_ft;
     long long locks, losses, escapes, limits, windows, active_words;
+    long long change_words, change_restart, change_held;
 };
 
 static struct cdr models[TME_CDR_MODELS];
@@ -174,17 +179,17 @@ static struct cdr *model_of(int handle)
 static void reset_registers(struct cdr *m)
 {
     memset(&m->r, 0, sizeof m->r);
-    m->r.ctrl = CTRL_ENABLE | CTRL_PAM4 | CTRL_FD_EN;
-    m->r.kp = 9;
-    m->r.ki = 5;
+    m->r.ctrl = CTRL_ENABLE | CTRL_FD_EN;
+    m->r.kp = 10;
+    m->r.ki = 6;
     m->r.kp_acq = 11;
-    m->r.ki_acq = 9;
+    m->r.ki_acq = 11;
     m->r.fd_shift = 19;
     m->r.max_step = 4;
-    m->r.lock_win = 5;
-    m->r.thr_lock = 112;
-    m->r.thr_lost = 128;
-    m->r.lock_run = 4;
+    m->r.lock_win = 8;
+    m->r.thr_lock = 88;
+    m->r.thr_lost = 112;
+    m->r.lock_run = 1;
     m->r.acq_windows = 16;
     m->restart = 0;
     m->irq_line = 0;
@@ -201,7 +206,16 @@ static int held_of(const struct cdr *m, int los)
     return (m->r.ctrl & CTRL_FREEZE) || (m->r.ctrl & CTRL_OVERRIDE) || los || !(m->r.ctrl & CTRL_ENABLE);
 }
 
-int tme_cdr_model_new(int p, int sps, int adc_w)
+/* Largest KP for which 3 * P * 2^(ADC_W + KP) stays below 2^29 */
+static uint32_t kp_limit_of(int p, int adc_w)
+{
+    uint32_t k = 15;
+    while (k > 0 && (int64_t)3 * p * (INT64_C(1) << (adc_w + k)) >= (INT64_C(1) << 29))
+        k--;
+    return k;
+}
+
+int tme_cdr_model_new(int p, int sps, int adc_w, int build)
 {
     for (int handle = 0; handle < TME_CDR_MODELS; handle++) {
         struct cdr *m = &models[handle];
@@ -212,6 +226,10 @@ int tme_cdr_model_new(int p, int sps, int adc_w)
         m->p = p;
         m->sps = sps;
         m->adc_w = adc_w;
+        m->build = build != 0;
+        m->kp_limit = kp_limit_of(p, adc_w);
+        m->mod = 1;
+        m->last_early_mod = 1;
         reset_registers(m);
         m->window_fresh = 1;
         for (int i = 0; i < PIPE; i++)
@@ -239,6 +257,8 @@ static uint32_t status_of(const struct cdr *m, int rst_n, int los)
     value |= (uint32_t)((m->r.ctrl & CTRL_OVERRIDE) != 0) << 3;
     value |= (uint32_t)(!rst_n) << 4;
     value |= (uint32_t)(m->f >= fmax || m->f <= -fmax) << 5;
+    value |= (uint32_t)m->mod << 6;
+    value |= (uint32_t)((uint32_t)m->oa != m->r.phase_offset) << 7;
     return value;
 }
 
@@ -250,7 +270,10 @@ static int read_register(const struct cdr *m, int addr, int rst_n, int los, uint
 
     switch (addr) {
     case REG_ID: *value = ID_VALUE; break;
-    case REG_PARAM: *value = (uint32_t)m->p | (uint32_t)m->sps << 8 | (uint32_t)m->adc_w << 10; break;
+    case REG_PARAM:
+        *value = (uint32_t)m->p | (uint32_t)m->sps << 8 | (uint32_t)m->adc_w << 10 | (uint32_t)m->build << 14 |
+                 m->kp_limit << 16;
+        break;
     case REG_CTRL: *value = r->ctrl & CTRL_STORED; break;
     case REG_GAIN: *value = r->kp | r->ki << 4 | r->kp_acq << 8 | r->ki_acq << 12 | r->fd_shift << 16; break;
     case REG_SLEW: *value = r->max_step; break;
@@ -310,8 +333,10 @@ static int write_refused(const struct cdr *m, int addr, uint32_t data, int strb,
         return 1;
     merged = (old & ~strobe_mask(strb)) | (data & strobe_mask(strb));
     switch (addr) {
+    case REG_CTRL:
+        return m->build && (merged & CTRL_SRC);
     case REG_GAIN:
-        return ((merged >> 16) & 0x1F) > 24;
+        return ((merged >> 16) & 0x1F) > 24 || (merged & 0xF) > m->kp_limit || ((merged >> 8) & 0xF) > m->kp_limit;
     case REG_SLEW:
         return (merged & 7) < 1 || (merged & 7) > 4;
     case REG_LOCK_CFG:
@@ -439,6 +464,10 @@ static void loop_cycle(struct cdr *m, int rst_n, int presetn, int restart, int e
     int64_t lvi = m->lv >> LV_FRAC;
     int64_t pt = 0, it = 0, ft = 0, esc = 0;
     int64_t f_next, ph_next, lv_next;
+    int oa_next;
+    int offset_step = 0;
+    int override = (r->ctrl & CTRL_OVERRIDE) != 0;
+    int pending;
     int track_next = m->track;
     int window_next_fresh = 0;
     int target, code_next;
@@ -454,6 +483,9 @@ static void loop_cycle(struct cdr *m, int rst_n, int presetn, int restart, int e
         m->ph = (int64_t)(((code_init - phase_offset) & 127u) << CODE_SHIFT);
         m->f = 0;
         m->code = (int)code_init;
+        m->oa = (int)phase_offset;
+        m->mod = 1;
+        m->last_early_mod = 1;
         m->track = 0;
         m->early_carry.x = m->early_carry.d = 0;
         m->decided_carry.x = m->decided_carry.d = 0;
@@ -502,6 +534,14 @@ static void loop_cycle(struct cdr *m, int rst_n, int presetn, int restart, int e
         if (!held)
             lv_next = m->lv + floor_shift((arriving->a << LV_FRAC) - m->lv, LV_SHIFT);
         m->last_e = arriving->e;
+    }
+
+    /* A change word drops the window in progress and may start the next one. */
+    if (have_early && arriving->change) {
+        m->window_fresh = 1;
+        m->change_words++;
+        m->change_restart += restart != 0;
+        m->change_held += held;
     }
 
     /* lock window, started and configured by its first word */
@@ -562,16 +602,25 @@ static void loop_cycle(struct cdr *m, int rst_n, int presetn, int restart, int e
 
     /* frequency, phase and code */
     f_next = saturate(m->f - it - ft, fmax);
-    if ((m->f < fmax && m->f > -fmax) && (f_next == fmax || f_next == -fmax)) {
+    if (llabs(f_next) == fmax && llabs(m->f) != fmax) {
         *events |= IRQ_F_LIMIT;
         m->limits++;
     }
-    ph_next = (m->ph + floor_shift(m->f, F_TO_PH) - pt + esc) & PH_MASK;
-    if (r->ctrl & CTRL_OVERRIDE)
-        target = (int)r->override_code;
+    target = override ? (int)r->override_code : (int)(((m->ph >> CODE_SHIFT) + m->oa) & 127);
+    pending = wrap7(target - m->code);
+    code_next = (m->code + (int)saturate(pending, r->max_step)) & 127;
+
+    /* applied offset, one step once the code has caught up */
+    if ((uint32_t)m->oa != phase_offset && abs(pending) <= (int)r->max_step)
+        offset_step = wrap7((int)phase_offset - m->oa) > 0 ? 1 : -1;
+    oa_next = (m->oa + offset_step) & 127;
+
+    /* A running loop takes the offset step out of PH, so the target stays. */
+    if (override)
+        ph_next = (int64_t)((r->override_code - (uint32_t)oa_next) & 127u) << CODE_SHIFT;
     else
-        target = (int)(((m->ph >> CODE_SHIFT) + phase_offset) & 127);
-    code_next = (m->code + (int)saturate(wrap7(target - m->code), r->max_step)) & 127;
+        ph_next = (m->ph + floor_shift(m->f, F_TO_PH) - pt + esc - (held ? 0 : (int64_t)offset_step << CODE_SHIFT)) &
+                  PH_MASK;
 
     if (have_early) {
         for (int i = E_HISTORY - 1; i > 0; i--)
@@ -583,7 +632,9 @@ static void loop_cycle(struct cdr *m, int rst_n, int presetn, int restart, int e
     memset(&sums, 0, sizeof sums);
     sums.acq = !m->track;
     if (early_valid) {
-        early_word(m, early_samples, !m->track, (r->ctrl & CTRL_PAM4) != 0, &sums);
+        early_word(m, early_samples, !m->track, m->mod, &sums);
+        sums.change = m->mod != m->last_early_mod;
+        m->last_early_mod = m->mod;
         sums.active = !m->track || !(r->ctrl & CTRL_SRC);
         if (!sums.active)
             sums.z = 0;
@@ -609,6 +660,9 @@ static void loop_cycle(struct cdr *m, int rst_n, int presetn, int restart, int e
     m->f = f_next;
     m->ph = ph_next;
     m->code = code_next;
+    m->oa = oa_next;
+    if (obs_valid)
+        m->mod = obs_pam4 != 0;
     m->track = track_next;
     if (window_next_fresh)
         m->window_fresh = 1;
@@ -763,4 +817,19 @@ unsigned int tme_cdr_model_peek_reg(int handle, int addr)
 int tme_cdr_model_run_count(int handle)
 {
     return model_of(handle)->run_count;
+}
+
+void tme_cdr_model_offset(int handle, int *oa, int *mod)
+{
+    struct cdr *m = model_of(handle);
+    *oa = m->oa;
+    *mod = m->mod;
+}
+
+void tme_cdr_model_change_words(int handle, long long *words, long long *with_restart, long long *held)
+{
+    struct cdr *m = model_of(handle);
+    *words = m->change_words;
+    *with_restart = m->change_restart;
+    *held = m->change_held;
 }

@@ -8,8 +8,9 @@ extern "C" {
 #define TME_CDR_MODELS 4
 
 /* DPI ENTRY POINTS */
-/* Returns a model handle, or -1 when every slot is taken. */
-int tme_cdr_model_new(int p, int sps, int adc_w);
+/* Returns a model handle, or -1 when every slot is taken. build is 0 for the
+   DFE build and 1 for the MLSE build. */
+int tme_cdr_model_new(int p, int sps, int adc_w, int build);
 void tme_cdr_model_free(int handle);
 
 /* One cycle: the port inputs during the cycle in, the outputs of that cycle
@@ -32,6 +33,9 @@ int tme_cdr_model_known(int handle);
 void tme_cdr_model_state(int handle, int *ph, int *f, int *track, int *lvi, int *window_count,
                          int *window_words, long long *window_sum, int *escape_count);
 
+/* Applied phase offset and modulation of early words, for the coming cycle */
+void tme_cdr_model_offset(int handle, int *oa, int *mod);
+
 /* Good windows in a row in ACQ, for the coming cycle */
 int tme_cdr_model_run_count(int handle);
 
@@ -42,6 +46,10 @@ void tme_cdr_model_terms(int handle, int *z, int *e, int *pt, int *it, int *ft);
 /* Event counts since the model was made */
 void tme_cdr_model_events(int handle, long long *locks, long long *losses, long long *escapes,
                           long long *limits, long long *windows, long long *active_words);
+
+/* Change words since the model was made, those in a restart cycle and those
+   in a held cycle */
+void tme_cdr_model_change_words(int handle, long long *words, long long *with_restart, long long *held);
 
 /* Register file read without a bus transfer, for reports */
 unsigned int tme_cdr_model_peek_reg(int handle, int addr);

@@ -26,7 +26,9 @@
 #define REG_IRQ_STATUS 0x040
 #define REG_IRQ_ENABLE 0x044
 
-#define GAIN_RESET 0x00139B59u
+#define GAIN_RESET 0x0013BB6Au
+#define GAIN_HAND 0x00139B59u  /* KP 9, KI 5, KP_ACQ 11, KI_ACQ 9, the gains of the hand cases */
+#define MAX_WORD 256
 #define LOCK_CFG(win, lock, lost, run) \
     ((unsigned)(win) | (unsigned)(lock) << 8 | (unsigned)(lost) << 16 | (unsigned)(run) << 24)
 
@@ -77,21 +79,26 @@ struct bench {
 
 static struct bench b;
 
-static void bench_new(void)
+static void bench_build(int p, int adc_w, int build)
 {
-    if (b.model >= 0 && b.now > 0)
+    if (b.model >= 0)
         tme_cdr_model_free(b.model);
     memset(&b, 0, sizeof b);
-    b.model = tme_cdr_model_new(P, SPS, ADC_W);
+    b.model = tme_cdr_model_new(p, SPS, adc_w, build);
     b.rst_n = 1;
     b.presetn = 1;
+}
+
+static void bench_new(void)
+{
+    bench_build(P, ADC_W, 0);
 }
 
 static void step_full(const int *early, const int *obs, const int *decisions, int obs_pam4, int psel, int penable,
                       int pwrite, int addr, unsigned int data, int strb)
 {
-    static const int none[P * SPS];
-    static const int no_decisions[P];
+    static const int none[MAX_WORD];
+    static const int no_decisions[MAX_WORD];
     const int *word = early ? early : b.feed;
     tme_cdr_model_cycle(b.model, b.rst_n, b.presetn, word != NULL, word ? word : none, obs != NULL,
                         obs ? obs : none, decisions ? decisions : no_decisions, obs_pam4, b.los, psel, penable,
@@ -102,6 +109,13 @@ static void step_full(const int *early, const int *obs, const int *decisions, in
 static void step(const int *early)
 {
     step_full(early, NULL, NULL, 1, 0, 0, 0, 0, 0, 0);
+}
+
+/* One decided word of zero samples in the given modulation, which sets MOD */
+static void decided_mod(int pam4)
+{
+    static const int zero_decisions[P];
+    step_full(NULL, zero_word, zero_decisions, pam4, 0, 0, 0, 0, 0, 0);
 }
 
 static void idle(int count)
@@ -205,6 +219,8 @@ static void test_sign_chain(void)
 
     bench_new();
     reset_both(2);
+    check_value(write_reg(REG_GAIN, GAIN_HAND), 0, "sign chain: GAIN written");
+    loop_reset(1);
     w = b.now;
     step(late_word);
     idle(4);
@@ -235,8 +251,8 @@ static void test_nrz_scaling(void)
 
     bench_new();
     reset_both(2);
-    check_value(write_reg(REG_CTRL, 0x21), 0, "nrz: CTRL written");
     loop_reset(1);
+    decided_mod(0);
     step(late_word);
     idle(4);
     t = terms_now();
@@ -277,7 +293,7 @@ static void test_slew_wrap(void)
     idle(2);
     check_value(b.code, 0, "slew: code at CODE_INIT");
     write_reg(REG_OVERRIDE_CODE, 125);
-    t_w = transfer(1, REG_CTRL, 0x35, 0xF, NULL, NULL);
+    t_w = transfer(1, REG_CTRL, 0x25, 0xF, NULL, NULL);
     step(NULL);  /* t_w + 1, target 125 from here */
     check_value(b.now, t_w + 2, "slew: timing");
     step(NULL);
@@ -321,10 +337,11 @@ static void test_f_saturation(void)
         reset_both(2);
         write_reg(REG_SLEW, (unsigned)step_limit);
         write_reg(REG_GAIN, (GAIN_RESET & ~0xF000u) | 0xF000u);
-        write_reg(REG_CTRL, 0x01);  /* NRZ, no frequency aid */
+        write_reg(REG_CTRL, 0x01);  /* no frequency aid */
         write_reg(REG_IRQ_ENABLE, 0x8);
         write_reg(REG_LOCK_CFG, LOCK_CFG(5, 0, 0, 1));
         loop_reset(1);
+        decided_mod(0);
         tme_cdr_model_events(b.model, &dummy, &dummy, &dummy, &limits_before, &dummy, &dummy);
         for (int i = 0; i < 1400; i++)
             step(late_word);
@@ -351,7 +368,13 @@ static void test_f_saturation(void)
             snprintf(name, sizeof name, "F saturation: F clamped to the new FMAX from %d", step_limit);
             check_value(s.f, fmax - (1LL << 25), name);
             tme_cdr_model_events(b.model, &dummy, &dummy, &dummy, &limits_after, &dummy, &dummy);
-            check_value(limits_after - limits_before, 1, "F saturation: a clamp from outside is no event");
+            check_value(limits_after - limits_before, 2, "F saturation: the clamp by a lower MAX_STEP is an event");
+            write_reg(REG_IRQ_STATUS, 0x8);
+            idle(2);
+            check(!b.irq, "F saturation: irq cleared");
+            idle(20);
+            tme_cdr_model_events(b.model, &dummy, &dummy, &dummy, &limits_after, &dummy, &dummy);
+            check_value(limits_after - limits_before, 2, "F saturation: F held at the new limit is no event");
         }
     }
 }
@@ -402,6 +425,7 @@ static void test_lock_threshold(void)
 
     bench_new();
     reset_both(2);
+    write_reg(REG_GAIN, GAIN_HAND);
     write_reg(REG_LOCK_CFG, LOCK_CFG(2, 6, 6, 1));
     write_reg(REG_ACQ_CFG, 255);
     write_reg(REG_IRQ_ENABLE, 0x3);
@@ -430,7 +454,7 @@ static void test_lock_threshold(void)
     check_value(read_reg(REG_STATUS, NULL) & 0x3, 0x1, "lock: STATUS lock, aid stopped");
 
     /* decided port in TRACK: every term counts */
-    write_reg(REG_CTRL, 0x39);
+    write_reg(REG_CTRL, 0x29);
     step_full(NULL, late_word, late_decisions, 1, 0, 0, 0, 0, 0, 0);
     idle(4);
     t = terms_now();
@@ -504,7 +528,7 @@ static void test_restart(void)
     f_before = state_now().f;
 
     /* from TRACK */
-    t_w = transfer(1, REG_CTRL, 0x131, 0xF, NULL, NULL);
+    t_w = transfer(1, REG_CTRL, 0x121, 0xF, NULL, NULL);
     check(b.lock, "restart: lock in the completion cycle");
     step(NULL);
     check(b.lock, "restart: lock at t_w + 1");
@@ -512,7 +536,7 @@ static void test_restart(void)
     check(!b.lock, "restart: ACQ at t_w + 2");
     check_value(b.now - 1, t_w + 2, "restart: timing");
     check_value(state_now().f, f_before, "restart: F kept");
-    check_value(read_reg(REG_CTRL, NULL), 0x31, "restart: RESTART reads 0");
+    check_value(read_reg(REG_CTRL, NULL), 0x21, "restart: RESTART reads 0");
 
     /* a window that would lock at t_w + 1 */
     idle(8);
@@ -533,7 +557,7 @@ static void test_restart(void)
     } while (1);
     /* the window now starting takes THR 7 and ends three cycles after the setup phase */
     tme_cdr_model_events(b.model, &locks_before, &dummy, &dummy, &dummy, &dummy, &dummy);
-    t_w = transfer(1, REG_CTRL, 0x131, 0xF, NULL, NULL);
+    t_w = transfer(1, REG_CTRL, 0x121, 0xF, NULL, NULL);
     for (int i = 0; i < 6; i++) {
         step(NULL);
         lock_at[i] = b.lock;
@@ -563,7 +587,7 @@ static long long settle_and_restart(unsigned int lock_cfg, unsigned int acq_wind
     check_value(b.lock, 0, "run: THR 6 keeps ACQ");
     check_value(write_reg(REG_LOCK_CFG, lock_cfg), 0, "run: LOCK_CFG written");
     check_value(write_reg(REG_ACQ_CFG, acq_windows), 0, "run: ACQ_CFG written");
-    t_w = transfer(1, REG_CTRL, 0x131, 0xF, NULL, NULL);
+    t_w = transfer(1, REG_CTRL, 0x121, 0xF, NULL, NULL);
     step(NULL);
     check_value(tme_cdr_model_run_count(b.model), 0, "run: restart clears the run");
     return t_w;
@@ -694,12 +718,18 @@ static void test_loop_reset(void)
     idle(1);
     b.rst_n = 0;
     step(NULL);
-    check_value(b.code, 4, "reset: code unchanged by the first low cycle");
+    check_value(b.code, 0, "reset: code unchanged by the first low cycle, OA one step up");
     b.rst_n = 1;
     step(NULL);
     check_value(b.code, 100, "reset: CODE_INIT after one low cycle");
     s = state_now();
     check_value(s.ph, 90 << 17, "reset: PH = (CODE_INIT - PHASE_OFFSET) << 17");
+    {
+        int oa, mod;
+        tme_cdr_model_offset(b.model, &oa, &mod);
+        check_value(oa, 10, "reset: OA = PHASE_OFFSET");
+        check_value(mod, 1, "reset: MOD is PAM4");
+    }
     step(NULL);
     check_value(b.code, 100, "reset: target CODE_INIT again");
     check_value(read_reg(REG_STATUS, NULL) & 0x10, 0, "reset: STATUS RESET clear");
@@ -716,12 +746,12 @@ static void test_registers(void)
 
     bench_new();
     reset_both(2);
-    check_value(read_reg(REG_ID, NULL), 0x544D4302, "regs: ID");
-    check_value(read_reg(REG_PARAM, NULL), 8 | 1 << 8 | 8 << 10, "regs: PARAM");
-    check_value(read_reg(REG_CTRL, NULL), 0x31, "regs: CTRL reset");
+    check_value(read_reg(REG_ID, NULL), 0x544D4303, "regs: ID");
+    check_value(read_reg(REG_PARAM, NULL), 8 | 1 << 8 | 8 << 10 | 15 << 16, "regs: PARAM");
+    check_value(read_reg(REG_CTRL, NULL), 0x21, "regs: CTRL reset");
     check_value(read_reg(REG_GAIN, NULL), GAIN_RESET, "regs: GAIN reset");
     check_value(read_reg(REG_SLEW, NULL), 4, "regs: SLEW reset");
-    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(5, 112, 128, 4), "regs: LOCK_CFG reset");
+    check_value(read_reg(REG_LOCK_CFG, NULL), LOCK_CFG(8, 88, 112, 1), "regs: LOCK_CFG reset");
     check_value(read_reg(REG_ACQ_CFG, NULL), 16, "regs: ACQ_CFG reset");
 
     check_value(write_reg(REG_GAIN, (GAIN_RESET & ~0x1F0000u) | 25u << 16), 1, "regs: FD_SHIFT 25 refused");
@@ -761,8 +791,8 @@ static void test_registers(void)
     check_value(write_reg(REG_PHASE_OFFSET, 0xFFFFFFFFu), 0, "regs: PHASE_OFFSET taken");
     check_value(read_reg(REG_PHASE_OFFSET, NULL), 127, "regs: PHASE_OFFSET reads 7 bits");
     check_value(write_reg(REG_CTRL, 0xFFFFFEFFu), 0, "regs: CTRL taken");
-    check_value(read_reg(REG_CTRL, NULL), 0x3F, "regs: CTRL reads 6 bits");
-    check_value(read_reg(REG_STATUS, NULL), 0x0C, "regs: STATUS held and override");
+    check_value(read_reg(REG_CTRL, NULL), 0x2F, "regs: CTRL reads 5 bits, bit 4 reserved");
+    check_value(read_reg(REG_STATUS, NULL), 0x4C, "regs: STATUS held, override and PAM4, OA at PHASE_OFFSET 127");
     check_value(write_reg(REG_IRQ_ENABLE, 0xFF), 0, "regs: IRQ_ENABLE taken");
     check_value(read_reg(REG_IRQ_ENABLE, NULL), 0xF, "regs: IRQ_ENABLE reads 4 bits");
 }
@@ -787,6 +817,122 @@ static void test_presetn_in_transfer(void)
     check_value(read_reg(REG_PHASE_OFFSET, NULL), 9, "presetn: the write took effect once");
 }
 
+/* The override pins PH to its code, so the release moves nothing. */
+static void test_override_pin(void)
+{
+    struct loop_state s;
+    int codes[40];
+
+    bench_new();
+    reset_both(2);
+    write_reg(REG_CTRL, 0x01);
+    write_reg(REG_OVERRIDE_CODE, 40);
+    write_reg(REG_CTRL, 0x05);
+    idle(12);
+    check_value(b.code, 40, "override: code at the override code");
+    s = state_now();
+    check_value(s.ph, 40 << 17, "override: PH pinned to (OVERRIDE_CODE - OA) << 17");
+    check_value(s.f, 0, "override: F kept");
+    write_reg(REG_CTRL, 0x01);
+    for (int i = 0; i < 40; i++) {
+        step(NULL);
+        codes[i] = b.code;
+    }
+    check(codes[0] == 40 && codes[39] == 40, "override: the release moves nothing");
+}
+
+/* A change of PHASE_OFFSET moves OA one step a cycle, out of PH while the
+   loop runs and into the target while it is held. */
+static void test_offset_steps(void)
+{
+    int oa, mod, codes[40];
+    unsigned int status;
+
+    bench_new();
+    reset_both(2);
+    write_reg(REG_CTRL, 0x01);
+    idle(2);
+    transfer(1, REG_PHASE_OFFSET, 64, 0xF, NULL, NULL);
+    status = read_reg(REG_STATUS, NULL);
+    check(status & 0x80, "offset: STATUS offset moving");
+    tme_cdr_model_offset(b.model, &oa, &mod);
+    check_value(oa, 125, "offset: 64 steps are taken downward, one a cycle");
+    for (int i = 0; i < 40; i++) {
+        step(NULL);
+        codes[i] = b.code;
+    }
+    for (int i = 1; i < 40; i++)
+        check(((codes[i - 1] - codes[i]) & 127) <= 1, "offset: the code moves at most one step a cycle");
+    idle(40);
+    check_value(b.code, 0, "offset: a running loop keeps the code");
+    check_value(state_now().ph, 64 << 17, "offset: 64 steps taken out of PH");
+    tme_cdr_model_offset(b.model, &oa, &mod);
+    check_value(oa, 64, "offset: OA reaches PHASE_OFFSET");
+    check_value(read_reg(REG_STATUS, NULL) & 0x80, 0, "offset: STATUS offset settled");
+    write_reg(REG_CTRL, 0x03);
+    write_reg(REG_PHASE_OFFSET, 70);
+    idle(10);
+    check_value(b.code, 6, "offset: frozen, 6 steps up move the code");
+    check_value(state_now().ph, 64 << 17, "offset: frozen, PH kept");
+}
+
+/* KP_LIMIT at P = 100 is 12, and the MLSE build refuses CTRL.SRC. */
+static void test_build_limits(void)
+{
+    bench_build(100, 8, 1);
+    reset_both(2);
+    check_value(read_reg(REG_PARAM, NULL), 100 | 1 << 8 | 8 << 10 | 1 << 14 | 12 << 16, "limits: PARAM at P = 100, MLSE");
+    check_value(write_reg(REG_GAIN, (GAIN_RESET & ~0xFu) | 13), 1, "limits: KP 13 refused");
+    check_value(write_reg(REG_GAIN, (GAIN_RESET & ~0xF00u) | 13 << 8), 1, "limits: KP_ACQ 13 refused");
+    check_value(write_strb(REG_GAIN, 0xC, 0x1), 0, "limits: KP 12 by strobe taken");
+    check_value(write_reg(REG_CTRL, 0x29), 1, "limits: SRC refused in the MLSE build");
+    check_value(write_strb(REG_CTRL, 0x08, 0x1), 1, "limits: SRC by strobe refused");
+    check_value(write_strb(REG_CTRL, 0x08, 0x2), 0, "limits: SRC without its strobe taken");
+    check_value(read_reg(REG_CTRL, NULL), 0x21, "limits: CTRL unchanged");
+    bench_build(128, 8, 0);
+    reset_both(2);
+    check_value(read_reg(REG_PARAM, NULL) >> 16, 12, "limits: KP_LIMIT 12 at P = 128");
+    check_value(write_reg(REG_CTRL, 0x29), 0, "limits: SRC taken in the DFE build");
+    bench_build(64, 8, 0);
+    reset_both(2);
+    check_value(read_reg(REG_PARAM, NULL) >> 16, 13, "limits: KP_LIMIT 13 at P = 64");
+    bench_build(16, 6, 0);
+    reset_both(2);
+    check_value(read_reg(REG_PARAM, NULL) >> 16, 15, "limits: KP_LIMIT 15 at P = 16, 6-bit samples");
+}
+
+/* MOD follows the decided words, and a change word drops the window. */
+static void test_modulation(void)
+{
+    struct loop_state s;
+
+    bench_new();
+    reset_both(2);
+    write_reg(REG_LOCK_CFG, LOCK_CFG(2, 0, 0, 1));
+    write_reg(REG_ACQ_CFG, 255);
+    loop_reset(1);
+    for (int i = 0; i < 3; i++)
+        step(level_word);
+    idle(4);
+    s = state_now();
+    check_value(s.count, 3, "modulation: three words in the window");
+    decided_mod(0);
+    check_value(read_reg(REG_STATUS, NULL) & 0x40, 0, "modulation: STATUS MOD follows obs_pam4");
+    step(level_word);
+    idle(4);
+    s = state_now();
+    check_value(s.count, 1, "modulation: the change word starts a new window");
+    /* LV 422 after three words, so 4 * |16 * 15 - 2 * 26| + 4 * |16 * 5 - 2 * 26| */
+    check_value(s.sum, 864, "modulation: NRZ error of the change word at LVI 26");
+    check_value(read_reg(REG_WINDOW_ERROR, NULL), 0, "modulation: no window ended");
+    step(level_word);
+    idle(4);
+    check_value(state_now().count, 2, "modulation: the next word of the same modulation counts on");
+    decided_mod(1);
+    loop_reset(1);
+    check_value(read_reg(REG_STATUS, NULL) & 0x40, 0x40, "modulation: rst_n sets MOD");
+}
+
 int main(void)
 {
     b.model = -1;
@@ -805,6 +951,10 @@ int main(void)
     test_loop_reset();
     test_registers();
     test_presetn_in_transfer();
+    test_override_pin();
+    test_offset_steps();
+    test_build_limits();
+    test_modulation();
     printf("cdr model: %d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }

@@ -32,7 +32,7 @@ module tb_tme_cdr_reset_x #(
   localparam int REG_LOCK_LOST = 'h03C;
   localparam int REG_IRQ_STATUS = 'h040;
   localparam int REG_IRQ_ENABLE = 'h044;
-  localparam logic [31:0] CTRL_RUN = 32'h31;  // ENABLE, PAM4, FD_EN
+  localparam logic [31:0] CTRL_RUN = 32'h21;  // ENABLE, FD_EN
   localparam logic [31:0] CTRL_RESTART = 32'h100;
 
   // CLOCK

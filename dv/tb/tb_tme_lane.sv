@@ -135,35 +135,70 @@ module tb_tme_lane #(
   end
 
   // CLOCK RECOVERY
-  tme_cdr #(
-      .P    (P),
-      .SPS  (SPS),
-      .ADC_W(ADC_W)
-  ) u_cdr (
-      .clk              (clk),
-      .rst_n            (adc.rst_n),
-      .presetn          (cdr.presetn),
-      .obs_early_valid  (adc.obs_early_valid),
-      .obs_early_samples(obs_early_samples),
-      .obs_valid        (adc.obs_valid),
-      .obs_samples      (obs_samples),
-      .obs_decisions    (obs_decisions),
-      .obs_pam4         (adc.obs_pam4),
-      .los              (adc.los),
-      .pi_code          (pi_code),
-      .lock             (cdr.lock),
-      .paddr            (cdr.paddr),
-      .psel             (cdr.psel),
-      .penable          (cdr.penable),
-      .pwrite           (cdr.pwrite),
-      .pwdata           (cdr.pwdata),
-      .pstrb            (cdr.pstrb),
-      .pprot            (cdr.pprot),
-      .prdata           (cdr.prdata),
-      .pready           (cdr.pready),
-      .pslverr          (cdr.pslverr),
-      .irq              (cdr.irq)
-  );
+  // The DFE build leaves BUILD at its default, so that the netlist shell,
+  // which has no BUILD parameter, binds here too.
+  if (BUILD == 0) begin : g_cdr_dfe
+    tme_cdr #(
+        .P    (P),
+        .SPS  (SPS),
+        .ADC_W(ADC_W)
+    ) u_cdr (
+        .clk              (clk),
+        .rst_n            (adc.rst_n),
+        .presetn          (cdr.presetn),
+        .obs_early_valid  (adc.obs_early_valid),
+        .obs_early_samples(obs_early_samples),
+        .obs_valid        (adc.obs_valid),
+        .obs_samples      (obs_samples),
+        .obs_decisions    (obs_decisions),
+        .obs_pam4         (adc.obs_pam4),
+        .los              (adc.los),
+        .pi_code          (pi_code),
+        .lock             (cdr.lock),
+        .paddr            (cdr.paddr),
+        .psel             (cdr.psel),
+        .penable          (cdr.penable),
+        .pwrite           (cdr.pwrite),
+        .pwdata           (cdr.pwdata),
+        .pstrb            (cdr.pstrb),
+        .pprot            (cdr.pprot),
+        .prdata           (cdr.prdata),
+        .pready           (cdr.pready),
+        .pslverr          (cdr.pslverr),
+        .irq              (cdr.irq)
+    );
+  end else begin : g_cdr_mlse
+    tme_cdr #(
+        .P    (P),
+        .SPS  (SPS),
+        .ADC_W(ADC_W),
+        .BUILD(BUILD)
+    ) u_cdr (
+        .clk              (clk),
+        .rst_n            (adc.rst_n),
+        .presetn          (cdr.presetn),
+        .obs_early_valid  (adc.obs_early_valid),
+        .obs_early_samples(obs_early_samples),
+        .obs_valid        (adc.obs_valid),
+        .obs_samples      (obs_samples),
+        .obs_decisions    (obs_decisions),
+        .obs_pam4         (adc.obs_pam4),
+        .los              (adc.los),
+        .pi_code          (pi_code),
+        .lock             (cdr.lock),
+        .paddr            (cdr.paddr),
+        .psel             (cdr.psel),
+        .penable          (cdr.penable),
+        .pwrite           (cdr.pwrite),
+        .pwdata           (cdr.pwdata),
+        .pstrb            (cdr.pstrb),
+        .pprot            (cdr.pprot),
+        .prdata           (cdr.prdata),
+        .pready           (cdr.pready),
+        .pslverr          (cdr.pslverr),
+        .irq              (cdr.irq)
+    );
+  end
 
   // SCOREBOARD VIEWS
   // Both scoreboards see the lane's own wires. The equalizer's takes the ADC

@@ -1,7 +1,7 @@
 package tme_cdr_tb_pkg;
 
   // REFERENCE MODEL
-  import "DPI-C" function int tme_cdr_model_new(input int p, input int sps, input int adc_w);
+  import "DPI-C" function int tme_cdr_model_new(input int p, input int sps, input int adc_w, input int build);
   import "DPI-C" function void tme_cdr_model_cycle(
       input int handle, input int rst_n, input int presetn, input int early_valid,
       input int early_samples[256], input int obs_valid, input int obs_samples[256],
@@ -14,6 +14,11 @@ package tme_cdr_tb_pkg;
       input int handle, output int ph, output int f, output int track, output int lvi,
       output int window_count, output int window_words, output longint window_sum,
       output int escape_count);
+  import "DPI-C" function void tme_cdr_model_offset(input int handle, output int oa, output int mod);
+  import "DPI-C" function void tme_cdr_model_change_words(input int handle, output longint words,
+                                                        output longint with_restart, output longint held);
+  import "DPI-C" function void tme_cdr_model_terms(input int handle, output int z, output int e, output int pt,
+                                                   output int it, output int ft);
   import "DPI-C" function void tme_cdr_model_events(
       input int handle, output longint locks, output longint losses, output longint escapes,
       output longint limits, output longint windows, output longint active_words);
@@ -43,12 +48,19 @@ package tme_cdr_tb_pkg;
   localparam int unsigned CTRL_FREEZE = 'h02;
   localparam int unsigned CTRL_OVERRIDE = 'h04;
   localparam int unsigned CTRL_SRC = 'h08;
-  localparam int unsigned CTRL_PAM4 = 'h10;
+  localparam int unsigned CTRL_RESERVED = 'h10;  // the former PAM4 bit
   localparam int unsigned CTRL_FD_EN = 'h20;
   localparam int unsigned CTRL_RESTART = 'h100;
-  localparam int unsigned CTRL_RESET = 'h31;
-  localparam int unsigned GAIN_RESET = 'h0013_9B59;
-  localparam int unsigned LOCK_CFG_RESET = 'h0480_7005;
+  localparam int unsigned CTRL_RESET = 'h21;
+  localparam int unsigned GAIN_RESET = 'h0013_BB6A;
+  localparam int unsigned LOCK_CFG_RESET = 'h0170_5808;
+  localparam int unsigned LOCK_CFG_NRZ = 'h01A0_8008;
+  localparam int unsigned LOCK_CFG_WIDE = 'h0480_7007;  // windows of 128 words, THR 112 and 128, runs of 4
+
+  localparam int unsigned STATUS_F_LIMIT = 'h20;
+  localparam int unsigned STATUS_PAM4 = 'h40;
+  localparam int unsigned STATUS_OFFSET_MOVING = 'h80;
+  localparam int unsigned IRQ_F_LIMIT = 'h8;
 
   function automatic int wrap7(int value);
     return ((value + 64) & 127) - 64;
@@ -59,11 +71,19 @@ package tme_cdr_tb_pkg;
     int p;
     int sps;
     int adc_w;
+    int build;  // 0 DFE, 1 MLSE
 
-    function new(int p, int sps, int adc_w);
+    function new(int p, int sps, int adc_w, int build = 0);
       this.p = p;
       this.sps = sps;
       this.adc_w = adc_w;
+      this.build = build;
+    endfunction
+
+    // Largest KP and KP_ACQ with 3 * P * 2^(ADC_W + KP) below 2^29
+    function int kp_limit();
+      for (int k = 15; k > 0; k--) if (longint'(3 * p) * (longint'(1) << (adc_w + k)) < (longint'(1) << 29)) return k;
+      return 0;
     endfunction
   endclass
 
@@ -402,6 +422,7 @@ package tme_cdr_tb_pkg;
     int los_max = 6;
     bit los_quiet;  // zero samples during los pulses
     bit pause;  // no early word while set
+    int full_scale;  // +1 or -1 replaces decided words by a full-scale rotating pattern
 
     longint cycle;
     real theta;
@@ -501,6 +522,7 @@ package tme_cdr_tb_pkg;
       // decided port, the same words later, with some decisions wrong
       if (decided_queue.size() > 0 && decided_queue[0].due <= cycle) begin
         entry = decided_queue.pop_front();
+        if (full_scale != 0) full_scale_word(entry);
         if (!rng.chance(decided_drop_percent)) begin
           pack(entry.samples, bits);
           vif.obs_samples = bits;
@@ -521,6 +543,20 @@ package tme_cdr_tb_pkg;
         vif.obs_valid = 1'b0;
         for (int i = 0; i < 64; i++) vif.obs_samples[32*i+:32] = rng.next();
         vif.obs_pam4 = rng.next() & 1;
+      end
+    endfunction
+
+    // Samples +-full scale and decisions that rotate the pair (x, L(d)) one
+    // quarter turn every symbol, so every detector term is near its largest
+    // magnitude 3 * 2^ADC_W, with the sign of full_scale.
+    function void full_scale_word(cdr_decided_word entry);
+      int top;
+      int sample;
+      top = (1 << (prm.adc_w - 1)) - 1;
+      for (int k = 0; k < prm.p; k++) begin
+        sample = (k % 4 == 0 || k % 4 == 3) ? top : -top - 1;
+        for (int s = 0; s < prm.sps; s++) entry.samples[k*prm.sps+s] = sample;
+        entry.decisions[k] = ((k % 4 < 2) == (full_scale > 0)) ? 0 : 3;
       end
     endfunction
 
@@ -636,7 +672,7 @@ package tme_cdr_tb_pkg;
     task start();
       int rst_cycles;
       int presetn_cycles;
-      model = tme_cdr_model_new(prm.p, prm.sps, prm.adc_w);
+      model = tme_cdr_model_new(prm.p, prm.sps, prm.adc_w, prm.build);
       if (model < 0) $fatal(1, "no model slot");
       sb.model = model;
       vif.rst_n = 1'b0;

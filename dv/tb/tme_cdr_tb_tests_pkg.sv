@@ -76,6 +76,13 @@ package tme_cdr_tb_tests_pkg;
         "cdr_p8": small_word();
         "cdr_p16_sps2": small_word();
         "cdr_events": events();
+        "cdr_reset_settings": reset_settings();
+        "cdr_override_release": override_release();
+        "cdr_offset_change": offset_change();
+        "cdr_slew_lowered": slew_lowered();
+        "cdr_kp_limit": kp_limit();
+        "cdr_modulation": modulation();
+        "cdr_stress": stress();
         default: $fatal(1, "unknown test %s", name);
       endcase
       $display("%s: %0d slips, %0d loop notes%s", name, slips, notes, strict ? ", loop figures checked" : "");
@@ -159,7 +166,7 @@ package tme_cdr_tb_tests_pkg;
     function int unsigned legal_value(int addr);
       int unsigned win, lock, lost;
       case (addr)
-        REG_CTRL: return CTRL_ENABLE | CTRL_PAM4 * int'(signal.pam4) | CTRL_FD_EN * rng.range(0, 1)
+        REG_CTRL: return CTRL_ENABLE | CTRL_RESERVED * rng.range(0, 1) | CTRL_FD_EN * rng.range(0, 1)
                          | CTRL_SRC * int'(rng.chance(30));
         REG_GAIN: return 32'(rng.range(7, 11)) | 32'(rng.range(5, 9)) << 4 | 32'(rng.range(9, 12)) << 8
                          | 32'(rng.range(7, 10)) << 12 | 32'(rng.range(12, 18)) << 16 | rng.next() & 32'hFFE0_0000;
@@ -178,7 +185,13 @@ package tme_cdr_tb_tests_pkg;
     function int unsigned illegal_value(int addr);
       int unsigned value;
       case (addr)
-        REG_GAIN: return GAIN_RESET & ~32'h1F_0000 | 32'(rng.range(25, 31)) << 16;
+        REG_GAIN: begin
+          if (prm.kp_limit() < 15 && rng.chance(50)) begin
+            value = 32'(rng.range(prm.kp_limit() + 1, 15));
+            return rng.chance(50) ? GAIN_RESET & ~32'hF | value : GAIN_RESET & ~32'hF00 | value << 8;
+          end
+          return GAIN_RESET & ~32'h1F_0000 | 32'(rng.range(25, 31)) << 16;
+        end
         REG_SLEW: return rng.chance(50) ? 32'h0 : 32'(rng.range(5, 7));
         REG_LOCK_CFG: begin
           case (rng.range(0, 3))
@@ -279,7 +292,7 @@ package tme_cdr_tb_tests_pkg;
       if (!$value$plusargs("gain=%h", gain)) gain = GAIN_RESET;
       if (!$value$plusargs("reset_lock=%d", reset_lock)) reset_lock = 1'b0;
       env.write_ok(REG_GAIN, gain);
-      if (!reset_lock) env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & ~32'hF | 32'd7);
+      if (!reset_lock) env.write_ok(REG_LOCK_CFG, LOCK_CFG_WIDE);
       loop_reset(1);
     endtask
 
@@ -491,7 +504,7 @@ package tme_cdr_tb_tests_pkg;
       words.gap_percent = 4;
       words.decision_error_permille = 5;
       words.los_permille = 2;
-      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4);
+      env.write_ok(REG_CTRL, CTRL_RESET);
       loop_reset(1);
       expect_lock("nrz", 6000);
       watch(1'b1);
@@ -499,7 +512,7 @@ package tme_cdr_tb_tests_pkg;
       expect_centred("nrz", 0.15);
 
       // tracking on the decided port, with wrong decisions
-      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4 | CTRL_SRC);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_SRC);
       env.cycles(1500);
       expect_centred("nrz decided", 0.15);
 
@@ -611,10 +624,11 @@ package tme_cdr_tb_tests_pkg;
       words.gap_percent = 3;
       env.write_ok(REG_IRQ_ENABLE, 'hF);
 
-      // lock at the reset settings, then lose it with THR_LOST 1
+      // lock at the reset settings, then lose it with THR_LOST 1 on windows of
+      // 32 words
       expect_lock("events", 4000);
       env.cycles(100);
-      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & 32'h0F00_000F | 1 << 8 | 1 << 16);
+      env.write_ok(REG_LOCK_CFG, 32'h0101_0105);
       env.cycles(300);
       read_all();
       env.loop_state(ph, f, track, lvi);
@@ -640,9 +654,9 @@ package tme_cdr_tb_tests_pkg;
       env.write_ok(REG_IRQ_ENABLE, 'hF);
 
       signal.pam4 = 1'b0;
-      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4);
+      env.write_ok(REG_CTRL, CTRL_RESET);
       env.cycles(600);
-      env.write_ok(REG_CTRL, CTRL_RESET & ~CTRL_PAM4 | CTRL_SRC);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_SRC);
       env.cycles(600);
       signal.pam4 = 1'b1;
       env.write_ok(REG_CTRL, CTRL_RESET);
@@ -656,7 +670,7 @@ package tme_cdr_tb_tests_pkg;
       // so no limit is reached, and with the interrupt bits cleared a wrong
       // limit event shows on irq.
       env.write_ok(REG_GAIN, GAIN_RESET & ~32'h1F_0000 | 32'd22 << 16);
-      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET & 32'h0F00_000F);
+      env.write_ok(REG_LOCK_CFG, 32'h0100_0005);
       for (int step = 1; step <= 4; step++) begin
         if (step == 2) begin
           freeze_at_lower_limit();
@@ -684,6 +698,460 @@ package tme_cdr_tb_tests_pkg;
       if (losses == 0) sb.fail("no lock was lost");
       if (escapes == 0) sb.fail("no half-UI escape");
       if (limits < 4) sb.fail($sformatf("F reached its limit %0d times, expected one at each MAX_STEP", limits));
+    endtask
+
+    // CHECKS AGAINST THE SPECIFICATION
+    // These expectations come from the register map, not from the model, so
+    // that a reading shared by the model and the design is still caught.
+    task expect_read(int addr, int unsigned mask, int unsigned expected, string what);
+      int unsigned data;
+      env.read(addr, data);
+      if ((data & mask) != expected) begin
+        sb.fail($sformatf("%s: 0x%03h read 0x%08h, expected 0x%08h under mask 0x%08h", what, addr, data, expected,
+                          mask));
+      end
+    endtask
+
+    task expect_write(int addr, int unsigned data, int strb, bit refused, string what);
+      int unsigned rdata;
+      bit err;
+      env.bus.transfer(1'b1, addr, data, strb, rdata, err);
+      if (err != refused) begin
+        sb.fail($sformatf("%s: write 0x%08h strobes %b to 0x%03h was %s", what, data, strb, addr,
+                          err ? "refused" : "accepted"));
+      end
+    endtask
+
+    // Steps between the target and the code, from a read of PHASE with the
+    // applied offset settled
+    task pending_steps(int offset, output int pending);
+      int unsigned data;
+      env.read(REG_PHASE, data);
+      pending = wrap7(int'((data >> 17) & 'h7F) + offset - int'((data >> 24) & 'h7F));
+    endtask
+
+    task settle_lock(string what, real ppm, real phase);
+      set_offset(phase, ppm);
+      expect_lock(what, (1 << 18) / prm.p);
+      env.cycles(400);
+    endtask
+
+    // RESET SETTINGS
+    // Nothing is written before the loop acquires: the reset values must be
+    // the product settings, and they must lock and track at +-200 ppm.
+    task reset_settings();
+      real offsets[2] = '{200.0, -200.0};
+      int run_cycles;
+      run_cycles = cycles_arg > 0 ? cycles_arg : (1 << 16) / prm.p;
+      words.gap_percent = 2;
+      expect_read(REG_ID, '1, 'h544D_4303, "reset settings");
+      expect_read(REG_PARAM, '1, prm.p | prm.sps << 8 | prm.adc_w << 10 | prm.build << 14 | prm.kp_limit() << 16,
+                  "reset settings");
+      expect_read(REG_CTRL, '1, CTRL_RESET, "reset settings");
+      expect_read(REG_GAIN, '1, GAIN_RESET, "reset settings");
+      expect_read(REG_SLEW, '1, 4, "reset settings");
+      expect_read(REG_PHASE_OFFSET, '1, 0, "reset settings");
+      expect_read(REG_OVERRIDE_CODE, '1, 0, "reset settings");
+      expect_read(REG_CODE_INIT, '1, 0, "reset settings");
+      expect_read(REG_LOCK_CFG, '1, LOCK_CFG_RESET, "reset settings");
+      expect_read(REG_ACQ_CFG, '1, 16, "reset settings");
+      expect_read(REG_IRQ_ENABLE, '1, 0, "reset settings");
+      expect_read(REG_STATUS, STATUS_PAM4 | STATUS_OFFSET_MOVING, STATUS_PAM4, "reset settings");
+      foreach (offsets[i]) begin
+        loop_reset(2);
+        set_offset(0.3 - 0.6 * i, offsets[i]);
+        expect_lock($sformatf("reset settings at %.0f ppm", offsets[i]), (1 << 18) / prm.p);
+        env.cycles(300);
+        expect_centred($sformatf("reset settings at %.0f ppm", offsets[i]), 0.15);
+        watch(1'b1);
+        env.cycles(run_cycles);
+        $display("reset settings at %.0f ppm: worst offset %.3f UI over %0d cycles", offsets[i], worst_offset,
+                 run_cycles);
+        if (env.vif.lock !== 1'b1) loop_figure($sformatf("reset settings at %.0f ppm: lock lost", offsets[i]));
+        watch(1'b0);
+      end
+    endtask
+
+    // OVERRIDE RELEASE
+    // While the override is set PH follows the override code, so at the
+    // release the target is the code and nothing is pending. At 0 ppm an
+    // override at the current code holds the sampling instant, so no release
+    // may slip. At +200 ppm the far end drifts while the code is held, past
+    // half a UI in the longer overrides, so a release that took up the drift
+    // would jump the code the short way round. There only the pending steps
+    // are checked, because the drift itself is the host's.
+    task override_release();
+      int lengths[5] = '{4, 20, 40, 80, 160};
+      real ppms[2] = '{0.0, 200.0};
+      int unsigned data;
+      int pending;
+      words.gap_percent = 3;
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+      foreach (ppms[p]) begin
+        loop_reset(2);
+        settle_lock($sformatf("override release at %.0f ppm", ppms[p]), ppms[p], -0.2);
+        foreach (lengths[i]) begin
+          watch(ppms[p] == 0.0);
+          env.read(REG_PHASE, data);
+          env.write_ok(REG_OVERRIDE_CODE, (data >> 24) & 'h7F);
+          env.write_ok(REG_CTRL, CTRL_RESET | CTRL_OVERRIDE);
+          env.cycles(lengths[i]);
+          expect_read(REG_STATUS, 'h0C, 'h0C, "override release");
+          pending_steps(0, pending);
+          if (pending != 0) begin
+            sb.fail($sformatf("override of %0d cycles: %0d steps pending while held", lengths[i], pending));
+          end
+          env.write_ok(REG_CTRL, CTRL_RESET);
+          pending_steps(0, pending);
+          $display("override release at %.0f ppm after %0d cycles: %0d steps pending after the release, offset %.3f UI",
+                   ppms[p], lengths[i], pending, eye_offset());
+          if (pending > 7 || pending < -7) begin
+            sb.fail($sformatf("override of %0d cycles: %0d steps pending after the release", lengths[i], pending));
+          end
+          expect_lock($sformatf("override release after %0d cycles", lengths[i]), (1 << 18) / prm.p);
+          env.cycles(600);
+          watch(1'b0);
+        end
+      end
+
+      // a far override code, then presetn alone as the release
+      env.write_ok(REG_PHASE_OFFSET, 20);
+      env.write_ok(REG_OVERRIDE_CODE, 32'(rng.range(0, 127)));
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_OVERRIDE);
+      env.cycles(100);
+      env.vif.presetn = 1'b0;
+      env.cycles(1);
+      env.vif.presetn = 1'b1;
+      expect_read(REG_CTRL, '1, CTRL_RESET, "override release by presetn");
+      env.cycles(60);
+      pending_steps(0, pending);
+      if (pending > 7 || pending < -7) sb.fail($sformatf("%0d steps pending after presetn released the override", pending));
+      expect_lock("override release by presetn", (1 << 18) / prm.p);
+      env.cycles(300);
+      read_all();
+    endtask
+
+    // PHASE_OFFSET CHANGES
+    // While the loop runs, each step of the applied offset is taken out of PH,
+    // so no change of PHASE_OFFSET, however large, may move the sampling
+    // instant or slip a symbol. While held, the offset moves the sampling
+    // instant.
+    task offset_change();
+      int offsets[8] = '{10, 74, 74, 10, 127, 63, 0, 64};
+      real ppms[3] = '{0.0, 200.0, -200.0};
+      int unsigned status;
+      bit moving_seen;
+      words.gap_percent = 3;
+      foreach (ppms[p]) begin
+        loop_reset(2);
+        settle_lock($sformatf("offset change at %.0f ppm", ppms[p]), ppms[p], 0.2);
+        // short los pulses at 0 ppm, whose held cycles pass offset steps to the target
+        words.los_permille = ppms[p] == 0.0 ? 20 : 0;
+        words.los_max = 4;
+        watch(1'b1);
+        foreach (offsets[i]) begin
+          env.write_ok(REG_PHASE_OFFSET, offsets[i]);
+          env.read(REG_STATUS, status);
+          moving_seen = (status & STATUS_OFFSET_MOVING) != 0;
+          env.cycles(150);
+          expect_read(REG_STATUS, STATUS_OFFSET_MOVING, 0, "offset change settled");
+          if (!moving_seen && i > 0 && offsets[i] != offsets[i-1] && wrap7(offsets[i] - offsets[i-1]) != 1
+              && wrap7(offsets[i] - offsets[i-1]) != -1) begin
+            sb.fail($sformatf("no offset movement seen after PHASE_OFFSET %0d", offsets[i]));
+          end
+          if (env.vif.lock !== 1'b1) loop_figure($sformatf("offset change to %0d at %.0f ppm: lock lost", offsets[i], ppms[p]));
+        end
+        words.los_permille = 0;
+        $display("offset change at %.0f ppm: worst offset %.3f UI, %0d slips", ppms[p], worst_offset, slips);
+        if (worst_offset > 0.2) loop_figure($sformatf("offset changes in lock moved the sampling %.3f UI", worst_offset));
+        watch(1'b0);
+      end
+
+      // held: the offset moves the sampling instant by its steps
+      env.write_ok(REG_PHASE_OFFSET, 0);
+      loop_reset(2);
+      settle_lock("offset change before the freeze", 0.0, 0.1);
+      env.cycles(2000);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_FREEZE);
+      begin
+        real start_tau;
+        start_tau = words.tau_now;
+        env.write_ok(REG_PHASE_OFFSET, 16);
+        env.cycles(80);
+        $display("offset change while frozen: sampling moved %.4f UI for 16 steps", words.tau_now - start_tau);
+        if (words.tau_now - start_tau > -0.1 || words.tau_now - start_tau < -0.16) begin
+          sb.fail($sformatf("16 steps of PHASE_OFFSET while frozen moved the sampling %.4f UI, expected -0.125",
+                            words.tau_now - start_tau));
+        end
+      end
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      env.cycles(300);
+
+      // changes during rst_n and under an override
+      env.vif.rst_n = 1'b0;
+      env.write_ok(REG_PHASE_OFFSET, 90);
+      env.vif.rst_n = 1'b1;
+      env.cycles(20);
+      env.write_ok(REG_OVERRIDE_CODE, 30);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_OVERRIDE);
+      env.write_ok(REG_PHASE_OFFSET, 5);
+      env.cycles(200);
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      env.cycles(400);
+      read_all();
+    endtask
+
+    // MAX_STEP LOWERED
+    // F at +-200 ppm and P = 100 is about 2.56 steps a cycle. A MAX_STEP
+    // below it clips F and must set the frequency-limit interrupt.
+    task slew_lowered();
+      real ppms[2] = '{200.0, -200.0};
+      int lower[2] = '{2, 1};
+      int unsigned data;
+      words.gap_percent = 2;
+      env.write_ok(REG_IRQ_ENABLE, IRQ_F_LIMIT);
+      foreach (ppms[i]) begin
+        loop_reset(2);
+        settle_lock($sformatf("slew lowered at %.0f ppm", ppms[i]), ppms[i], 0.1);
+        env.write(REG_IRQ_STATUS, 'hF);
+        expect_read(REG_IRQ_STATUS, IRQ_F_LIMIT, 0, "slew lowered, before");
+        env.write_ok(REG_CTRL, CTRL_RESET | CTRL_FREEZE);
+
+        // above the frequency in use: no event
+        env.write_ok(REG_SLEW, 3);
+        env.cycles(50);
+        expect_read(REG_IRQ_STATUS, IRQ_F_LIMIT, 0, "MAX_STEP 3 above the frequency");
+        if (env.vif.irq !== 1'b0) sb.fail("irq with MAX_STEP above the frequency");
+
+        // below it: F clipped and the interrupt set
+        env.write_ok(REG_SLEW, lower[i]);
+        env.cycles(4);
+        expect_read(REG_IRQ_STATUS, IRQ_F_LIMIT, IRQ_F_LIMIT, $sformatf("MAX_STEP %0d below the frequency", lower[i]));
+        expect_read(REG_STATUS, STATUS_F_LIMIT, STATUS_F_LIMIT, "F at its limit");
+        if (env.vif.irq !== 1'b1) sb.fail($sformatf("no irq after MAX_STEP %0d", lower[i]));
+        env.read(REG_FREQ, data);
+        if (data != (ppms[i] > 0 ? lower[i] * (1 << 25) - 1 : -(lower[i] * (1 << 25) - 1))) begin
+          sb.fail($sformatf("FREQ 0x%08h after MAX_STEP %0d, expected the limit", data, lower[i]));
+        end
+
+        // frozen at the limit no event follows the clear, and released the
+        // loop may take F off the limit and back
+        env.write(REG_IRQ_STATUS, IRQ_F_LIMIT);
+        env.cycles(30);
+        expect_read(REG_IRQ_STATUS, IRQ_F_LIMIT, 0, "F held at its limit");
+        env.write_ok(REG_CTRL, CTRL_RESET);
+        env.cycles(300);
+        env.read(REG_IRQ_STATUS, data);
+        $display("slew lowered at %.0f ppm: IRQ_STATUS 0x%0h 300 cycles after the release at MAX_STEP %0d", ppms[i],
+                 data, lower[i]);
+
+        // back to 4, where the loop pulls F in again
+        env.write_ok(REG_SLEW, 4);
+        env.write(REG_IRQ_STATUS, 'hF);
+        env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+        expect_lock($sformatf("slew restored at %.0f ppm", ppms[i]), (1 << 18) / prm.p);
+        env.cycles(200);
+        read_all();
+      end
+    endtask
+
+    // KP LIMIT
+    // KP and KP_ACQ above KP_LIMIT are refused, by any strobes, and the loop
+    // runs at KP_LIMIT, where the phase term is largest, in both states.
+    task kp_limit();
+      int limit;
+      int largest_z, largest_pt;
+      limit = prm.kp_limit();
+      expect_read(REG_PARAM, 'hF_0000, limit << 16, "KP_LIMIT");
+      for (int kp = 0; kp <= 15; kp++) begin
+        expect_write(REG_GAIN, GAIN_RESET & ~32'hF | kp, 'hF, kp > limit, $sformatf("KP %0d", kp));
+        expect_write(REG_GAIN, GAIN_RESET & ~32'hF00 | kp << 8, 'hF, kp > limit, $sformatf("KP_ACQ %0d", kp));
+      end
+      env.write_ok(REG_GAIN, GAIN_RESET);
+      if (limit < 15) begin
+        expect_write(REG_GAIN, 32'hF, 'h1, 1'b1, "KP 15 by strobe");
+        expect_write(REG_GAIN, 32'hF00, 'h2, 1'b1, "KP_ACQ 15 by strobe");
+        expect_write(REG_GAIN, 32'hFFFF_FFFF, 'h0, 1'b0, "no strobes");
+      end
+      expect_read(REG_GAIN, '1, GAIN_RESET, "GAIN after the refusals");
+
+      // the loop at KP_LIMIT, acquisition then tracking, with large errors
+      words.gap_percent = 3;
+      signal.tau0 = 0.45;
+      signal.ppm = 200;
+      env.write_ok(REG_GAIN, GAIN_RESET & ~32'hF0F | limit | limit << 8);
+      loop_reset(2);
+      env.cycles(3000);
+      env.write_ok(REG_GAIN, GAIN_RESET & ~32'hF | limit);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+      env.cycles(3000);
+      read_all();
+      env.write_ok(REG_GAIN, GAIN_RESET);
+
+      // decided words of the largest |Z| in TRACK at KP_LIMIT, each sign,
+      // from a new acquisition at 0 ppm because F may sit at its limit here
+      for (int sign = -1; sign <= 1; sign += 2) begin
+        loop_reset(2);
+        set_offset(0.1, 0.0);
+        expect_lock("before the full-scale words", (1 << 18) / prm.p);
+        env.cycles(100);
+        env.write_ok(REG_GAIN, GAIN_RESET & ~32'hF | limit);
+        env.write_ok(REG_CTRL, CTRL_RESET | CTRL_SRC);
+        words.full_scale = sign;
+        largest_z = 0;
+        largest_pt = 0;
+        repeat (40) begin
+          int z, e, pt, it, ft;
+          env.cycles(1);
+          tme_cdr_model_terms(env.model, z, e, pt, it, ft);
+          if (z * sign > largest_z) largest_z = z * sign;
+          if (pt * sign > largest_pt) largest_pt = pt * sign;
+        end
+        words.full_scale = 0;
+        $display("full-scale words of sign %0d at KP %0d: |Z| up to %0d of %0d, |PT| up to %0d of 2^23", sign, limit,
+                 largest_z, 3 * prm.p * (1 << prm.adc_w), largest_pt);
+        if (largest_z < 3 * prm.p * (1 << prm.adc_w) * 9 / 10) sb.fail("the full-scale words did not reach 90% of the largest |Z|");
+        env.write_ok(REG_CTRL, CTRL_RESET);
+        env.write_ok(REG_GAIN, GAIN_RESET);
+        env.cycles(300);
+      end
+      read_all();
+    endtask
+
+    // WINDOW_ERROR and STATUS read over a number of cycles, so that a window
+    // that ends at another word shows in the comparison
+    task poll_window_error(int count);
+      int unsigned data;
+      longint stop_cycle;
+      stop_cycle = sb.cycle + count;
+      while (sb.cycle < stop_cycle) begin
+        env.read(REG_WINDOW_ERROR, data);
+        env.read(REG_STATUS, data);
+        env.cycles(rng.range(0, 20));
+      end
+    endtask
+
+    // MODULATION UNDER TRAFFIC
+    // The far end changes its modulation while the loop tracks, with no
+    // freeze and no write of CTRL. The host writes the LOCK_CFG of the new
+    // modulation first, as the bring-up asks. Lock must hold with no slip,
+    // and STATUS must show the modulation of the decided words.
+    task modulation();
+      bit to_pam4;
+      int unsigned status;
+      words.gap_percent = 4;
+      words.decided_drop_percent = 3;
+      words.decision_error_permille = 3;
+      signal.ppm = 100;
+      signal.tau0 = 0.25;
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+      expect_lock("modulation", (1 << 18) / prm.p);
+      env.cycles(400);
+      watch(1'b1);
+      for (int i = 0; i < 8; i++) begin
+        to_pam4 = i % 2 == 1;
+        if (i == 4) env.write_ok(REG_CTRL, CTRL_RESET | CTRL_SRC);
+        env.write_ok(REG_LOCK_CFG, to_pam4 ? LOCK_CFG_RESET : LOCK_CFG_NRZ);
+        env.cycles(rng.range(0, 300));
+        signal.pam4 = to_pam4;
+        env.cycles(words.decided_delay + 8);
+        expect_read(REG_STATUS, STATUS_PAM4, to_pam4 ? STATUS_PAM4 : 0, "modulation followed");
+        poll_window_error(rng.range(600, 1200));
+        if (env.vif.lock !== 1'b1) loop_figure($sformatf("modulation change %0d to %s: lock lost", i,
+                                                         to_pam4 ? "PAM4" : "NRZ"));
+        expect_centred($sformatf("modulation change %0d", i), 0.2);
+      end
+      $display("modulation: 8 changes, worst offset %.3f UI, %0d slips", worst_offset, slips);
+      watch(1'b0);
+
+      // change words against restarts and freezes a few cycles apart, for
+      // the comparison with the model
+      for (int i = 0; i < 40; i++) begin
+        signal.pam4 = !signal.pam4;
+        env.cycles(words.decided_delay + rng.range(0, 8));
+        if (rng.chance(60)) env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+        else begin
+          env.write_ok(REG_CTRL, CTRL_RESET | CTRL_FREEZE);
+          env.cycles(rng.range(0, 6));
+          env.write_ok(REG_CTRL, CTRL_RESET);
+        end
+        poll_window_error(rng.range(0, 60));
+      end
+      signal.pam4 = 1'b1;
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_RESTART);
+      env.cycles(2);
+      expect_lock("modulation after the restarts", (1 << 18) / prm.p);
+
+      // a change while frozen, and one across rst_n
+      env.write_ok(REG_CTRL, CTRL_RESET | CTRL_FREEZE);
+      signal.pam4 = 1'b0;
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_NRZ);
+      env.cycles(100);
+      env.write_ok(REG_CTRL, CTRL_RESET);
+      env.cycles(600);
+      signal.pam4 = 1'b1;
+      env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
+      loop_reset(2);
+      words.flush();
+      expect_lock("modulation after rst_n", (1 << 18) / prm.p);
+      env.read(REG_STATUS, status);
+      read_all();
+      begin
+        longint changes, with_restart, held;
+        tme_cdr_model_change_words(env.model, changes, with_restart, held);
+        $display("modulation: %0d change words, %0d in a restart cycle, %0d in a held cycle", changes, with_restart,
+                 held);
+      end
+    endtask
+
+    // RANDOM MIX
+    // Every setting that moves the code, the modulation of the far end, los,
+    // gaps, both resets and frequency steps in random order, for the
+    // comparison with the model alone.
+    task stress();
+      int unsigned data;
+      int rounds;
+      rounds = cycles_arg > 0 ? cycles_arg : 1500;
+      words.gap_percent = 5;
+      words.decided_drop_percent = 3;
+      words.decision_error_permille = 5;
+      words.los_permille = 3;
+      words.los_max = 6;
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+      for (int i = 0; i < rounds; i++) begin
+        case (rng.range(0, 15))
+          0: env.write(REG_CTRL, CTRL_ENABLE | CTRL_FD_EN * rng.range(0, 1) | CTRL_FREEZE * int'(rng.chance(20))
+                                 | CTRL_OVERRIDE * int'(rng.chance(20)) | CTRL_SRC * int'(rng.chance(30))
+                                 | CTRL_RESERVED * rng.range(0, 1) | CTRL_RESTART * int'(rng.chance(15)),
+                       rng.chance(85) ? 'hF : rng.range(0, 15));
+          1: env.write(REG_PHASE_OFFSET, rng.next(), rng.chance(90) ? 'hF : rng.range(0, 15));
+          2: env.write(REG_OVERRIDE_CODE, rng.next());
+          3: env.write(REG_SLEW, rng.chance(90) ? rng.range(1, 4) : rng.range(0, 7));
+          4: env.write(REG_GAIN, rng.chance(80) ? GAIN_RESET & ~32'hF0F | rng.range(6, prm.kp_limit())
+                                                  | rng.range(8, prm.kp_limit()) << 8 : illegal_value(REG_GAIN));
+          5: env.write(REG_LOCK_CFG, rng.chance(70) ? (signal.pam4 ? LOCK_CFG_RESET : LOCK_CFG_NRZ)
+                                                     : legal_value(REG_LOCK_CFG));
+          6: env.write(REG_CODE_INIT, rng.next());
+          7: env.write(REG_IRQ_STATUS, rng.next());
+          8: signal.pam4 = !signal.pam4;
+          9: set_offset(eye_offset(), real'(rng.range(-200, 200)));
+          10: begin
+            if (rng.chance(50)) reset_with_access(1'b1, rng.range(1, 3));
+            else if (rng.chance(50)) reset_with_access(1'b0, rng.range(1, 3));
+            else presetn_in_transfer(rng.range(1, 3));
+            env.write_ok(REG_IRQ_ENABLE, 'hF);
+          end
+          11: begin
+            words.pause = 1'b1;
+            env.cycles(rng.range(1, 80));
+            words.pause = 1'b0;
+          end
+          default: env.read(REGISTERS[rng.range(0, REG_COUNT - 1)], data);
+        endcase
+        env.cycles(rng.range(0, 40));
+      end
+      read_all();
     endtask
 
     // P = 8 and P = 16 with two samples per symbol

@@ -14,8 +14,10 @@ package tme_lane_tb_pkg;
   import "DPI-C" function void tme_pi_adc_set_initial_code(input int code);
   import "DPI-C" function longint tme_pi_adc_theta();
   import "DPI-C" function longint tme_pi_adc_slew_errors();
-  import "DPI-C" function int tme_cdr_model_new(input int p, input int sps, input int adc_w);
+  import "DPI-C" function int tme_cdr_model_new(input int p, input int sps, input int adc_w, input int build);
   import "DPI-C" function int unsigned tme_cdr_model_peek_reg(input int handle, input int addr);
+  import "DPI-C" function void tme_cdr_model_change_words(input int handle, output longint words,
+                                                        output longint with_restart, output longint held);
 
   // CLOCK-RECOVERY REGISTERS
   localparam int CDR_CTRL = tme_cdr_tb_pkg::REG_CTRL;
@@ -38,7 +40,6 @@ package tme_lane_tb_pkg;
   localparam int unsigned CDR_FREEZE = 'h02;
   localparam int unsigned CDR_OVERRIDE = 'h04;
   localparam int unsigned CDR_SRC = 'h08;
-  localparam int unsigned CDR_PAM4 = 'h10;
   localparam int unsigned CDR_FD_EN = 'h20;
   localparam int unsigned CDR_RESTART = 'h100;
 
@@ -346,6 +347,8 @@ package tme_lane_tb_pkg;
     bit lock_cfg_given;
     bit pam4 = 1'b1;
     real centre_phase;  // eye centre of the record, 1/128 UI
+    real far_ppm;  // frequency offset of the far end, kept across a change of record
+    int lag_windows;  // windows that ended between a change of record and its change word
     real best_phase;
     real tolerance_ui = 0.05;  // mean sampling offset from the eye centre in lock
     real false_lock_ui = 0.2;  // no word of a settled lock may sample further out
@@ -366,7 +369,7 @@ package tme_lane_tb_pkg;
       this.record = record;
       prm = new(p, ntaps, adc_w, coef_w, sps, max_pos);
       if (build == 1) prm.set_mlse(mlse_block, mlse_acq, mlse_tb);
-      cprm = new(p, sps, adc_w);
+      cprm = new(p, sps, adc_w, build);
       edc = new(adc, apb, prm, seed);
       cdr = new(cbus, cprm, seed ^ 32'h5A5A_0F0F);
       rng = edc.rng;
@@ -402,6 +405,7 @@ package tme_lane_tb_pkg;
         "lane_jitter_tolerance": jitter_tolerance();
         "lane_bring_up": bring_up_order();
         "lane_resets": resets();
+        "lane_modulation": modulation_changes();
         default: $fatal(1, "unknown lane test %s", name);
       endcase
       finish();
@@ -451,7 +455,7 @@ package tme_lane_tb_pkg;
       int model;
       tme_model_init(prm.p, prm.ntaps, prm.adc_w, prm.coef_w, prm.sps, prm.max_pos);
       if (prm.mlse) tme_model_mlse_init(prm.mlse_block, prm.mlse_acq, prm.mlse_tb);
-      model = tme_cdr_model_new(prm.p, prm.sps, prm.adc_w);
+      model = tme_cdr_model_new(prm.p, prm.sps, prm.adc_w, build);
       if (model < 0) $fatal(1, "no clock-recovery model slot");
       cdr.model = model;
       cdr.sb.model = model;
@@ -479,11 +483,13 @@ package tme_lane_tb_pkg;
       restore_mode();
     endtask
 
+    // With +reset_settings=1 the host leaves GAIN and LOCK_CFG at reset.
     task configure_cdr();
-      cdr.write_ok(CDR_GAIN, gain);
-      cdr.write_ok(CDR_LOCK_CFG, lock_cfg);
+      if (plus_int("reset_settings", 0) == 0) begin
+        cdr.write_ok(CDR_GAIN, gain);
+        cdr.write_ok(CDR_LOCK_CFG, lock_cfg);
+      end
       cdr.write_ok(CDR_IRQ_ENABLE, 'hF);
-      if (!pam4) cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN);
       if (!pam4) edc.write_ok(REG_MODE, mode_value(0, ALG_LMS, 1, 1, 1, 0));
     endtask
 
@@ -496,6 +502,7 @@ package tme_lane_tb_pkg;
     // A lane reset of the given length with new conditions of the far end
     task lane_reset(real ppm, real start_ui, int length = 3);
       adc.rst_n = 1'b0;
+      far_ppm = ppm;
       tme_pi_adc_set_offset_ppm(ppm);
       tme_pi_adc_set_start_phase(start_ui);
       edc.cycles(length);
@@ -603,7 +610,7 @@ package tme_lane_tb_pkg;
       start();
       code0 = 0;
       cdr.write_ok(CDR_OVERRIDE_CODE, code0);
-      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_OVERRIDE | CDR_FD_EN | (pam4 ? CDR_PAM4 : 0));
+      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_OVERRIDE | CDR_FD_EN);
       tme_pi_adc_set_start_phase(start_for_offset(0.0));
       edc.cycles(pi_delay + 16);
       offset_a = lane.offset;
@@ -627,7 +634,7 @@ package tme_lane_tb_pkg;
         start_offset = lane.offset;
         expected = ((start_offset > 0.0) == (sensitivity > 0.0)) ? -1 : 1;
         theta0 = tme_pi_adc_theta();
-        cdr.write_ok(CDR_CTRL, CDR_ENABLE | (pam4 ? CDR_PAM4 : 0));
+        cdr.write_ok(CDR_CTRL, CDR_ENABLE);
         edc.cycles(span);
         theta1 = tme_pi_adc_theta();
         moved = int'(theta1 - theta0);
@@ -637,7 +644,7 @@ package tme_lane_tb_pkg;
           fail($sformatf("from %+.4f UI the code moved %+0d, the interpolator model asks for %s", start_offset,
                          moved, expected > 0 ? "up" : "down"));
         end
-        cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_OVERRIDE | CDR_FD_EN | (pam4 ? CDR_PAM4 : 0));
+        cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_OVERRIDE | CDR_FD_EN);
       end
     endtask
 
@@ -678,6 +685,8 @@ package tme_lane_tb_pkg;
     task track();
       real ppms[$];
       longint symbols = longint'(plus_int("symbols", 1 << 16));
+      string source = "early";
+      void'($value$plusargs("source=%s", source));
       plus_list("ppm_list", "200,-200", ppms);
       start();
       foreach (ppms[i]) begin
@@ -685,6 +694,7 @@ package tme_lane_tb_pkg;
         real mean, worst;
         lock_up(ppms[i], 0.25, lock_cycles);
         if (lock_cycles < 0) continue;
+        if (source != "early") select_source(source);
         mon.start_counting();
         measure_phase((symbols + prm.p - 1) / prm.p, mean, worst);
         $display("%s: %+4.0f ppm: locked after %0d symbols, %0d symbols tracked, %0d cycle slips (%0d by the interpolator), %0d lock losses, BER %.2e (%0d of %0d bits), mean offset %+.4f UI, rms %.4f UI, worst %.4f UI",
@@ -695,6 +705,34 @@ package tme_lane_tb_pkg;
         if (i == 0 && plus_int("holdover", 0) != 0) holdover_events(ppms[i]);
         mon.counting = 1'b0;
       end
+    endtask
+
+    // Tracking source after lock. "decided" must be accepted, with the
+    // tracking gains of +track_gain when given, and "decided_refused" must be
+    // refused, after which the loop tracks on as before.
+    task select_source(string source);
+      int unsigned data;
+      bit err;
+      int unsigned track_gain;
+      if ($value$plusargs("track_gain=%h", track_gain)) cdr.write_ok(CDR_GAIN, track_gain);
+      cdr.bus.transfer(1'b1, CDR_CTRL, CDR_ENABLE | CDR_FD_EN | CDR_SRC, 'hF, data, err);
+      $display("%s: write of CTRL.SRC %s at cycle %0d, lock %b", name, err ? "refused" : "accepted", mon.cycle,
+               cbus.lock);
+      case (source)
+        "decided": if (err) fail("the decided source was refused");
+        "decided_refused": begin
+          if (!err) fail("the decided source was accepted");
+          cdr.bus.transfer(1'b1, CDR_CTRL, CDR_SRC, 'h1, data, err);
+          if (!err) fail("the decided source was accepted by a strobe of byte 0");
+          cdr.bus.transfer(1'b1, CDR_CTRL, CDR_SRC, 'h2, data, err);
+          if (err) fail("a write of CTRL that leaves SRC clear was refused");
+          cdr.read(CDR_CTRL, data);
+          if (data != (CDR_ENABLE | CDR_FD_EN)) fail($sformatf("CTRL reads 0x%0h after the refusals", data));
+        end
+        default: fail($sformatf("unknown source %s", source));
+      endcase
+      edc.cycles(plus_int("hold_settle", 400));
+      if (mon.slips + mon.interp_slips != 0) fail("cycle slips after the source change");
     endtask
 
     // Freeze, loss of signal and an observation gap of 64 cycles, each in
@@ -717,9 +755,9 @@ package tme_lane_tb_pkg;
       cdr.events(locks0, losses0, escapes, limits, windows, active);
 
       // freeze
-      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FREEZE | CDR_FD_EN | (pam4 ? CDR_PAM4 : 0));
+      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FREEZE | CDR_FD_EN);
       edc.cycles(hold);
-      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN | (pam4 ? CDR_PAM4 : 0));
+      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN);
       edc.cycles(300);
       holdover_report("freeze", locks0, losses0);
 
@@ -777,7 +815,7 @@ package tme_lane_tb_pkg;
       start();
       code = code_of_phase(best_phase);
       cdr.write_ok(CDR_OVERRIDE_CODE, code);
-      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_OVERRIDE | CDR_FD_EN | (pam4 ? CDR_PAM4 : 0));
+      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_OVERRIDE | CDR_FD_EN);
       lane_reset(0.0, 0.0);
       edc.cycles(64);
       train(words, mse_fixed, count, errors);
@@ -785,7 +823,7 @@ package tme_lane_tb_pkg;
                name, code, best_phase, mse_fixed, count, errors);
 
       edc.write_ok(REG_CTRL, CTRL_FREEZE);
-      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN | (pam4 ? CDR_PAM4 : 0));
+      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN);
       lane_reset(0.0, start_for_offset(0.3));
       wait_lock(lock_limit, lock_cycles);
       if (lock_cycles < 0) begin
@@ -886,8 +924,45 @@ package tme_lane_tb_pkg;
       end
     endtask
 
-    // The modulation of both blocks under traffic: the equalizer by a commit,
-    // the clock recovery by CTRL.PAM4
+    // Repeated changes of the far end's modulation in lock, at random
+    // spacing, so that some changes fall with a window end inside the lag
+    // between the two observation ports. Each must keep the lock with no
+    // slip and no new acquisition.
+    task modulation_changes();
+      string paths[2];
+      longint lock_cycles;
+      int changes = plus_int("changes", 6);
+      paths[0] = record;
+      if (!$value$plusargs("waveform_other=%s", paths[1])) $fatal(1, "no +waveform_other record given");
+      start();
+      lock_up(plus_real("ppm", 100.0), 0.25, lock_cycles);
+      if (lock_cycles < 0) return;
+      for (int i = 0; i < changes; i++) begin
+        edc.cycles(rng.range(100, 700));
+        far_end_change(paths[(i + 1) % 2]);
+      end
+      $display("%s: %0d modulation changes, lock %b, %0d lock losses since lock, %0d cycle slips in the last record, %0d windows ended inside the lag of a change",
+               name, changes, cbus.lock, mon.lock_falls, mon.slips + mon.interp_slips, lag_windows);
+      if (mon.lock_falls != 0) fail("lock was lost over the modulation changes");
+    endtask
+
+    // Counts the windows that end while early words of the new record are
+    // still sliced in the old modulation, up to the first change word.
+    task count_lag_windows();
+      longint changes0, changes, with_restart, held;
+      longint locks, losses, escapes, limits, windows0, windows, active;
+      tme_cdr_model_change_words(cdr.model, changes0, with_restart, held);
+      cdr.events(locks, losses, escapes, limits, windows0, active);
+      for (int i = 0; i < 2000; i++) begin
+        edc.cycles(1);
+        tme_cdr_model_change_words(cdr.model, changes, with_restart, held);
+        if (changes != changes0) break;
+      end
+      cdr.events(locks, losses, escapes, limits, windows, active);
+      lag_windows += int'(windows - windows0);
+    endtask
+
+    // Modulation of the equalizer, which the clock recovery follows
     bit mode_pam4 = 1'b1;
 
     function string modulation_name();
@@ -905,11 +980,15 @@ package tme_lane_tb_pkg;
       cdr.events(locks0, losses0, escapes, limits, windows, active);
       offset_ui = lane.offset;
       code = int'(lane.pi_code);
+      fork
+        count_lag_windows();
+      join_none
       lane.reopen_path = path;
       lane.reopen = 1'b1;
       @(negedge adc.clk);
       #1;
       centre_phase = tme_pi_adc_header("centre_phase");
+      tme_pi_adc_set_offset_ppm(far_ppm);
       tme_pi_adc_set_initial_code(code);
       tme_pi_adc_set_start_phase(offset_ui + centre_phase / 128.0 + real'(code) / 128.0);
       pam4 = tme_pi_adc_header("pam4") != 0.0;
@@ -921,14 +1000,16 @@ package tme_lane_tb_pkg;
       holdover_report("the modulation change", locks0, losses0);
     endtask
 
+    // The clock recovery takes the modulation from the observation words, so
+    // the host writes only the thresholds of the new modulation, which apply
+    // from the next window, and then commits the equalizer's mode.
     task change_modulation(bit to_pam4);
-      edc.write_ok(REG_MODE, mode_value(to_pam4, ALG_LMS, 1, 1, 1, 0));
-      edc.commit();
-      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN | (to_pam4 ? CDR_PAM4 : 0));
       if (!lock_cfg_given) begin
         lock_cfg = to_pam4 ? PRODUCT_LOCK_CFG : NRZ_LOCK_CFG;
         cdr.write_ok(CDR_LOCK_CFG, lock_cfg);
       end
+      edc.write_ok(REG_MODE, mode_value(to_pam4, ALG_LMS, 1, 1, 1, 0));
+      edc.commit();
       mode_pam4 = to_pam4;
       $display("%s: modulation changed to %s at cycle %0d, lock %b", name, modulation_name(), mon.cycle, cbus.lock);
       edc.cycles(200);
@@ -1081,7 +1162,7 @@ package tme_lane_tb_pkg;
       train(longint'(plus_int("words", 1000)), mse_after, count, errors);
       $display("%s: MSE %g frozen, %g after training", name, mse_before, mse_after);
       if (!(mse_after < mse_before)) fail("the MSE did not fall while the equalizer trained in lock");
-      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN | CDR_SRC | (pam4 ? CDR_PAM4 : 0));
+      cdr.write_ok(CDR_CTRL, CDR_ENABLE | CDR_FD_EN | CDR_SRC);
       measure_phase(plus_int("decided_cycles", 600), mean, worst);
       $display("%s: on the decided port: lock %b, mean offset %+.4f UI, worst %.4f UI, %0d cycle slips (%0d by the interpolator), %0d lock losses, BER %.2e",
                name, cbus.lock, mean, worst, mon.slips, mon.interp_slips, mon.lock_falls, mon.ber());
