@@ -68,18 +68,36 @@ UNIT_TESTS = {
     "tme_adapt_gear": "gear_commit",
     "tme_adapt_search_table": "mlse_search_thresholds_p16",
     "tme_ingress_level": "level_monitor",
+    "tme_rsfec": "rsfec_smoke",
+    "tme_rsfec_align": "rsfec_slips",
+    "tme_rsfec_syndrome": "rsfec_correct_p100",
+    "tme_rsfec_kes": "tb_tme_rsfec_kes",
+    "tme_rsfec_chien": "tb_tme_rsfec_chien",
+    "tme_rsfec_lock": "rsfec_loss",
+    "tme_rsfec_correct": "rsfec_correct_p100",
+    "tme_rsfec_mon": "rsfec_snapshot",
+    "tme_rsfec_csr": "rsfec_regs",
 }
 
 # The clock-recovery detector's slicer and adder tree belong to the detector.
 UNIT_FILES = {
     "tme_cdr_slicer.sv": "tme_cdr_ted",
     "tme_cdr_tree.sv": "tme_cdr_ted",
+    "tme_rsfec_inverse.sv": "tme_rsfec_chien",
+    "tme_rsfec_pkg.sv": None,
 }
 
 # Unit testbenches a row may name as its test, with their sources in rtl/
 UNIT_BENCHES = {
     "tb_tme_slicer_search": ["tme_pkg.sv", "tme_slicer_search.sv"],
     "tb_tme_dfe_prefix": ["tme_pkg.sv", "tme_dfe_prefix.sv"],
+    "tb_tme_rsfec_kes": ["tme_gf_pkg.sv", "tme_rsfec_pkg.sv", "tme_rsfec_synd_if.sv",
+                         "tme_rsfec_key_if.sv", "tme_rsfec_kes_solver.sv", "tme_rsfec_kes.sv",
+                         "dv/checkers/tme_rsfec_kes_checker.sv"],
+    "tb_tme_rsfec_chien": ["tme_gf_pkg.sv", "tme_rsfec_pkg.sv", "tme_rsfec_key_if.sv",
+                           "tme_rsfec_result_if.sv", "tme_rsfec_inverse.sv", "tme_rsfec_chien_eval.sv",
+                           "tme_rsfec_chien_list.sv", "tme_rsfec_chien.sv",
+                           "dv/checkers/tme_rsfec_chien_checker.sv"],
 }
 
 # Equivalence proofs a row may name as its test
@@ -119,6 +137,10 @@ def build_of(test):
             if entry.get("bench") == "cdr":
                 return "CDR"
             return entry.get("params", {}).get("BUILD", "DFE")
+    with open(ROOT / "dv" / "tests" / "rsfec.toml", "rb") as handle:
+        data = tomllib.load(handle)
+    if any(entry["name"] == test for entry in data.get("test", [])):
+        return "RSFEC"
     return "DFE"
 
 
@@ -127,6 +149,7 @@ BUILD_LISTS = {
     "DFE": ("tme_edc", "tme_edc_dfe.f", "tb.f"),
     "MLSE": ("tme_edc", "tme_edc_mlse.f", "tb_mlse.f"),
     "CDR": ("tme_cdr", "tme_cdr.f", "tb_cdr.f"),
+    "RSFEC": ("tme_rsfec", "tme_rsfec.f", "tb_rsfec.f"),
 }
 
 
@@ -204,10 +227,29 @@ def shuf(items, count, source):
     return [line for line in result.stdout.splitlines() if line]
 
 
+# Lines added or changed since a revision, as file:line
+def changed_lines(revision):
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed = set()
+    name = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            name = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and name:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, count = int(added.group(1)), int(added.group(2) or 1)
+            changed.update(f"{name}:{number}" for number in range(first, first + count))
+    return changed
+
+
 def draw(args):
     rows = read_table()
     taken = {f"{row['file']}:{row['line']}" for row in rows}
     pool = candidates(set(args.units))
+    if args.since:
+        changed = changed_lines(args.since)
+        pool = {kind: [item for item in items if item in changed] for kind, items in pool.items()}
     source = random_source(args.seed, ROOT / args.build_dir / "mutants")
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     for kind in ("control", "data"):
@@ -281,7 +323,9 @@ def run_row(row, args):
         template = os.environ.get("TME_SIM_UNIT")
         if not template:
             return row, "no verdict (TME_SIM_UNIT is not set)"
-        sources = [str(folder / "rtl" / name) for name in UNIT_BENCHES[row["test"]]]
+        # A bench's bound checker comes from dv/, its design files from the copy.
+        sources = [str(ROOT / name) if name.startswith("dv/") else str(folder / "rtl" / name)
+                   for name in UNIT_BENCHES[row["test"]]]
         sources.append(str(ROOT / "dv" / "tb" / f"{row['test']}.sv"))
         command = template.format(top=row["test"], sources=" ".join(sources))
         try:
@@ -291,7 +335,7 @@ def run_row(row, args):
             return row, "wall-clock timeout, not a kill"
         closing = f"{row['test']}: " 
         passed = result.returncode == 0 and any(
-            line.startswith(closing) and line.endswith(" 0 failed")
+            line.startswith(closing) and (line.endswith(" 0 failed") or line == closing + "PASS")
             for line in result.stdout.splitlines())
         return row, "survived" if passed else "killed"
     testbench_list = folder / "tb.f"
@@ -411,6 +455,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--units", nargs="+", required=True)
+    draw_parser.add_argument("--since", help="draw only lines added or changed since this revision")
     commands.add_parser("follow")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
