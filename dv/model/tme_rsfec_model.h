@@ -37,6 +37,12 @@ void tme_rsfec_model_events(int handle, long long *assembled, long long *judged,
 /* Register read without a bus transfer, for reports */
 unsigned int tme_rsfec_model_peek_reg(int handle, int addr);
 
+/* Decodes 544 received symbols in time order. Returns 1 if correctable and fills
+   delivered with the symbols that leave with correction enabled, errors and
+   bit_errors (0 if uncorrectable) and the zero flag. */
+int tme_rsfec_model_decode(const unsigned short *received, unsigned short *delivered, int *errors,
+                           int *bit_errors, int *zero);
+
 #ifdef __cplusplus
 }
 #endif
