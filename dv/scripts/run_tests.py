@@ -13,7 +13,8 @@ import tomllib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TESTS_FILES = (ROOT / "dv" / "tests" / "tests.toml", ROOT / "dv" / "tests" / "rsfec.toml")
+# Every list in dv/tests, the equalizer's first
+TESTS_FILES = sorted((ROOT / "dv" / "tests").glob("*.toml"), key=lambda path: path.name != "tests.toml")
 CHANNEL = ROOT / "dv" / "scripts" / "tme_channel.py"
 STREAM = ROOT / "dv" / "scripts" / "tme_rsfec_stream.py"
 FILELIST = "dv/tb/tb.f"
@@ -44,6 +45,13 @@ BENCHES = {
              "sources": MODEL_SOURCES + ("dv/model/tme_cdr_model.c",),
              "included": MODEL_INCLUDED + ("dv/model/tme_cdr_model.h", "dv/model/tme_pi_adc.h"),
              "params": PARAM_ORDER + ("PI_DELAY",)},
+    "fec_lane": {"top": "tb_tme_fec_lane", "dut": ("tme_edc", "tme_cdr", "tme_rsfec"),
+                 "filelist": "dv/tb/tb_fec_lane.f",
+                 "sources": MODEL_SOURCES + ("dv/model/tme_cdr_model.c", "dv/model/tme_rsfec_model.c",
+                                             "dv/model/tme_rsfec_check.c"),
+                 "included": MODEL_INCLUDED + ("dv/model/tme_cdr_model.h", "dv/model/tme_pi_adc.h",
+                                               "dv/model/tme_rsfec_model.h"),
+                 "params": ("P", "NTAPS", "ADC_W", "COEF_W", "SPS", "MAX_POS", "PI_DELAY", "CNT_W")},
     "rsfec": {"top": "tb_tme_rsfec", "dut": "tme_rsfec", "filelist": "dv/tb/tb_rsfec.f",
               "sources": ("dv/model/tme_rsfec_model.c", "dv/model/tme_rsfec_check.c"),
               "included": ("dv/model/tme_rsfec_model.h",), "params": ("P", "CNT_W")},

@@ -14,6 +14,7 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[2]
 CASES_FILE = ROOT / "dv" / "tests" / "cases" / "records.toml"
 MODEL_SOURCES = [ROOT / "dv" / "model" / "tme_model.c", ROOT / "dv" / "model" / "tme_wiener.c"]
+RS_MODEL_SOURCE = ROOT / "dv" / "model" / "tme_rsfec_model.c"
 
 GRAY = np.array([0, 1, 3, 2])      # bit pair b1 b0 -> symbol index
 OSNR_REFERENCE_HZ = 12.5e9
@@ -29,7 +30,7 @@ REQUIRED_KEYS = {
 }
 DISPERSION_KEYS = {"cd_ps_nm", "beta2l_ps2"}
 NOISE_KEYS = {"osnr_db", "target_ber", "operating_point"}
-OPTIONAL_KEYS = {"description", "kind", "osnr_margin_db"}
+OPTIONAL_KEYS = {"description", "kind", "osnr_margin_db", "payload", "training_symbols"}
 
 # OPERATING POINT
 # The Wiener receiver of the product build (31 taps, reset cursor) over the whole record.
@@ -49,7 +50,16 @@ SWEEP_COARSE = (32, 8)             # span and step of the first MMSE sweep, in s
 SWEEP_FINE = (6, 1)
 # Channel keys that a waveform case must share with the case that gives its operating point
 OWN_KEYS = {"description", "kind", "symbols", "seed", "prbs_state", "oversample", "osnr_db", "target_ber",
-            "operating_point", "osnr_margin_db", "sps", "adc_w"}
+            "operating_point", "osnr_margin_db", "sps", "adc_w", "payload", "training_symbols"}
+
+# REED-SOLOMON PAYLOAD
+RS_N = 544
+RS_K = 514
+RS_M = 10
+RS_POLY = 0x409                    # x^10 + x^3 + 1
+RS_ROOTS = RS_N - RS_K             # generator roots alpha^0 to alpha^29
+RS_CODEWORD_BITS = RS_N * RS_M
+RS_SEED_SALT = 0x5253              # keeps the message bits apart from the ASE draws
 
 
 # PARAMETERS
@@ -86,6 +96,12 @@ def check_params(name, params):
         raise ValueError(f"case {name}: afe_filter must be bessel or gaussian")
     if ("operating_point" in keys) != ("osnr_margin_db" in keys):
         raise ValueError(f"case {name}: operating_point and osnr_margin_db go together")
+    if params.get("payload", "prbs") not in ("prbs", "rs"):
+        raise ValueError(f"case {name}: payload must be prbs or rs")
+    if ("training_symbols" in keys) != (params.get("payload") == "rs"):
+        raise ValueError(f"case {name}: an rs payload needs training_symbols, and only it")
+    if "training_symbols" in keys and not 0 < params["training_symbols"] < params["symbols"]:
+        raise ValueError(f"case {name}: training_symbols must lie inside the record")
     if params.get("kind", "record") not in ("record", "waveform"):
         raise ValueError(f"case {name}: kind must be record or waveform")
     if params.get("kind") == "waveform":
@@ -277,6 +293,79 @@ def sample(intensity_spectrum, length, oversample, offset):
     return shifted[0::oversample], shifted[oversample // 2::oversample]
 
 
+# REED-SOLOMON ENCODER
+# Systematic RS(544,514) over GF(2^10). Symbol 0 of a codeword is the coefficient
+# of x^543, and its bit 0 goes first on the line.
+
+def gf_tables():
+    exp = np.zeros(2 * 1023, dtype=np.int64)
+    value = 1
+    for power in range(1023):
+        exp[power] = exp[power + 1023] = value
+        value <<= 1
+        if value & (1 << RS_M):
+            value ^= RS_POLY
+    log = np.zeros(1024, dtype=np.int64)
+    log[exp[:1023]] = np.arange(1023)
+    return exp, log
+
+
+GF_EXP, GF_LOG = gf_tables()
+
+
+def gf_mul(a, b):
+    a = np.asarray(a, dtype=np.int64)
+    b = np.asarray(b, dtype=np.int64)
+    product = GF_EXP[(GF_LOG[a] + GF_LOG[b]) % 1023]
+    return np.where((a == 0) | (b == 0), 0, product)
+
+
+def rs_generator():
+    """Coefficients of g(x), highest degree first."""
+    poly = np.array([1], dtype=np.int64)
+    for root in range(RS_ROOTS):
+        shifted = np.append(poly, 0)
+        scaled = np.insert(gf_mul(poly, GF_EXP[root]), 0, 0)
+        poly = shifted ^ scaled
+    return poly
+
+
+RS_GENERATOR = rs_generator()
+
+
+def rs_encode(messages):
+    """Codewords (rows of 544 symbols) of messages (rows of 514 symbols)."""
+    messages = np.atleast_2d(np.asarray(messages, dtype=np.int64))
+    remainder = np.zeros((len(messages), RS_ROOTS), dtype=np.int64)
+    for column in range(RS_K):
+        feedback = messages[:, column] ^ remainder[:, 0]
+        remainder = np.roll(remainder, -1, axis=1)
+        remainder[:, -1] = 0
+        remainder ^= gf_mul(feedback[:, None], RS_GENERATOR[None, 1:])
+    return np.concatenate([messages, remainder], axis=1)
+
+
+def codeword_bits(codewords):
+    """Line bits of codewords, bit 0 of every symbol first."""
+    codewords = np.atleast_2d(codewords)
+    return ((codewords[:, :, None] >> np.arange(RS_M)) & 1).astype(np.uint8).reshape(-1)
+
+
+def rs_payload(params, symbols):
+    """The record's symbols with every whole codeword that fits after the training part
+    replaced by codewords of random messages. Symbols past the last codeword keep the PRBS."""
+    pam4 = bool(params["pam4"])
+    first = params["training_symbols"]
+    per_codeword = RS_CODEWORD_BITS // (2 if pam4 else 1)
+    count = (len(symbols) - first) // per_codeword
+    rng = np.random.default_rng([params["seed"], RS_SEED_SALT])
+    messages = rng.integers(0, 1 << RS_M, size=(count, RS_K))
+    payload = symbols_from_bits(codeword_bits(rs_encode(messages)), pam4)
+    symbols = symbols.copy()
+    symbols[first:first + count * per_codeword] = payload
+    return symbols, count
+
+
 # RECORD
 
 def receive(params):
@@ -291,6 +380,8 @@ def receive(params):
 
     bits = prbs_bits(count * (2 if pam4 else 1), params["prbs_taps"], params["prbs_state"])
     symbols = symbols_from_bits(bits, pam4)
+    if params.get("payload") == "rs":
+        symbols, _ = rs_payload(params, symbols)
     levels = power_levels(params["extinction_db"])[symbols]
 
     clean_fields, noisy_fields, mean_power = optical_fields(params, symbols, rng)
@@ -585,6 +676,10 @@ def make_waveform(name, cases, folder, symbols_count=None, adc_w=None, sps=None,
 
     made = waveform(params)
     symbols, wave, centre, to_lsb = made["symbols"], made["wave"], made["centre"], made["to_lsb"]
+    if params.get("payload") == "rs":
+        _, count = rs_payload(params, symbols)
+        derived["rs_first_symbol"] = params["training_symbols"]
+        derived["rs_codewords"] = count
     oversample = params["oversample"]
 
     # interpolation error against exact band-limited resampling
@@ -891,8 +986,58 @@ def self_test(cases):
     check(errors[0] < 0.01 and errors[1] < 0.01,
           f"cubic interpolation across the wrap {errors[0]:.1e} LSB, in the middle {errors[1]:.1e} LSB")
 
+    rs_self_test(check)
+
     print(f"{len(failures)} failure(s)")
     return 1 if failures else 0
+
+
+# The encoder against the decoder of the C model: clean codewords decode with no
+# error, and up to 15 symbol errors anywhere are corrected with their counts.
+def rs_self_test(check):
+    with tempfile.TemporaryDirectory() as scratch:
+        library = Path(scratch) / "tme_rsfec_model.so"
+        command = ["cc", "-O2", "-std=c11", "-shared", "-fPIC", str(RS_MODEL_SOURCE), "-o", str(library)]
+        result = subprocess.run(command, capture_output=True, text=True)
+        if result.returncode != 0:
+            check(False, f"decoder model not built: {result.stderr.strip()[-300:]}")
+            return
+        lib = ctypes.CDLL(str(library))
+        short_array = np.ctypeslib.ndpointer(np.uint16, flags="C_CONTIGUOUS")
+        lib.tme_rsfec_model_decode.argtypes = [short_array, short_array, ctypes.POINTER(ctypes.c_int),
+                                               ctypes.POINTER(ctypes.c_int), ctypes.POINTER(ctypes.c_int)]
+        lib.tme_rsfec_model_decode.restype = ctypes.c_int
+
+        def decode(received):
+            delivered = np.zeros(RS_N, dtype=np.uint16)
+            errors, bit_errors, zero = ctypes.c_int(), ctypes.c_int(), ctypes.c_int()
+            correctable = lib.tme_rsfec_model_decode(np.ascontiguousarray(received, dtype=np.uint16), delivered,
+                                                     errors, bit_errors, zero)
+            return correctable, delivered, errors.value, bit_errors.value
+
+        rng = np.random.default_rng(5440)
+        codewords = rs_encode(rng.integers(0, 1 << RS_M, size=(40, RS_K)))
+        clean = [decode(word) for word in codewords]
+        check(all(c == 1 and e == 0 and np.array_equal(d, w) for (c, d, e, _), w in zip(clean, codewords)),
+              "rs encoder: 40 random codewords decode clean in the C model")
+        check(decode(rs_encode(np.zeros((1, RS_K), dtype=np.int64))[0])[0] == 1, "rs encoder: zero codeword")
+
+        right = True
+        for count, word in zip([1, 7, 15, 15, 15, 15] * 5, np.tile(codewords[:6], (5, 1))):
+            received = word.copy()
+            places = rng.choice(RS_N, size=count, replace=False)
+            received[places] ^= rng.integers(1, 1 << RS_M, size=count)
+            flips = int(np.unpackbits((received ^ word).astype(">u2").view(np.uint8)).sum())
+            correctable, delivered, errors, bit_errors = decode(received)
+            right &= correctable == 1 and errors == count and bit_errors == flips and np.array_equal(delivered, word)
+        check(right, "rs encoder: 1 to 15 symbol errors corrected with their symbol and bit counts")
+
+        # bit 0 of symbol 0 goes first, and symbol 0 is the coefficient of x^543
+        single = np.zeros((1, RS_K), dtype=np.int64)
+        single[0, 0] = 1
+        bits = codeword_bits(rs_encode(single))
+        check(bits[0] == 1 and not bits[1:RS_M].any() and len(bits) == RS_CODEWORD_BITS,
+              "rs encoder: bit 0 of the first symbol leads the line")
 
 
 # COMMAND LINE
@@ -907,7 +1052,20 @@ def main():
     parser.add_argument("--sps", type=int)
     parser.add_argument("--cases", type=Path, default=CASES_FILE)
     parser.add_argument("--self-test", action="store_true")
+    parser.add_argument("--rs-self-test", action="store_true", help="only the encoder against the decoder model")
     args = parser.parse_args()
+
+    if args.rs_self_test:
+        failures = []
+
+        def check(condition, label):
+            print(("ok    " if condition else "FAIL  ") + label)
+            if not condition:
+                failures.append(label)
+
+        rs_self_test(check)
+        print(f"{len(failures)} failure(s)")
+        return 1 if failures else 0
 
     cases = load_cases(args.cases)
     if args.self_test:
