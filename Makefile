@@ -4,6 +4,7 @@ BUILD_DIR ?= build
 DFE_LIST := rtl/tme_edc_dfe.f
 MLSE_LIST := rtl/tme_edc_mlse.f
 CDR_LIST ?= rtl/tme_cdr.f
+RSFEC_LIST ?= rtl/tme_rsfec.f
 
 include tools/tools.mk
 -include dv/tests.mk
@@ -17,7 +18,7 @@ LINT_CONFIGS := \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4
 
 .PHONY: all ci tools-check flow-check lint elab formal formal-sim-cdr_loop synth mutants test-units clean lint-mlse-unit synth-mlse-unit \
-  lint-cdr elab-cdr synth-cdr
+  lint-cdr elab-cdr synth-cdr lint-rsfec elab-rsfec synth-rsfec test-units-rsfec
 
 all: lint test elab
 
@@ -100,8 +101,9 @@ MLSE_LINT_CONFIGS := \
   P=8,NTAPS=31,ADC_W=8,COEF_W=12,SPS=1,MAX_POS=8,BUILD=1,MLSE_BLOCK=4,MLSE_ACQ=16,MLSE_TB=16 \
   P=16,NTAPS=15,ADC_W=6,COEF_W=8,SPS=2,MAX_POS=4,BUILD=1,MLSE_BLOCK=8,MLSE_ACQ=16,MLSE_TB=16
 
-# The clock-recovery block at the product, the smallest layout and T/2 with narrow samples
-CDR_LINT_CONFIGS := P=100,SPS=1,ADC_W=8 P=8,SPS=1,ADC_W=8 P=16,SPS=2,ADC_W=6
+# The clock-recovery block at the product, the smallest layout, T/2 with narrow samples
+# and the MLSE build
+CDR_LINT_CONFIGS := P=100,SPS=1,ADC_W=8 P=8,SPS=1,ADC_W=8 P=16,SPS=2,ADC_W=6 P=100,SPS=1,ADC_W=8,BUILD=1
 CDR_CHECKERS := dv/checkers/tme_cdr_ted_checker.sv dv/checkers/tme_cdr_freq_checker.sv \
   dv/checkers/tme_cdr_loop_checker.sv dv/checkers/tme_cdr_lock_checker.sv \
   dv/checkers/tme_cdr_csr_checker.sv
@@ -127,7 +129,8 @@ lint:
 	  slang --top tme_edc -Werror $$args -F $(MLSE_LIST) > /dev/null; \
 	done
 	@$(MAKE) --no-print-directory lint-cdr
-	@echo "lint: $(words $(wildcard rtl/*.sv)) RTL files formatted, $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS) $(CDR_LINT_CONFIGS)) configurations passed"
+	@$(MAKE) --no-print-directory lint-rsfec
+	@echo "lint: $(words $(wildcard rtl/*.sv)) RTL files formatted, $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS) $(CDR_LINT_CONFIGS) $(RSFEC_LINT_CONFIGS)) configurations passed"
 
 # The clock-recovery top is linted with its bound checkers.
 lint-cdr:
@@ -140,6 +143,22 @@ lint-cdr:
 	  slang --top tme_cdr -Werror $$args -F $(CDR_LIST) $(CDR_CHECKERS) > /dev/null; \
 	done
 	@echo "lint-cdr: $(words $(CDR_LINT_CONFIGS)) configurations passed"
+
+# The decoder is linted with its bound checkers, at the product, the smallest
+# and the largest P, and with narrow monitor counters.
+RSFEC_LINT_CONFIGS := P=100,CNT_W=48 P=8,CNT_W=48 P=128,CNT_W=8 P=16,CNT_W=32
+RSFEC_CHECKERS = $(sort $(wildcard dv/checkers/tme_rsfec_*_checker.sv))
+
+lint-rsfec:
+	@set -e; for cfg in $(RSFEC_LINT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "lint verilator tme_rsfec $$cfg"; \
+	  verilator --lint-only -Wall --top-module tme_rsfec $$args dv/lint/tme_rsfec.vlt -F $(RSFEC_LIST) \
+	    $(RSFEC_CHECKERS); \
+	  echo "lint slang tme_rsfec $$cfg"; \
+	  slang --top tme_rsfec -Werror $$args -F $(RSFEC_LIST) $(RSFEC_CHECKERS) > /dev/null; \
+	done
+	@echo "lint-rsfec: $(words $(RSFEC_LINT_CONFIGS)) configurations passed"
 
 # ELABORATION
 elab:
@@ -155,7 +174,8 @@ elab:
 	  $(call ELAB,$(MLSE_LIST),$$args); \
 	done
 	@$(MAKE) --no-print-directory elab-cdr
-	@echo "elab: $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS) $(CDR_LINT_CONFIGS)) configurations passed"
+	@$(MAKE) --no-print-directory elab-rsfec
+	@echo "elab: $(words $(LINT_CONFIGS) $(MLSE_LINT_CONFIGS) $(CDR_LINT_CONFIGS) $(RSFEC_LINT_CONFIGS)) configurations passed"
 
 elab-cdr:
 	@set -e; for cfg in $(CDR_LINT_CONFIGS); do \
@@ -165,9 +185,45 @@ elab-cdr:
 	done
 	@echo "elab-cdr: $(words $(CDR_LINT_CONFIGS)) configurations passed"
 
+elab-rsfec:
+	@set -e; for cfg in $(RSFEC_LINT_CONFIGS); do \
+	  args=$$(echo $$cfg | tr ',' '\n' | sed 's/^/-G /' | tr '\n' ' '); \
+	  echo "elab tme_rsfec $$cfg"; \
+	  $(call ELAB,$(RSFEC_LIST),$$args,tme_rsfec); \
+	done
+	@echo "elab-rsfec: $(words $(RSFEC_LINT_CONFIGS)) configurations passed"
+
 # UNIT TESTS
 # The model self-test and the unit testbenches run before the top-level tests.
 test: test-units
+
+test-units: test-units-rsfec
+
+# The decoder's model self-test and the testbenches of its solver and its
+# Chien search
+RSFEC_UNIT_SOURCES_tb_tme_rsfec_kes = rtl/tme_gf_pkg.sv rtl/tme_rsfec_pkg.sv rtl/tme_rsfec_synd_if.sv \
+  rtl/tme_rsfec_key_if.sv $(sort $(wildcard rtl/tme_rsfec_kes*.sv)) dv/checkers/tme_rsfec_kes_checker.sv \
+  dv/tb/tb_tme_rsfec_kes.sv
+RSFEC_UNIT_SOURCES_tb_tme_rsfec_chien = rtl/tme_gf_pkg.sv rtl/tme_rsfec_pkg.sv rtl/tme_rsfec_key_if.sv \
+  rtl/tme_rsfec_result_if.sv $(sort $(wildcard rtl/tme_rsfec_chien*.sv rtl/tme_rsfec_inverse*.sv)) \
+  dv/checkers/tme_rsfec_chien_checker.sv dv/tb/tb_tme_rsfec_chien.sv
+RSFEC_UNIT_BENCHES := tb_tme_rsfec_kes tb_tme_rsfec_chien
+
+test-units-rsfec:
+	@mkdir -p $(BUILD_DIR)/units
+	cc -O2 -std=c11 -Wall -Werror dv/model/tme_rsfec_model.c dv/model/tme_rsfec_model_selftest.c \
+	  -o $(BUILD_DIR)/units/rsfec_model_selftest
+	$(BUILD_DIR)/units/rsfec_model_selftest
+	@set -e; for bench in $(RSFEC_UNIT_BENCHES); do \
+	  log=$(BUILD_DIR)/units/$$bench.log; \
+	  case $$bench in \
+	    tb_tme_rsfec_kes) sources="$(RSFEC_UNIT_SOURCES_tb_tme_rsfec_kes)";; \
+	    *) sources="$(RSFEC_UNIT_SOURCES_tb_tme_rsfec_chien)";; \
+	  esac; \
+	  $(call SIM_UNIT,$$bench,$$sources) > $$log 2>&1 || { tail -20 $$log; exit 1; }; \
+	  grep -q "^$$bench: PASS" $$log || { echo "$$bench: no PASS line"; tail -5 $$log; exit 1; }; \
+	  grep "^$$bench: " $$log | tail -2; \
+	done
 
 test-units:
 	@mkdir -p $(BUILD_DIR)/units
@@ -271,7 +327,7 @@ SYNTH_DECISION_p8 := tme_dfe
 SYNTH_DECISION_mlse-p100 := tme_mlse
 SYNTH_DECISION_mlse-p8 := tme_mlse
 
-synth: $(addprefix synth-,$(SYNTH_CONFIGS)) synth-cdr
+synth: $(addprefix synth-,$(SYNTH_CONFIGS)) synth-cdr synth-rsfec
 
 synth-%: flow-check
 	@mkdir -p $(BUILD_DIR)/synth/$*
@@ -291,6 +347,20 @@ synth-cdr-%: flow-check
 	@mkdir -p $(BUILD_DIR)/synth/cdr-$*
 	$(call SYNTH_CDR,$(CDR_LIST),$(foreach p,$(CDR_SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/cdr-$*)
 	@$(call SYNTH_CHECK,synth-cdr-$*,$(BUILD_DIR)/synth/cdr-$*)
+
+# REED-SOLOMON DECODER
+# The decoder alone at the product size and at the smallest, its units kept
+# for the cell report and its data buffer on the register-file macros.
+RSFEC_SYNTH_CONFIGS := p100 p8
+RSFEC_SYNTH_PARAMS_p100 := P=100 CNT_W=48
+RSFEC_SYNTH_PARAMS_p8 := P=8 CNT_W=48
+
+synth-rsfec: $(addprefix synth-rsfec-,$(RSFEC_SYNTH_CONFIGS))
+
+synth-rsfec-%: flow-check
+	@mkdir -p $(BUILD_DIR)/synth/rsfec-$*
+	$(call SYNTH_RSFEC,$(RSFEC_LIST),$(foreach p,$(RSFEC_SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/rsfec-$*)
+	@$(call SYNTH_CHECK,synth-rsfec-$*,$(BUILD_DIR)/synth/rsfec-$*)
 
 # MLSE DETECTOR ALONE
 # The detector has interface ports, so a flat shell is the top for lint and synthesis.

@@ -562,3 +562,71 @@ and what was done:
      - Time runs in every cycle, as stated in the operating rules and in the
        interpolator model.
      - ``lane_track`` (64-cycle gap)
+
+Reed-Solomon decoder plan review
+--------------------------------
+
+The decoder's plan was reviewed in the same way before its RTL was written.
+The five findings changed the solver, the hunt, the gearbox, the buffer depth
+and the zero-codeword rule. Tests are those of ``dv/tests/rsfec.toml``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RF-1
+     - Two solver iterations per cycle chain two general GF(2^10) multiplies,
+       each fed by a discrepancy with about 460 loads, which is about 2.2 ns.
+       One iteration per cycle then takes 30 cycles, over a 17-cycle budget,
+       and a hunt that waits for each result needs about 592,000 cycles at
+       P = 100, over 2^19.
+     - high
+     - One iteration per cycle in two solvers that take alternate codewords.
+       The latency limit is 64 cycles. The hunt does not wait for results,
+       because each codeword is a trial at the next offset.
+     - ``make synth-rsfec``, ``rsfec_latency_p8``, ``rsfec_latency_p100``,
+       ``rsfec_latency_p128``, ``rsfec_rf1_hunt_worst_p100``
+   * - RF-2
+     - A slip inside a codeword gave a codeword of two offsets, tagged with the
+       later one. At P = 8 every trial straddled a slip and failed, so the
+       hunt never locked.
+     - high
+     - The boundary moves only between codewords, and every codeword carries
+       the offset latched at its word 0 through its syndromes, key, result
+       and status.
+     - ``rsfec_rf2_hunt_near_p8``, ``rsfec_rf1_hunt_worst_p100``,
+       ``rsfec_hunt_worst_p8`` (long), the offset assertions of
+       ``tme_rsfec_align_checker``
+   * - RF-3
+     - A buffer sized to the end of the Chien pass was rewritten at P = 128
+       (word 0 overwritten near T + 39 and read near T + 44), and at P = 8 it
+       was one word short.
+     - medium
+     - The depth runs from the write of word 0 to the read of word 16 and is
+       stated for each P, with an assertion that no write reaches an unread
+       address.
+     - ``rsfec_rf3_buffer_p128``, ``rsfec_rf3_buffer_p8``, the buffer
+       assertion of ``tme_rsfec_correct_checker``
+   * - RF-4
+     - The all-zero rule looked at the received word. At a bit error ratio of
+       2.4e-4 about 73% of all-zero trials carry an error, decode as
+       correctable and count as good, so a noisy zero stream locked at any
+       offset.
+     - medium
+     - A codeword that decodes to the zero codeword (15 or fewer nonzero
+       received symbols) is neither good nor bad.
+     - ``rsfec_rf4_zero_noisy_p128``, ``rsfec_no_lock_zero_clean_p128``,
+       ``rsfec_no_lock_random_p128``
+   * - RF-5
+     - ``rst_n`` for one cycle in mid-output, or a restart that drops lock in
+       mid-output, cut a codeword after ``out_first``.
+     - medium
+     - The lock state travels with each codeword, so a restart or a change of
+       lock acts between codewords. ``rst_n`` is the only cut, which ends
+       with ``out_valid`` low and no ``out_last``.
+     - ``rsfec_rf5_cut``, ``rsfec_reset_rst_n``

@@ -225,6 +225,9 @@ window, and clears ``degraded`` and ``irq``. While it is low the APB port
 takes no transfer (``pready`` stays low), ``irq`` and ``degraded`` are low,
 the monitor counts nothing, and the datapath runs with the reset values of
 every setting. It has no effect on data in flight or on the lock state.
+An access that is already in its access phase when ``presetn`` rises is
+judged in its first access cycle after the release and completes in the
+next.
 
 Monitor
 -------
@@ -397,6 +400,10 @@ codeword with a nonzero syndrome is correctable exactly when L is at most
 15, Λ has degree L, and Λ has L roots among the 544 positions (Λ(α^-e) = 0
 at the position of degree e = 543 - k). The error value at such a position
 is Ω(α^-e) / Λodd(α^-e), where Λodd holds the odd terms of Λ.
+
+The Chien unit writes the errors of successive codewords to two lists in
+turn, starting with list 0 after ``rst_n``, and the result names its list
+(``list_select``).
 
 The data buffer is a 1R1W RAM of 320-bit words behind ``tme_ram_1r1w``. A word
 is held from its write until word 16 of its codeword is read for O + 16, so
