@@ -23,4 +23,4 @@ set_output_delay -clock clk -min -10 $data_outputs
 # The resets have no buffer tree until placement repairs their fanout, so they
 # are left untimed until then, and a hook takes this exception back before the
 # clock tree is built.
-set_false_path -from [get_ports *rst*n]
+set_false_path -from [get_ports -quiet {*rst_n *presetn}]
