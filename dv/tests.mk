@@ -109,13 +109,16 @@ coverage-top:
 	  $(if $(ONLY),$(addprefix --only ,$(ONLY)),--suite all --filter coverage)
 
 # UNIT TESTBENCHES WITH COVERAGE
-COVERAGE_UNITS := tb_tme_mlse tb_tme_mon_snr tb_tme_dfe_prefix tb_tme_slicer_search
+COVERAGE_UNITS := tb_tme_mlse tb_tme_mon_snr tb_tme_dfe_prefix tb_tme_slicer_search tb_tme_rsfec_kes \
+  tb_tme_rsfec_chien
 COVERAGE_SOURCES_tb_tme_mlse := -f dv/tb/tb_tme_mlse.f
 COVERAGE_SOURCES_tb_tme_mon_snr := rtl/tme_pkg.sv rtl/tme_slicer_sum_tree.sv rtl/tme_mon_snr.sv \
   dv/tb/tb_tme_mon_snr.sv dv/checkers/tme_edc_cover.sv
 COVERAGE_SOURCES_tb_tme_dfe_prefix := rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv
 COVERAGE_SOURCES_tb_tme_slicer_search := rtl/tme_pkg.sv rtl/tme_slicer_search.sv \
   dv/tb/tb_tme_slicer_search.sv
+COVERAGE_SOURCES_tb_tme_rsfec_kes = $(RSFEC_UNIT_SOURCES_tb_tme_rsfec_kes)
+COVERAGE_SOURCES_tb_tme_rsfec_chien = $(RSFEC_UNIT_SOURCES_tb_tme_rsfec_chien)
 
 coverage-units: $(addprefix coverage-unit-,$(COVERAGE_UNITS))
 

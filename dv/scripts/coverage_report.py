@@ -9,7 +9,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 
 # Blocks whose figures are printed and judged on their own as well as in the total
-BLOCKS = {"tme_cdr": re.compile(r"^rtl/tme_cdr(_\w+)?\.sv$")}
+BLOCKS = {"tme_cdr": re.compile(r"^rtl/tme_cdr(_\w+)?\.sv$"),
+          "tme_rsfec": re.compile(r"^rtl/tme_(rsfec(_\w+)?|gf_pkg)\.sv$")}
 
 
 def read_exclusions(path):
