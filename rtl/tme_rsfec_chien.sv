@@ -58,7 +58,8 @@ module tme_rsfec_chien
   logic [LISTS-1:0][RS_T-1:0] bank_valid_q;
   logic [LISTS-1:0][RS_T-1:0][POSITION_W-1:0] bank_position_q;
   logic [LISTS-1:0][RS_T-1:0][SYM_W-1:0] bank_value_q;
-  logic list_select_q;
+  logic next_list_q;  // list of the next result, list 0 first after rst_n
+  logic list_select;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_solver;  // the solver that took a codeword does not change its result
@@ -203,7 +204,7 @@ module tme_rsfec_chien
       zero_q <= 1'b0;
       offset_q <= '0;
       bank_valid_q <= '0;
-      list_select_q <= 1'b0;
+      next_list_q <= 1'b0;
     end else begin
       result_valid_q <= forney_q[2];
       if (forney_q[2]) begin
@@ -212,16 +213,16 @@ module tme_rsfec_chien
         bit_errors_q <= listed ? bit_sum : '0;
         zero_q <= pass_meta_q.zero;
         offset_q <= pass_meta_q.offset;
-        bank_valid_q[~list_select_q] <= listed ? tail_valid_q : '0;
-        list_select_q <= ~list_select_q;
+        bank_valid_q[next_list_q] <= listed ? tail_valid_q : '0;
+        next_list_q <= ~next_list_q;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (forney_q[2]) begin
-      bank_position_q[~list_select_q] <= tail_position_q;
-      bank_value_q[~list_select_q] <= value;
+      bank_position_q[next_list_q] <= tail_position_q;
+      bank_value_q[next_list_q] <= value;
     end
   end
 
@@ -231,9 +232,10 @@ module tme_rsfec_chien
   assign result.bit_errors = bit_errors_q;
   assign result.zero = zero_q;
   assign result.offset = offset_q;
-  assign result.list_select = list_select_q;
-  assign result.list_valid = bank_valid_q[list_select_q];
-  assign result.list_position = bank_position_q[list_select_q];
-  assign result.list_value = bank_value_q[list_select_q];
+  assign list_select = ~next_list_q;
+  assign result.list_select = list_select;
+  assign result.list_valid = bank_valid_q[list_select];
+  assign result.list_position = bank_position_q[list_select];
+  assign result.list_value = bank_value_q[list_select];
 
 endmodule

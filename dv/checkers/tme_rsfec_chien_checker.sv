@@ -105,6 +105,11 @@ module tme_rsfec_chien_checker
   assert property (@(posedge clk) !rst_n |=> list_valid == '0)
   else $error("list entries valid after rst_n");
 
+  a_first_list :
+  assert property (@(posedge clk) started_q && rst_n && result_valid && !selected_q |->
+      list_select == 1'b0)
+  else $error("first result after rst_n on list 1");
+
   a_lists_alternate :
   assert property (@(posedge clk) started_q && rst_n && result_valid && selected_q |->
       list_select != last_select_q)

@@ -75,6 +75,7 @@ module tb_tme_rsfec_chien;
   result_t current;
   bit      have_current = 1'b0;
   int      hold_end = 0;
+  bit      next_list = 1'b0;
 
   tme_rsfec_key_if key ();
   tme_rsfec_result_if result ();
@@ -420,6 +421,16 @@ module tb_tme_rsfec_chien;
         checked++;
         if (r.correctable) correctable_count++;
         else uncorrectable_count++;
+        if (result.list_select !== next_list) begin
+          fail($sformatf(
+               "%s at %0d on list %0d, expected list %0d",
+               r.kind.name(),
+               iteration,
+               result.list_select,
+               next_list
+               ));
+        end
+        next_list = !next_list;
         if (result.correctable !== r.correctable || int'(result.errors) != r.errors ||
             int'(result.bit_errors) != r.bit_errors || result.zero !== r.zero ||
             int'(result.offset) != r.offset) begin
@@ -494,6 +505,7 @@ module tb_tme_rsfec_chien;
       dropped += expected.size();
       expected.delete();
       have_current = 1'b0;
+      next_list = 1'b0;
       reset_end = iteration + 1;
     end
     if (send) begin
