@@ -8,7 +8,6 @@ module tme_rsfec_cover
     input logic in_valid,
     input logic out_valid,
     input logic psel,
-    input logic penable,
     input lock_state_t lock_state,
     input logic boundary,
     input logic [OFFSET_W-1:0] drop,
@@ -31,15 +30,15 @@ module tme_rsfec_cover
   c_rsfec_rst_n_alone_in_traffic :
   cover property (@(posedge clk) !rst_n && presetn && $past(rst_n && in_valid));
   c_rsfec_presetn_alone_in_traffic :
-  cover property (@(posedge clk) !presetn && rst_n && $past(presetn && in_valid));
+  cover property (@(posedge clk) !presetn && rst_n && in_valid && $past(presetn));
   c_rsfec_rst_n_in_output :
   cover property (@(posedge clk) !rst_n && $past(rst_n && out_valid));
 
-  // Access cycle right after each reset
+  // Transfer starting in the first cycle after each reset
   c_rsfec_access_after_rst_n :
-  cover property (@(posedge clk) rst_n && presetn && psel && penable && $past(!rst_n && presetn));
+  cover property (@(posedge clk) rst_n && presetn && psel && $past(!rst_n && presetn));
   c_rsfec_access_after_presetn :
-  cover property (@(posedge clk) presetn && rst_n && psel && penable && $past(!presetn && rst_n));
+  cover property (@(posedge clk) presetn && rst_n && psel && $past(!presetn && rst_n));
 
   // Lock transitions
   c_rsfec_hunt_to_confirm :
@@ -198,7 +197,6 @@ bind tme_rsfec tme_rsfec_cover u_cover (
     .in_valid            (in_valid),
     .out_valid           (out_valid),
     .psel                (psel),
-    .penable             (penable),
     .lock_state          (lock_state.state),
     .boundary            (u_align.boundary_q),
     .drop                (u_align.drop),
