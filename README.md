@@ -1,7 +1,7 @@
 # Thames-EDC
 
-Release 1.0 of the equalizer with its changes since, and the clock-recovery
-block `tme_cdr`.
+Release 1.0 of the equalizer with its changes since, the clock-recovery
+block `tme_cdr` and the Reed-Solomon decoder `tme_rsfec`.
 
 Thames-EDC is an adaptive receive equalizer for one 106 Gb/s PAM4 or NRZ
 intensity-modulated, direct-detection optical lane. Every cycle of its single
@@ -125,13 +125,20 @@ the phase interpolator that sets the ADC sampling phase.
                           frequency aid  windows, escape    registers, irq
 ```
 
-- Parameters P, SPS and ADC_W, equal to those of the equalizer it serves.
+- Parameters P, SPS and ADC_W, equal to those of the equalizer it serves,
+  and BUILD, which names the equalizer's build.
+- The settings reset to the product bring-up (P = 100, PAM4, early source),
+  so a host that only enables the block gets a loop that acquires at
+  ±200 ppm.
 - The detector takes its decisions from its own slicer on the early port,
   whose thresholds follow the mean sample magnitude, or from the equalizer's
   decisions on the decided port. Acquisition counts only transitions between
   the outer levels, which removes the false stable points near ±0.4 UI of
   decision-directed Mueller-Müller at unity taps, and NRZ sums are scaled by
-  9/16 so that one set of gains serves both modulations.
+  9/16 so that one set of gains serves both modulations. The modulation is
+  taken from the equalizer's decided words, so a change under traffic needs
+  no freeze. The MLSE build tracks on the early port and refuses the decided
+  source.
 - A rotational frequency aid pairs the sign of the timing error with the
   sign of the change of the slicer error and steps the frequency register
   until the loop can pull in.
@@ -139,16 +146,82 @@ the phase interpolator that sets the ADC sampling phase.
   register that adds to the phase every cycle (holdover through freeze, LOS,
   override and gaps), a phase accumulator that wraps modulo one UI, and a
   code that moves at most 1 to 4 steps per cycle without losing phase. From
-  an observation word to the code takes 6 cycles.
+  an observation word to the code takes 6 cycles. The override holds the
+  phase accumulator at its code, so its release moves nothing, and a new
+  `PHASE_OFFSET` is stepped through the accumulator, so neither slips a
+  symbol while the loop runs.
 - Lock on a run of windows of low slicer error, lock-lost detection, and a
   half-UI escape when acquisition does not lock.
-- APB4 registers with refusal of illegal values, interrupts and a lock-lost
-  counter, and two independent resets.
+- APB4 registers with refusal of illegal values (a `KP` that could overflow
+  the phase term among them), interrupts (the frequency limit also when a
+  lowered `MAX_STEP` clips the frequency) and a lock-lost counter, and two
+  independent resets.
 
 Its specification is `doc/cdr.rst`, its register header
 `include/tme_cdr_regs.h`, and its file list `rtl/tme_cdr.f`. The lane tests
 close the loop through a testbench model of the interpolator and the ADC,
 which plays oversampled waveform records at any frequency offset and jitter.
+
+## Reed-Solomon decoder
+
+`tme_rsfec` is the lane's FEC decoder, the third block on the same clock,
+with its own APB4 port. It takes `rx_valid` and `rx_bits` from the
+equalizer, finds the codeword boundaries by decoding, corrects each
+codeword of the KP4 code RS(544,514) over GF(2^10) and hands it on as 17
+words of 32 symbols with its status. It also keeps the lane's symbol-error
+monitor.
+
+```
+   PI and ADC ──► tme_edc ──► rx_valid, rx_bits ──► tme_rsfec ──► out_* (320 bits), lock, degraded
+       ▲            │ observation words
+       │            ▼
+       └─────── tme_cdr (pi_code)
+
+ in_bits ─► align ─► syndrome ─► kes ─────► chien ──────┬─► lock ─► drops to align
+            gearbox, 30 syndromes  two riBM   32 positions│   hunt, confirm, loss
+            offsets  Horner, 32    solvers,   per cycle,  │
+              │      symbols/cycle alternate  Forney,     ▼
+              │                    codewords  two lists  correct ─► out_data, out_first, out_last,
+              └──► data buffer (tme_ram_1r1w) ──────────►  XOR       out_errors, out_uncorrectable
+                                                          │
+                                     APB4 ◄──► csr ◄── mon (counters, histogram, degraded SER), irq
+```
+
+- Parameters P (8 to 128, even), equal to the equalizer's, and CNT_W (8 to
+  48), the width of the monitor counters. The product build is P = 100 with
+  48-bit counters, more than an hour at full rate.
+- A gearbox from 2P-bit words with any gaps to 320-bit words, 17 per
+  codeword. The boundary moves only between codewords, and every codeword
+  carries the offset of its first bit from syndromes to status.
+- Syndromes by Horner's rule at 32 symbols a cycle, two inversionless
+  reformulated Berlekamp-Massey solvers at one iteration a cycle on
+  alternate codewords, and a Chien search with Forney's formula at 32
+  positions a cycle with a pipelined inversion. A codeword is correctable
+  exactly when a codeword lies within 15 symbols of it.
+- The first output word leaves 62 cycles after the cycle of the codeword's
+  last input bit, for every codeword, and the 17 words leave in 17
+  consecutive cycles. No port has backpressure.
+- Codeword lock on decode results: one trial offset per codeword, a return
+  to the first correctable offset, `LOCK_GOOD` correctable codewords to lock
+  and `LOSS_BAD` uncorrectable ones to lose it. A codeword that decodes to
+  the zero codeword counts neither way. Only codewords decoded in lock are
+  delivered, and only `rst_n` cuts a codeword.
+- Saturating counters of codewords, correctable codewords with errors,
+  uncorrectable codewords, corrected symbols and bits, and a 17-bin
+  histogram, copied by a snapshot with an optional clear that loses no
+  codeword. Degraded SER over windows of 2^N codewords with activate and
+  deactivate thresholds.
+- APB4 registers on the project's handshake module, with refusal of illegal
+  values, lock-lost and slip counts, interrupts on lock, lock lost and
+  degraded set and cleared, and two independent resets.
+
+Its specification is `doc/rsfec.rst`, its register header
+`include/tme_rsfec_regs.h`, its file list `rtl/tme_rsfec.f`, and its
+verification notes `doc/rsfec_verification.rst`, `doc/fec_lane.rst`,
+`doc/rsfec_formal.rst` and `doc/rsfec_layout.rst`. Its bit-exact model is
+`dv/model/tme_rsfec_model.c`, which decodes with the Euclidean algorithm,
+and its tests are listed in `dv/tests/rsfec.toml` and, behind the
+equalizer, in `dv/tests/lane_fec.toml`.
 
 ## Running
 
