@@ -3,7 +3,8 @@
 # netlist is missing or older than the RTL), two top-level tests on the netlist
 # and on the RTL, and the reset-from-X testbench on both. The clock-recovery
 # block at P = 8 goes through the same steps with its own bench, and a lane test
-# then runs the DFE and clock-recovery netlists together. It is not part of ci.
+# then runs the DFE and clock-recovery netlists together. The decoder at P = 8
+# has its own bench and reset testbench too. It is not part of ci.
 # The simulator and synthesis commands come from tools/tools.mk.
 GLS_BUILD ?= $(BUILD_DIR)/gls
 GLS_CONFIGS := p8 mlse-p8
@@ -25,11 +26,11 @@ GLS_KNOWN_RESET_CYCLES :=
 .PRECIOUS: $(GLS_BUILD)/%/tme_edc_netlist.v
 
 gls: flow-check
-	@status=0; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS) $(GLS_LANE_CONFIGS); do \
+	@status=0; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS) $(GLS_LANE_CONFIGS) $(GLS_RSFEC_CONFIGS); do \
 	  rm -f $(GLS_BUILD)/$$config/summary.txt; \
 	  $(MAKE) --no-print-directory gls-$$config || status=1; \
 	done; \
-	echo; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS) $(GLS_LANE_CONFIGS); do \
+	echo; for config in $(GLS_CONFIGS) $(GLS_CDR_CONFIGS) $(GLS_LANE_CONFIGS) $(GLS_RSFEC_CONFIGS); do \
 	  cat $(GLS_BUILD)/$$config/summary.txt 2>/dev/null || echo "gls $$config: FAIL, no summary"; \
 	done; \
 	exit $$status
@@ -202,3 +203,77 @@ $(addprefix gls-,$(GLS_LANE_CONFIGS)): gls-%:
 	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TESTS="$(GLS_LANE_TESTS_$*)" GLS_RESET_CYCLES= \
 	  GLS_EXTRA_STEPS="same_figures:lane figures as on the RTL" \
 	  GLS_NETLISTS="those of gls p8 and gls cdr-p8" python3 dv/scripts/gls_summary.py
+
+# REED-SOLOMON DECODER
+# The decoder's netlist stands alone, with its own bench, shell and reset
+# testbench. Synthesis is that of make synth-rsfec-p8, with the data buffer on
+# the register-file macros and the testbench's models of them.
+GLS_RSFEC_CONFIGS := rsfec-p8
+GLS_RSFEC_TESTS_rsfec-p8 := gls_rsfec_p8
+GLS_RSFEC_TB_LIST := dv/tb/tb_rsfec_netlist.f
+GLS_RSFEC_SHELL := rtl/tme_gf_pkg.sv rtl/tme_rsfec_pkg.sv dv/tb/tme_regfile_models.sv \
+  dv/tb/tme_rsfec_netlist_shell.sv
+GLS_RSFEC_RESET_TB := dv/tb/tb_tme_rsfec_reset_x.sv
+GLS_RSFEC_MODEL := dv/model/tme_rsfec_model.c dv/model/tme_rsfec_check.c
+
+.PRECIOUS: $(GLS_BUILD)/rsfec-%/tme_rsfec_netlist.v
+
+$(BUILD_DIR)/synth/rsfec-p8/tme_rsfec.v: $(addprefix rtl/,$(shell cat $(RSFEC_LIST))) $(RSFEC_LIST) syn/tme_rsfec.sdc
+
+$(BUILD_DIR)/synth/rsfec-%/tme_rsfec.v:
+	@mkdir -p $(GLS_BUILD)/rsfec-$*
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory synth-rsfec-$* SYNTH_THREADS=$(GLS_SYNTH_THREADS) || { rm -f $@; exit 1; }; \
+	echo "synthesis $$(( $$(date +%s) - start ))" > $(GLS_BUILD)/rsfec-$*/synth_time.txt
+
+$(GLS_BUILD)/rsfec-%/tme_rsfec_netlist.v: $(BUILD_DIR)/synth/rsfec-%/tme_rsfec.v
+	@mkdir -p $(@D)
+	@sed -E 's/^module tme_rsfec([ (])/module tme_rsfec_netlist\1/' $< > $@.part
+	@[ "$$(grep -c '^module tme_rsfec_netlist[ (]' $@.part)" = 1 ] || \
+	  { echo "gls rsfec-$*: the top module was not found in $<"; rm -f $@.part; exit 1; }
+	@mv $@.part $@
+
+GLS_RSFEC_SIZE = $(RSFEC_SYNTH_PARAMS_$(patsubst rsfec-%,%,$*))
+GLS_RSFEC_PARAMS = $(call SIM_PARAMS,$(GLS_RSFEC_SIZE))
+GLS_RSFEC_NETLIST = $(call NETLIST_DEFINES,$(GLS_RSFEC_SIZE)) $(GLS_BUILD)/$*/tme_rsfec_netlist.v
+GLS_RSFEC_TEST_PASSED = [ $$status -eq 0 ] && grep -q "^$(words $(GLS_RSFEC_TESTS_$*)) passed, 0 failed$$" $$log
+GLS_RSFEC_RESET_PASSED = [ $$status -eq 0 ] && grep -qx "rsfec_reset_x: PASS" $$log
+
+# The reset testbench plays the stream of the netlist test in a loop, and the
+# compile step takes it too, because the bench opens its stream at time zero.
+GLS_RSFEC_STREAM_CASE := mix_short
+GLS_RSFEC_STREAM = $(GLS_BUILD)/$*/streams/$(GLS_RSFEC_STREAM_CASE).str
+GLS_RSFEC_STREAM_ARGS = +test=rsfec_stream +stream=$(GLS_RSFEC_STREAM)
+
+$(addprefix gls-,$(GLS_RSFEC_CONFIGS)): gls-%: $(GLS_BUILD)/%/tme_rsfec_netlist.v
+	@rm -f $(GLS_BUILD)/$*/steps.txt $(GLS_BUILD)/$*/summary.txt
+	@echo "gls $*: stream $(GLS_RSFEC_STREAM_CASE)"
+	@$(call GLS_STEP,stream,python3 dv/scripts/tme_rsfec_stream.py --out $(GLS_BUILD)/$*/streams \
+	  --case $(GLS_RSFEC_STREAM_CASE) --p $(word 2,$(subst =, ,$(filter P=%,$(GLS_RSFEC_SIZE)))) \
+	  && [ -s $(GLS_RSFEC_STREAM) ],$(GLS_PASSED))
+	@echo "gls $*: compiling the decoder bench on the netlist"
+	@$(call GLS_STEP,netlist_compile,$(call NETLIST_COMPILE,tb_tme_rsfec,-f $(GLS_RSFEC_TB_LIST) $(GLS_RSFEC_MODEL) \
+	  $(GLS_RSFEC_NETLIST) $(GLS_RSFEC_PARAMS) $(GLS_RSFEC_STREAM_ARGS),$(GLS_BUILD)/$*/netlist_compile.status),$(GLS_PASSED))
+	@echo "gls $*: $(GLS_RSFEC_TESTS_$*) on the netlist"
+	@$(call GLS_STEP,netlist_test,TME_SIM='$(call NETLIST_TEST_SIM,$(GLS_RSFEC_NETLIST))' \
+	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/netlist_test \
+	  --filelist $(GLS_RSFEC_TB_LIST) $(addprefix --only ,$(GLS_RSFEC_TESTS_$*)) -j 1,$(GLS_RSFEC_TEST_PASSED))
+	@echo "gls $*: $(GLS_RSFEC_TESTS_$*) on the RTL"
+	@$(call GLS_STEP,rtl_test,TME_SIM='$(TME_SIM) $(SIM_THREADS)' \
+	  python3 dv/scripts/run_tests.py --build $(abspath $(GLS_BUILD))/$*/rtl_test \
+	  $(addprefix --only ,$(GLS_RSFEC_TESTS_$*)) -j 1,$(GLS_RSFEC_TEST_PASSED))
+	@echo "gls $*: compiling the reset-from-X testbench on the netlist"
+	@$(call GLS_STEP,netlist_reset_compile,$(call NETLIST_COMPILE,tb_tme_rsfec_reset_x,$(GLS_RSFEC_SHELL) \
+	  $(GLS_RSFEC_RESET_TB) $(GLS_RSFEC_NETLIST) $(GLS_RSFEC_PARAMS) +stream=$(GLS_RSFEC_STREAM),$(GLS_BUILD)/$*/netlist_reset_compile.status),$(GLS_PASSED))
+	@for cycles in $(GLS_RESET_CYCLES); do \
+	  echo "gls $*: reset from X, $$cycles cycle(s), on the netlist and on the RTL"; \
+	  $(call GLS_STEP,netlist_reset_$$cycles,$(call NETLIST_SIM,tb_tme_rsfec_reset_x,$(GLS_RSFEC_SHELL) \
+	    $(GLS_RSFEC_RESET_TB) $(GLS_RSFEC_NETLIST) $(GLS_RSFEC_PARAMS) +stream=$(GLS_RSFEC_STREAM) \
+	    +reset_cycles=$$cycles),$(GLS_RSFEC_RESET_PASSED)); \
+	  $(call GLS_STEP,rtl_reset_$$cycles,$(call RTL_SIM,tb_tme_rsfec_reset_x,-F $(RSFEC_LIST) $(GLS_RSFEC_RESET_TB) \
+	    $(GLS_RSFEC_PARAMS) +stream=$(GLS_RSFEC_STREAM) +reset_cycles=$$cycles),$(GLS_RSFEC_RESET_PASSED)); \
+	done
+	@GLS_BUILD=$(GLS_BUILD)/$* GLS_CONFIG=$* GLS_TESTS="$(GLS_RSFEC_TESTS_$*)" GLS_RESET_CYCLES="$(GLS_RESET_CYCLES)" \
+	  GLS_RESET_NAME=rsfec_reset_x GLS_EXTRA_STEPS="stream:stream file" \
+	  GLS_SYNTH_SUMMARY="$$($(call SYNTH_SUMMARY,$(BUILD_DIR)/synth/$*))" \
+	  python3 dv/scripts/gls_summary.py

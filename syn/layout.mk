@@ -28,6 +28,26 @@ PNR_SOURCES_tme_cdr := -F $(CDR_LIST)
 # the pins room along its edges.
 PNR_FLOW_VARS_tme_ingress := CORE_UTILIZATION=14
 
+# REED-SOLOMON DECODER
+# The decoder is past 40,000 cells at P = 8, so its units are laid out one by
+# one through their shells. The key-equation solver and the Chien search have
+# no size parameter and stay past 40,000 cells alone, and are laid out at their
+# one size. The data buffer of the correction unit is on register-file macros.
+RSFEC_PNR_UNITS := tme_rsfec_kes tme_rsfec_chien tme_rsfec_syndrome tme_rsfec_align \
+  tme_rsfec_mon tme_rsfec_correct tme_rsfec_csr tme_rsfec_lock
+PNR_UNITS += $(RSFEC_PNR_UNITS)
+
+PNR_PARAMS_tme_rsfec_align := P=8
+PNR_PARAMS_tme_rsfec_correct := P=8
+PNR_PARAMS_tme_rsfec_mon := CNT_W=48
+PNR_PARAMS_tme_rsfec_csr := P=8 CNT_W=48
+
+# The register shell has 1,280 ports on 1,700 cells, and the pins need a die
+# perimeter of 123 um, so its core is made larger.
+PNR_FLOW_VARS_tme_rsfec_csr := CORE_UTILIZATION=20
+
+$(foreach unit,$(RSFEC_PNR_UNITS),$(eval PNR_SOURCES_$(unit) = -F $$(RSFEC_LIST) syn/pnr/$(unit)_layout.sv))
+
 pnr_args = $(foreach p,$(PNR_PARAMS_$(1)),-G $(p))
 
 .PHONY: pnr pnr-synth pnr-equiv pnr-report
@@ -72,6 +92,14 @@ pnr-equiv-%:
 
 pnr-report:
 	python3 syn/pnr/layout_report.py $(PNR_DIR) $(PNR_UNITS)
+
+# The decoder's units alone, with their checks and their rows of the report
+.PHONY: pnr-rsfec
+pnr-rsfec: $(addprefix pnr-,$(RSFEC_PNR_UNITS))
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-equiv-,$(RSFEC_PNR_UNITS)) || status=1; \
+	python3 syn/pnr/layout_report.py $(PNR_DIR) $(RSFEC_PNR_UNITS) || status=1; \
+	exit $$status
 
 # MACRO CHECK
 # At its layout size no unit holds an array over 4,096 bits. This second
