@@ -273,17 +273,31 @@ FORMAL_PROOFS := dfe_serial:tme_dfe_serial.sby:prove \
   mlse_banks:tme_mlse_banks.sby:bmc \
   cdr_loop:tme_cdr_loop.sby:prove \
   cdr_slew:tme_cdr_slew.sby:bmc \
-  cdr_slew_cover:tme_cdr_slew.sby:cover
+  cdr_slew_cover:tme_cdr_slew.sby:cover \
+  rsfec_align:tme_rsfec_align.sby:prove \
+  rsfec_align_p64:tme_rsfec_align.sby:prove_p64 \
+  rsfec_align_cover:tme_rsfec_align.sby:cover \
+  rsfec_align_cover_p128:tme_rsfec_align.sby:cover_p128 \
+  rsfec_buffer:tme_rsfec_buffer.sby:prove \
+  rsfec_buffer_p64:tme_rsfec_buffer.sby:prove_p64 \
+  rsfec_buffer_cover_p64:tme_rsfec_buffer.sby:cover_p64 \
+  rsfec_offset:tme_rsfec_offset.sby:prove \
+  rsfec_offset_cover:tme_rsfec_offset.sby:cover
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 
 formal:
 	@rm -rf $(BUILD_DIR)/formal; mkdir -p $(BUILD_DIR)/formal
-	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_NAMES)) formal-sim-cdr_loop; \
+	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_NAMES)) formal-sim-cdr_loop \
+	  $(addprefix formal-sim-rsfec_,$(RSFEC_FORMAL_SIMS)); \
 	passed=$$(cat $(foreach name,$(FORMAL_NAMES),$(BUILD_DIR)/formal/$(name)/status) 2> /dev/null \
 	  | grep -c "^PASS"); \
 	simulated=$$(cat $(BUILD_DIR)/formal/sim_cdr_loop.status 2> /dev/null || echo MISSING); \
-	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed, loop checker in the simulator $$simulated"; \
-	[ $$passed -eq $(words $(FORMAL_NAMES)) ] && [ "$$simulated" = PASS ]
+	decoder=$$(cat $(foreach name,$(RSFEC_FORMAL_SIMS),$(BUILD_DIR)/formal/sim_rsfec_$(name).status) \
+	  2> /dev/null | grep -c "^PASS"); \
+	echo "formal: $$passed of $(words $(FORMAL_NAMES)) proofs passed, loop checker in the simulator $$simulated," \
+	  "$$decoder of $(words $(RSFEC_FORMAL_SIMS)) decoder proof benches passed in the simulator"; \
+	[ $$passed -eq $(words $(FORMAL_NAMES)) ] && [ "$$simulated" = PASS ] \
+	  && [ $$decoder -eq $(words $(RSFEC_FORMAL_SIMS)) ]
 
 # The loop's proof properties are also the concurrent assertions of its bound
 # checker, which runs here on random stimulus in the simulator.
@@ -299,6 +313,34 @@ formal-sim-cdr_loop:
 	if [ $$status -eq 0 ] && [ -n "$$counts" ]; then verdict=PASS; else verdict=FAIL; fi; \
 	echo $$verdict > $(BUILD_DIR)/formal/sim_cdr_loop.status; \
 	echo "formal sim_cdr_loop: $$verdict in $$(( $$(date +%s) - start )) s, $${counts#*: }"; \
+	[ $$verdict = PASS ] || { tail -20 $$log; exit 1; }
+
+# Each decoder proof has a bench that runs its properties as concurrent
+# assertions on random stimulus, with the bound checkers of its units.
+RSFEC_FORMAL_SIMS := align align_p64 buffer buffer_p64 offset
+RSFEC_FORMAL_COMMON := rtl/tme_gf_pkg.sv rtl/tme_rsfec_pkg.sv rtl/tme_rsfec_word_if.sv
+RSFEC_FORMAL_SOURCES_align := $(RSFEC_FORMAL_COMMON) rtl/tme_rsfec_lock_if.sv rtl/tme_rsfec_align.sv \
+  dv/checkers/tme_rsfec_align_checker.sv
+RSFEC_FORMAL_SOURCES_align_p64 := -G P=64 $(RSFEC_FORMAL_SOURCES_align)
+RSFEC_FORMAL_SOURCES_buffer := $(RSFEC_FORMAL_COMMON) rtl/tme_rsfec_cfg_if.sv rtl/tme_rsfec_result_if.sv \
+  rtl/tme_rsfec_lock_if.sv rtl/tme_rsfec_status_if.sv rtl/tme_ram_1r1w.sv rtl/tme_rsfec_correct.sv \
+  dv/checkers/tme_rsfec_correct_checker.sv
+RSFEC_FORMAL_SOURCES_buffer_p64 := -G P=64 $(RSFEC_FORMAL_SOURCES_buffer)
+RSFEC_FORMAL_SOURCES_offset := $(RSFEC_FORMAL_COMMON) rtl/tme_rsfec_synd_if.sv rtl/tme_rsfec_key_if.sv \
+  rtl/tme_rsfec_result_if.sv rtl/tme_rsfec_syndrome.sv rtl/tme_rsfec_kes_solver.sv rtl/tme_rsfec_kes.sv \
+  rtl/tme_rsfec_inverse.sv rtl/tme_rsfec_chien_eval.sv rtl/tme_rsfec_chien_list.sv rtl/tme_rsfec_chien.sv \
+  dv/checkers/tme_rsfec_syndrome_checker.sv dv/checkers/tme_rsfec_kes_checker.sv \
+  dv/checkers/tme_rsfec_chien_checker.sv
+
+formal-sim-rsfec_%:
+	@mkdir -p $(BUILD_DIR)/formal
+	@start=$$(date +%s); bench=tb_tme_rsfec_$(firstword $(subst _, ,$*))_sva; \
+	log=$(BUILD_DIR)/formal/sim_rsfec_$*.log; \
+	$(call SIM_UNIT,$$bench,$(RSFEC_FORMAL_SOURCES_$*) dv/formal/$$bench.sv) > $$log 2>&1; \
+	status=$$?; counts=$$(grep -h "^$$bench: [0-9]* cycles" $$log); \
+	if [ $$status -eq 0 ] && [ -n "$$counts" ]; then verdict=PASS; else verdict=FAIL; fi; \
+	echo $$verdict > $(BUILD_DIR)/formal/sim_rsfec_$*.status; \
+	echo "formal sim_rsfec_$*: $$verdict in $$(( $$(date +%s) - start )) s, $${counts#*: }"; \
 	[ $$verdict = PASS ] || { tail -20 $$log; exit 1; }
 
 formal-%:
