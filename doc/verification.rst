@@ -2284,8 +2284,9 @@ check with a one-second budget ended undecided and failed the target, the
 report failed when ``6_ports.rpt`` was removed, and the FFE shell before the
 fix below was refused for its undriven net.
 
-We ran ``make -j2 pnr PNR_CORES=2`` on the shared machine (slack in ps, as
-the report printed it):
+Each unit was run with its own targets, ``make pnr-tme_<unit>`` and then
+``make pnr-equiv-tme_<unit>``, three units at a time with ``PNR_CORES=1``
+(slack in ps, as the report printed it):
 
 .. list-table::
    :header-rows: 1
@@ -2299,81 +2300,92 @@ the report printed it):
      - ports with both delays
      - equal to the RTL
    * - ``tme_dfe``
-     - 12,349
-     - 236.8 / 46.3
-     - 898.0 / 17.1
+     - 11,807
+     - 242.4 / 45.3
+     - 899.0 / 17.7
      - 0
-     - 13,291 of 13,291
-     - 2,416 of 2,416
+     - 12,751 of 12,751
+     - 2,438 of 2,438
      - proved
    * - ``tme_ingress``
-     - 3,828
-     - 160.9 / 32.5
-     - 1052.1 / 16.7
+     - 3,820
+     - 189.2 / 28.2
+     - 1057.8 / 17.1
      - 0
-     - 4,471 of 4,471
-     - 2,167 of 2,167
+     - 4,456 of 4,456
+     - 2,189 of 2,189
      - proved
    * - ``tme_mon_csr``
-     - 29,666
-     - 138.0 / 46.5
-     - 667.4 / 17.1
+     - 29,833
+     - 195.7 / 45.5
+     - 669.9 / 17.4
      - 0
-     - 31,309 of 31,309
-     - 3,146 of 3,146
+     - 31,620 of 31,620
+     - 3,264 of 3,264
      - proved
    * - ``tme_ffe``
-     - 36,362
-     - 309.3 / 53.1
-     - 999.0 / 17.7
+     - 36,353
+     - 318.2 / 52.1
+     - 997.2 / 16.7
      - 0
-     - 43,667 of 43,667
-     - 2,393 of 2,393
+     - 43,658 of 43,658
+     - 2,415 of 2,415
      - proved
    * - ``tme_adapt``
-     - 43,822
-     - 54.9 / 49.5
-     - 811.0 / 19.9
+     - 44,057
+     - 38.5 / 27.9
+     - 807.5 / 7.6
      - 0
-     - 48,265 of 48,265
-     - 2,753 of 2,753
+     - 48,568 of 48,568
+     - 2,797 of 2,797
      - proved
    * - ``tme_slicer``
-     - 154,147
-     - 33.5 / 40.1
-     - 802.6 / 11.9
+     - 156,549
+     - 77.4 / 39.2
+     - 758.5 / 14.4
      - 0
-     - 166,147 of 166,147
-     - 2,627 of 2,627
+     - 168,552 of 168,552
+     - 2,649 of 2,649
      - proved
    * - ``tme_mlse``
-     - 43,629
-     - 498.5 / 52.0
-     - 1024.4 / 21.7
+     - 44,486
+     - 612.2 / 42.9
+     - 1080.3 / 17.9
      - 0
-     - 47,943 of 47,943
-     - 2,436 of 2,436
+     - 48,800 of 48,800
+     - 2,458 of 2,458
      - proved
    * - ``tme_cdr``
-     - 7,609
-     - 145.9 / 37.8
-     - 845.5 / 16.4
+     - 7,700
+     - 149.6 / 32.5
+     - 866.9 / 17.9
      - 0
-     - 8,500 of 8,500
+     - 8,611 of 8,611
      - 247 of 247
      - proved
 
-The run took 46 minutes. The ``tme_cdr`` row is from a second run of
-``make pnr-tme_cdr pnr-equiv-tme_cdr`` on the final RTL, with the lock run and
-the reset fix (the first run gave 7,647 cells, 164.6 / 43.4 ps at WC and
-856.4 / 17.7 ps at BC, and was also proved). The equalizer's rows were not run
-again after the MLSE start-point tables, the halved NRZ branch metric and the
-flat-histogram rule. The sizes of each unit are in ``README.md``. The
-clock-recovery block is laid out at P = 8, SPS = 1 and ADC_W = 8, whole, with
-the equalizer's configuration and constraints (400 ps of late and 25 ps of
-early input delay, 400 ps and -10 ps of output delay), and its reset
-``presetn`` is timed as data from the start because the constraints' reset
-pattern names only ``rst_n``.
+Every row is from the RTL with the MLSE start-point tables, the halved NRZ
+branch metric and the flat-histogram rule. The seven equalizer units took
+12 minutes in all. The slicer took most of it, with 44 s of synthesis, 567 s
+of layout and 127 s of equivalence, and no other unit took more than 5
+minutes. The sizes of each unit are in ``README.md``. The clock-recovery
+block is laid out at P = 8, SPS = 1 and ADC_W = 8, whole, with the
+equalizer's configuration and constraints (400 ps of late and 25 ps of early
+input delay, 400 ps and -10 ps of output delay).
+
+The reset exception names ``rst_n`` and ``presetn`` (``*rst_n *presetn``),
+and the hook ``time_resets.tcl`` takes it back before the clock tree.
+Synthesis read the exception without a warning on every unit, and the same
+constraints read over each synthesized netlist matched ``rst_n`` on every unit
+and ``presetn`` as well on ``tme_mon_csr`` and ``tme_cdr``. The router's
+constraints hold the exception on the same ports up to placement and drop it
+from the clock tree on. The worst hold path of ``tme_adapt`` at both
+corners starts at ``rst_n``, so the resets are timed in the routed units.
+
+The ``tme_cdr`` row is from the same run, so its ``presetn`` is no longer
+timed as data before the clock tree. The run before it, on the same RTL with
+the earlier reset pattern (``*rst*n``, which matches ``rst_n`` only), gave 7,609 cells, 145.9 / 37.8 ps
+at WC and 845.5 / 16.4 ps at BC, and was also proved.
 
 The routed FFE had twice ended undecided on the release RTL. The reference's
 findings named its coefficient start point as undriven: the FFE layout shell

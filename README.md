@@ -291,15 +291,20 @@ each runs.
 | clock recovery: code change per cycle outside reset | at most `MAX_STEP` steps modulo 128 | never exceeded in any checked cycle; proved for the loop unbounded and for the block at P = 8 to depth 24 | `make test` (`lane_*`), `make formal` |
 | sign of the loop from a small static offset | as the interpolator model asks | +5 steps from 0.052 UI late, -8 steps from 0.068 UI early | `make test` (`lane_sign`) |
 | acquisition at ±200 ppm, P = 100, OSNR 1 dB above the operating point | lock within 2^18 symbols at the eye centre (mean offset within ±0.05 UI, no word beyond ±0.2 UI) | DFE build 4 of 4 by 128,800 symbols, MLSE build 1 of 1 by 77,600 | `make test` (`lane_acquire`, `lane_acquire_mlse`) |
-| acquisition grid, 16 phases at 0, ±100 and ±200 ppm, both builds | same | every start locked and none at a false point; 73 of 80 (DFE) and 78 of 80 (MLSE) within ±0.05 UI, misses up to 0.092 UI (known issue), measured before the run of lock windows was added | `make test-lane-long` (`lane_acquire_grid_*`) |
-| tracking ±200 ppm over 2^20 symbols, both builds | no cycle slip | no slip, bit error ratio 4.6e-5 to 1.6e-4, measured before the run of lock windows was added | `make test-lane-long` (`lane_track_long_*`) |
+| acquisition grid, 16 phases at 0, ±100 and ±200 ppm, both builds | same | every start locked by 128,800 symbols and none at a false point; 73 of 80 (DFE) and 78 of 80 (MLSE) within ±0.05 UI, misses 0.055 to 0.092 UI (known issue) | `make test-lane-long` (`lane_acquire_grid_*`) |
+| tracking ±200 ppm over 2^20 symbols, both builds | no cycle slip | no slip, bit error ratio 4.6e-5 to 1.6e-4 | `make test-lane-long` (`lane_track_long_*`) |
+| clock recovery from its reset settings, only enabled, ±200 ppm | acquires | locks, no slip | `make test` (`cdr_reset_settings`, `cdr_acquire_reset_lock`, `lane_reset_settings`) |
+| override release, `PHASE_OFFSET` change in lock, random mixes of code-moving writes | no slip | at most 3 steps pending after a release, worst 0.052 UI during an offset change, no slip | `make test` (`cdr_override_release`, `cdr_offset_change`, `cdr_stress`, `cdr_stress_p16_sps2`) |
+| modulation change under traffic, both directions, both builds | no slip, transfer within 1 dB | no slip; transfer within 0.85 dB after the change | `make test` (`cdr_modulation`, `lane_modulation`, `lane_modulation_mlse`, `lane_jitter_transfer_pam4_nrz`) |
+| MLSE build tracking on the early port at ±200 ppm, decided source refused | no slip | no slip, `CTRL.SRC` refused | `make test` (`lane_track_mlse`) |
+| two samples per symbol in the closed lane, P = 16 | no slip | no slip | `make test` (`lane_track_sps2`) |
 | freeze, LOS and a 64-cycle observation gap at ±200 ppm | no slip, lock kept | no slip, no new acquisition | `make test` (`lane_track`) |
 | MSE in lock against the record sampled at its best fixed phase | within 0.5 dB | +0.07 dB | `make test` (`lane_mse`) |
 | jitter transfer at the product gains against the linear loop model, PAM4 and NRZ, with a modulation change | within 1 dB, peaking at most 2 dB | CI form within 0.91 dB; long sweep within 0.47 dB in PAM4 with 0.65 dB of peaking, and within 0.6 dB in NRZ but 1.05 dB at 10 f_b after the change to PAM4 (known issue) | `make test` (`lane_jitter_transfer`), `make test-lane-long` |
 | jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 5.9e-5, 5.0e-4 and 7.1e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
 | bring-up with training after lock, each reset alone with an access right after it, random start, P = 8 and 16 | no slip, models match | pass | `make test` (`lane_bring_up`, `lane_random_init_p8`, `lane_track_p8`, `lane_track_p16`) |
-| synthesis, DFE build, P = 100, 31 taps | 1882 ps | met, 34 ps to spare by the layout estimate, 1,409,701 cells | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps | 1882 ps | met, 49 ps to spare by the layout estimate, 366,883 cells | `make synth-p8` |
+| synthesis, DFE build, P = 100, 31 taps, observation ports timed | 1882 ps | met, 56 ps to spare by the layout estimate, 1,411,898 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps, observation ports timed | 1882 ps | met, 79 ps to spare by the layout estimate, 367,029 cells | `make synth-p8` |
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 38 ps to spare by the layout estimate, 2,220,994 cells | `make synth-mlse-p100` |
 | synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 43 ps to spare by the layout estimate, 668,582 cells | `make synth-mlse-p8` |
 | synthesis, clock-recovery block, P = 100 | 1882 ps | met, 11 ps to spare by the layout estimate, 45,845 cells | `make synth-cdr-p100` |
@@ -349,19 +354,29 @@ monitor, before the step schedule, the MLSE start-point tables and the halved
 NRZ branch metric, and the MLSE column at P = 100 on the release RTL.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
-(BC) corners (`make pnr`, slack in ps, area in um²). A unit past 40,000 cells
-at full size is laid out with its own size parameters reduced:
+(BC) corners (`make pnr`, slack in ps, area in um²), on the final RTL of all
+three blocks. An equalizer unit past 40,000 cells at full size is laid out
+with its own size parameters reduced. The decoder's solver and Chien search
+have no size parameter and are laid out at their one size:
 
 | unit | parameters | cells after routing | area | WC setup / hold | BC setup / hold | router DRC | nets routed | routed netlist equal to the RTL |
 |---|---|---|---|---|---|---|---|---|
-| tme_ingress | P = 8, full size | 3,828 | 495 | 160.9 / 32.5 | 1052.1 / 16.7 | 0 | 4,471 of 4,471 | proved |
-| tme_ffe | P = 8, 15 taps | 36,362 | 5,160 | 309.3 / 53.1 | 999.0 / 17.7 | 0 | 43,667 of 43,667 | proved |
-| tme_dfe | P = 8, full size | 12,349 | 1,778 | 236.8 / 46.3 | 898.0 / 17.1 | 0 | 13,291 of 13,291 | proved |
-| tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 43,629 | 5,912 | 498.5 / 52.0 | 1024.4 / 21.7 | 0 | 47,943 of 47,943 | proved |
-| tme_slicer | P = 8, 6-bit samples | 154,147 | 21,631 | 33.5 / 40.1 | 802.6 / 11.9 | 0 | 166,147 of 166,147 | proved |
-| tme_adapt | P = 8, 15 taps, 2 gradient positions | 43,822 | 5,636 | 54.9 / 49.5 | 811.0 / 19.9 | 0 | 48,265 of 48,265 | proved |
-| tme_mon_csr | P = 8, full size | 29,666 | 3,737 | 138.0 / 46.5 | 667.4 / 17.1 | 0 | 31,309 of 31,309 | proved |
-| tme_cdr | P = 8, whole block | 7,609 | 1,004 | 145.9 / 37.8 | 845.5 / 16.4 | 0 | 8,500 of 8,500 | proved |
+| tme_ingress | P = 8, full size | 3,820 | 496 | 189.2 / 28.2 | 1057.8 / 17.1 | 0 | 4,456 of 4,456 | proved |
+| tme_ffe | P = 8, 15 taps | 36,353 | 5,151 | 318.2 / 52.1 | 997.2 / 16.7 | 0 | 43,658 of 43,658 | proved |
+| tme_dfe | P = 8, full size | 11,807 | 1,745 | 242.4 / 45.3 | 899.0 / 17.7 | 0 | 12,751 of 12,751 | proved |
+| tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 44,486 | 6,057 | 612.2 / 42.9 | 1080.3 / 17.9 | 0 | 48,800 of 48,800 | proved |
+| tme_slicer | P = 8, 6-bit samples | 156,549 | 21,692 | 77.4 / 39.2 | 758.5 / 14.4 | 0 | 168,552 of 168,552 | proved |
+| tme_adapt | P = 8, 15 taps, 2 gradient positions | 44,057 | 5,725 | 38.5 / 27.9 | 807.5 / 7.6 | 0 | 48,568 of 48,568 | proved |
+| tme_mon_csr | P = 8, full size | 29,833 | 3,870 | 195.7 / 45.5 | 669.9 / 17.4 | 0 | 31,620 of 31,620 | proved |
+| tme_cdr | P = 8, whole block | 7,700 | 1,023 | 149.6 / 32.5 | 866.9 / 17.9 | 0 | 8,611 of 8,611 | proved |
+| tme_rsfec_align | P = 8 | 6,075 | 758 | 258.8 / 58.4 | 690.9 / 31.7 | 0 | 6,135 of 6,135 | proved |
+| tme_rsfec_syndrome | full size | 25,929 | 3,688 | 518.2 / 65.2 | 1044.1 / 23.8 | 0 | 26,301 of 26,301 | proved |
+| tme_rsfec_kes | full size | 68,784 | 8,131 | 716.8 / 75.2 | 1135.1 / 35.0 | 0 | 69,107 of 69,107 | proved |
+| tme_rsfec_chien | full size | 50,800 | 6,845 | 480.1 / 39.4 | 1000.9 / 13.6 | 0 | 51,435 of 51,435 | proved |
+| tme_rsfec_lock | full size | 263 | 33 | 591.1 / 19.4 | 845.1 / 17.7 | 0 | 290 of 290 | proved |
+| tme_rsfec_correct | P = 8, buffer on seven register-file macros | 8,890 | 1,691 | 758.8 / 44.5 | 931.5 / 21.1 | 0 | 9,861 of 9,861 | proved, macros at their pins |
+| tme_rsfec_mon | 48-bit counters | 10,720 | 1,361 | 147.1 / 75.3 | 846.2 / 33.4 | 0 | 10,816 of 10,816 | proved |
+| tme_rsfec_csr | P = 8, 48-bit counters | 3,084 | 329 | 229.0 / 36.2 | 813.0 / 22.1 | 0 | 4,248 of 4,248 | proved |
 
 The FFE at 31 taps has 66,172 cells and adaptation at full size 127,669, so
 both drop to 15 taps, and adaptation to two gradient positions. The MLSE
@@ -463,31 +478,38 @@ not figures from a floor plan of the top.
   and ±200 ppm end 2^18 symbols with a mean offset of 0.055 to 0.092 UI,
   outside the ±0.05 UI that the tests take for the eye centre, because the
   tracking integrator is still removing the frequency left at lock
-  (`lane_acquire_grid_p100`, `_p200`, `_m200`, `_mlse_m200`). The grid was run
-  before lock needed a run of windows, and not again after it.
+  (`lane_acquire_grid_p100`, `_p200`, `_m200`, `_mlse_m200`), measured on
+  the final RTL with the specified lock settings.
 - Clock recovery, jitter tolerance: 0.2 UI at f_b gives a bit error ratio of
   5.0e-4 over 2^18 symbols against 2.4e-4 (`lane_jitter_tolerance_long`).
   Tracking gains of KP 10, KI 7 and KP 11, KI 8 were worse.
 - Clock recovery, jitter transfer: after a change from NRZ to PAM4 under
   traffic, |H| at 10 f_b is 1.05 dB above the loop model, where the code
   moves about 1.3 steps (`lane_jitter_transfer_nrz_long`).
-- Clock recovery, the open-loop acquisition tests: 300 cycles after lock the
-  sampling is still up to 0.27 UI from the eye centre at the testbench's own
-  loop delay (`cdr_acquire_strict`), and at the reset lock settings the loop
-  at -200 ppm locks, loses lock and ends 0.39 UI off (`cdr_acquire_reset_lock`).
-  The reset values of `GAIN` and `LOCK_CFG` are not the product settings,
-  which `doc/cdr.rst` gives and the host writes.
-- Clock recovery, operating rules of `doc/cdr.rst` that the block does not
-  check: a release of override or a change of `PHASE_OFFSET` that leaves half
-  a UI or more pending slips a symbol; `PHASE_OFFSET` moves the sampling only
-  while the loop is held; the modulation of `tme_cdr` must follow the
-  equalizer's, with the loop frozen across a change; `KP` must keep
-  `|Z|*2^KP` below 2^29; lowering `MAX_STEP` below the frequency in use clips
-  it without an interrupt and slips.
-- Clock recovery: tracking on the decided port is tested in the DFE build
-  only, because the product gains peak 5.5 dB there in the MLSE build, and no
-  lane test runs two samples per symbol. The long lane runs were made before
-  lock needed a run of windows and were not repeated after it.
+- Clock recovery, writes that can still slip by the host's choice: an
+  override held for longer than the frequency offset takes to move half a
+  UI, or a `PHASE_OFFSET` change of 64 steps or more made while the loop is
+  held and then released, can leave the loop on a neighbouring symbol, as
+  `doc/cdr.rst` states. A lowered `MAX_STEP` raises the frequency-limit
+  interrupt but is accepted, so the loop slips unless the host raises it
+  again.
+- Clock recovery: the applied offset steps only in cycles where the code has
+  reached its target, so with the frequency near its limit an offset change
+  can take long (`STATUS` bit 7 shows it). The NRZ lock thresholds
+  (`TME_CDR_LOCK_CFG_NRZ`) must still be written by the host, because the
+  reset values are the PAM4 product settings.
+- Clock recovery, MLSE build: the modulation reaches the early words about
+  101 words after a change, so up to four lock windows after a change are
+  judged in the old modulation (`lane_modulation_mlse` keeps lock). The MLSE
+  build tracks on the early port only, because the product gains peak
+  5.5 dB on its decided port.
+- Clock recovery: at the reset `ACQ_CFG` of 16 windows of 256 words the
+  half-UI escape comes after about 4,096 words, beyond the 2^18-symbol
+  acquisition budget. At P = 128, after the frequency reached its limit, a
+  restart did not reacquire within 2^18 symbols, because a restart keeps the
+  frequency register.
+- The `cdr` bench takes only P, SPS and ADC_W, so the refusal of the decided
+  source in the MLSE build is tested in the lane bench only.
 - `gls_cdr_smoke_p8` runs `cdr_smoke` at P = 8 with the reset gains, which
   suit P = 100, so the loop slips there. Its loop figures are printed and not
   checked, and the test serves as a comparison of the netlist with the model.
@@ -495,18 +517,13 @@ not figures from a floor plan of the top.
   gate of the timing detector and one of the lock detector each turned into
   an OR gate, pass both netlist tests of the block. Whether they can reach an
   output is not known.
-- The synthesis constraints of the equalizer top, `syn/tme_edc.sdc`, give no
-  delay to the two observation ports, which joined the top after them, so
-  those outputs are not timed in `make synth`. The layout of each unit alone
-  times every port.
 
-Not run: layout of the whole top or of the MLSE-build forms of the shared
-units, the full-size units at P = 8 past 40,000 cells, layout or netlist
-simulation at P = 100, netlist simulation with timing, the MLSE netlist in
-the closed lane, and `make ci` on two cores. The equalizer's rows of the
-layout table were made on the RTL before the MLSE start-point tables, the
-halved NRZ branch metric and the flat-histogram rule, and were not repeated
-after them. The clock-recovery row is from the final RTL.
+Not run: layout of the whole equalizer top, of the whole decoder or of the
+MLSE-build forms of the shared units, the full-size equalizer units at P = 8
+past 40,000 cells, layout or netlist simulation at P = 100, netlist
+simulation with timing, the MLSE netlist in the closed lane, the decoder's
+netlist in the closed lane, and `make ci` on two cores. The layout rows of
+all three blocks are from the final RTL.
 
 ## Folders
 
