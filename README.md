@@ -232,11 +232,11 @@ and count line. A stage whose log has no count line fails.
 
 | stage | what it runs |
 |---|---|
-| `lint` | the formatter check of every RTL file, then Verilator `-Wall` and slang on three configurations of each build |
-| `test` | the C model self-test, the unit testbenches and the top-level suite of `dv/tests/tests.toml` against the bit-exact model |
-| `elab` | the chip rules on six configurations: no latch, loop, undriven or multiply driven net |
+| `lint` | the formatter check of every RTL file, then Verilator `-Wall` and slang on three configurations of each equalizer build, four of the clock recovery and four of the decoder |
+| `test` | the C model self-tests, the unit testbenches and the CI suite of every test list in `dv/tests` against the bit-exact models |
+| `elab` | the chip rules on every lint configuration: no latch, loop, undriven or multiply driven net |
 | `mutants` | the deliberate test bugs of `dv/mutants.tsv` |
-| `formal` | the DFE prefix against a serial DFE, the MLSE table banks, word order and timing, and the clock-recovery loop's slew limit and frequency saturation, with its checker in the simulator |
+| `formal` | the DFE prefix against a serial DFE, the MLSE table banks, word order and timing, the clock-recovery loop's slew limit and frequency saturation, and the decoder's gearbox, buffer and result offsets, each proof of the loop and the decoder also run as concurrent assertions in the simulator |
 | `coverage` | line, branch and cover-point coverage of the tests marked for it, in Verilator |
 
 Other targets, outside `make ci`:
@@ -244,14 +244,14 @@ Other targets, outside `make ci`:
 | target | what it runs |
 |---|---|
 | `make test ONLY="smoke mlse_accept"` | chosen top-level tests |
-| `make test-long` | the 2^18-symbol convergence runs |
+| `make test-long` | the 2^18-symbol convergence runs, and the decoder's hunt from the worst offset at P = 8 and its false-lock runs over 20,000 codewords |
 | `make test-lane-long` | the long runs of the closed-loop lane: the acquisition grid of both builds, 2^20 symbols of tracking, the jitter-transfer sweep and the jitter mask |
 | `make test-verilator` | the tests marked for Verilator |
 | `make records` | the code and waveform records at the product's SPS and ADC_W |
 | `make loop-model` | the clock-recovery loop's detector gain on each waveform record and its linear jitter transfer at the reset gains |
-| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`), and of the clock-recovery block at P = 100 and P = 8 (`synth-cdr-p100`, `synth-cdr-p8`) |
-| `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each unit alone and of the clock-recovery block whole at P = 8, then the layout report, failing on any check that does not pass (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
-| `make gls` | the P = 8 netlists of both builds and of the clock-recovery block in the simulator: two tests on each netlist and on the RTL, reset from X, and a lane test on the DFE and clock-recovery netlists together |
+| `make synth` | synthesis at P = 100 and P = 8 with 31 taps, ASAP7 slow corner, of the DFE build (`synth-p100`, `synth-p8`) and the MLSE build (`synth-mlse-p100`, `synth-mlse-p8`), of the clock-recovery block at P = 100 and P = 8 (`synth-cdr-p100`, `synth-cdr-p8`), and of the decoder at P = 100 and P = 8 (`synth-rsfec-p100`, `synth-rsfec-p8`) |
+| `make pnr` | synthesis, layout at the WC and BC corners and equivalence of each equalizer and decoder unit alone and of the clock-recovery block whole at P = 8 (`make pnr-rsfec` for the decoder alone), then the layout report, failing on any check that does not pass (`make pnr-macro` lays out the MLSE detector with its word FIFO on macros) |
+| `make gls` | the P = 8 netlists of both builds, of the clock-recovery block and of the decoder in the simulator: tests on each netlist and on the RTL, reset from X, and a lane test on the DFE and clock-recovery netlists together (`make gls-rsfec-p8` for the decoder alone) |
 
 The commands of the simulator, synthesis, the router and the equivalence
 checker are kept in `tools/`, whose README lists their versions and the step
@@ -303,22 +303,36 @@ each runs.
 | jitter transfer at the product gains against the linear loop model, PAM4 and NRZ, with a modulation change | within 1 dB, peaking at most 2 dB | CI form within 0.91 dB; long sweep within 0.47 dB in PAM4 with 0.65 dB of peaking, and within 0.6 dB in NRZ but 1.05 dB at 10 f_b after the change to PAM4 (known issue) | `make test` (`lane_jitter_transfer`), `make test-lane-long` |
 | jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 5.9e-5, 5.0e-4 and 7.1e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
 | bring-up with training after lock, each reset alone with an access right after it, random start, P = 8 and 16 | no slip, models match | pass | `make test` (`lane_bring_up`, `lane_random_init_p8`, `lane_track_p8`, `lane_track_p16`) |
+| decoder: throughput at P = 8, 16, 100 and 128, with and without gaps | 2P input bits every cycle, no loss, no stall | every input bit delivered, every output word equal to the model | `make test` (`rsfec_throughput_*`) |
+| decoder: first output word after the cycle of the codeword's last input bit | at most 64 cycles, the same for every codeword | 62 cycles for every codeword, measured by the testbench from its own stream at P = 8, 100 and 128 | `make test` (`rsfec_latency_*`) |
+| decoder: correction of up to 15 symbol errors | every pattern corrected | every codeword corrected: random 0 to 15 errors, 15 in one word, parity, symbols 0 and 543, bursts, all-zero and all-ones codewords | `make test` (`rsfec_correct_*`) |
+| decoder: 16 to 30 errors and miscorrection cases | output and status equal the model, every correctable output within 15 symbols of the received word | all equal, every correctable output re-encodes and lies within 15 | `make test` (`rsfec_correct_random_*`, `rsfec_correct_*`) |
+| decoder: lock from the worst offset at a bit error ratio of 2.4e-4, P = 100 | within 2^19 cycles, at the true offset | 148,241 cycles, at the true offset | `make test` (`rsfec_rf1_hunt_worst_p100`) |
+| same, P = 8 | within 2^22 cycles, at the true offset | 1,851,698 cycles, at the true offset; in CI from a nearer offset, 53,109 cycles | `make test-long` (`rsfec_hunt_worst_p8`), `make test` (`rsfec_rf2_hunt_near_p8`) |
+| decoder: false lock on clean and noisy all-zero streams and on random bits | never, over at least 20,000 codewords | never, over 20,000 codewords each (2,000 each in CI) | `make test-long` (`rsfec_no_lock_*_long`), `make test` (`rsfec_no_lock_*`, `rsfec_rf4_zero_noisy_p128`) |
+| decoder behind the DFE build and the clock recovery, P = 100 and 8, codewords after training | every codeword corrected, monitor counts equal to the errors found on `rx_bits` | every delivered codeword corrected (66 and 74), lock at the true offset, `SYMBOLS` and `BITS` 110 / 110 and 130 / 130 as counted, histogram equal | `make test` (`fec_lane_p100`, `fec_lane_p8`) |
+| decoder: ports, status, lock, degraded, irq and registers against its model | all match | all match in every cycle of the 45 CI tests and 4 long tests | `make test`, `make test-long` |
 | synthesis, DFE build, P = 100, 31 taps, observation ports timed | 1882 ps | met, 56 ps to spare by the layout estimate, 1,411,898 cells | `make synth-p100` |
 | synthesis, DFE build, P = 8, 31 taps, observation ports timed | 1882 ps | met, 79 ps to spare by the layout estimate, 367,029 cells | `make synth-p8` |
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 38 ps to spare by the layout estimate, 2,220,994 cells | `make synth-mlse-p100` |
 | synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 43 ps to spare by the layout estimate, 668,582 cells | `make synth-mlse-p8` |
-| synthesis, clock-recovery block, P = 100 | 1882 ps | met, 11 ps to spare by the layout estimate, 45,845 cells | `make synth-cdr-p100` |
-| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 15 ps to spare by the layout estimate, 7,017 cells | `make synth-cdr-p8` |
-| layout of each unit alone and of the clock-recovery block at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | met by all seven units and the clock-recovery block, the table below | `make pnr` |
-| routed netlist of each unit equal to its RTL | proved | proved for all seven units and the clock-recovery block | `make pnr` (`pnr-equiv`) |
+| synthesis, clock-recovery block, P = 100 | 1882 ps | met, 2 ps to spare by the layout estimate, 46,174 cells | `make synth-cdr-p100` |
+| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 12 ps to spare by the layout estimate, 7,130 cells | `make synth-cdr-p8` |
+| synthesis, decoder, P = 100, buffer on register-file macros | 1882 ps | met, 4 ps to spare by the layout estimate, 163,529 cells | `make synth-rsfec-p100` |
+| synthesis, decoder, P = 8 | 1882 ps | met, 28 ps to spare by the layout estimate, 160,098 cells | `make synth-rsfec-p8` |
+| layout of each unit alone and of the clock-recovery block at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | met by the seven equalizer units, the clock-recovery block and the eight decoder units (the decoder's buffer on seven register-file macros), the table below | `make pnr` |
+| routed netlist of each unit equal to its RTL | proved | proved for the seven equalizer units, the clock-recovery block and the eight decoder units | `make pnr` (`pnr-equiv`) |
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
 | MLSE netlist, P = 8, 31 taps, MLSE 4/16/16, against the model | all match | `gls_mlse_table_p8` and `gls_mlse_reconfig_p8` pass, no difference | `make gls` |
 | `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
 | clock-recovery netlist, P = 8, against the model | all match | `gls_cdr_smoke_p8` and `gls_cdr_p8` pass, no difference in 4,877 and 10,740 compared cycles | `make gls` |
 | `pi_code`, `lock`, `pready`, `pslverr` and `irq` of the clock-recovery block known after reset from X, both resets one and two cycles long, then each alone, with an access in the first cycle after each | all known | all known in every checked cycle (1,227 and 1,230 cycles), netlist and RTL | `make gls` |
 | DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8` passes on both netlists and on the RTL, with the same lane figures, no slip | `make gls` (`gls-lane-p8`) |
-| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.6% (2,906 of 2,947), branches 97.6% (3,009 of 3,082), 50 of 50 cover points hit | `make coverage` |
-| same, clock-recovery block alone | 90% | lines 99.7% (359 of 360), branches 98.5% (131 of 133), 24 of 24 cover points hit | `make coverage` |
+| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.5% (3,587 of 3,641), branches 97.7% (3,476 of 3,558), 104 of 104 cover points hit | `make coverage` |
+| same, clock-recovery block alone | 90% | lines 99.7% (384 of 385), branches 98.7% (153 of 155) | `make coverage` |
+| same, decoder alone, with cover points for every histogram bin, lock transition, word of an error, return distance, solver, error list and a snapshot meeting a codeword's count | 90% | lines 98.1% (656 of 669), branches 98.0% (445 of 454), no exclusion, 53 of 53 decoder cover points hit | `make coverage` |
+| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 108 of 110 killed, 2 waived as before; the 31 rows of the decoder and the 6 over the new clock-recovery lines all killed | `make mutants` |
+| decoder proofs at small sizes: no bit lost or duplicated through the gearbox and the buffer, every result from the offset of its 17 words, output in codeword order, no correction of an uncorrectable codeword | proved, each also as concurrent assertions in the simulator | 5 proofs by k-induction at depth 4 at P = 8 and 64 with 4 covers, all pass; the 5 simulator benches pass | `make formal` |
 | CI on a clean clone with an empty HOME, 8 cores | half an hour | 1556 s (26 minutes), 6 of 6 stages passed, 217 tests passed and 0 failed, 189 minutes of user time | `.ci/run` (`make ci`) |
 
 The MSE is measured against the transmitted symbols over the last quarter of
@@ -518,6 +532,35 @@ not figures from a floor plan of the top.
   an OR gate, pass both netlist tests of the block. Whether they can reach an
   output is not known.
 
+- Decoder: synthesis at P = 100 meets 1882 ps with only 4 ps to spare, on
+  the path from the solver's hand-off register through the evaluator's
+  multipliers (`make synth-rsfec-p100`).
+- Decoder: `SLIPS`, `STATUS.STATE` and `STATUS.OFFSET` during the hunt, the
+  order of the hunt's offsets and most `PSLVERR` cases are checked against
+  the model alone, and whether a codeword of 16 or more errors is truly
+  uncorrectable is known only from the model and from re-encoding. After
+  `rst_n` every test restarts its stream on a codeword boundary, so a relock
+  after `rst_n` always starts at the true offset 0, and the access in the
+  first cycle after a reset is always a read.
+- Decoder, lane tests: no delivered codeword had more than 5 symbol errors,
+  every symbol error was a single bit, and no codeword was uncorrectable, so
+  the lane never shows a multi-bit symbol error, an uncorrectable codeword or
+  a loss of lock. The hunt there reaches the true offset within 64 trials,
+  the runs are at 0 ppm on one record, and the bench is not built in
+  Verilator, so it adds no coverage. Its record takes about 90 s and 2 GB to
+  make in each CI run.
+- Decoder proofs: the buffer proof takes the Chien and lock units' outputs as
+  free inputs, the proofs of the buffer and of the offsets take their words
+  from a source whose order is assumed and proved separately in the gearbox,
+  so "every result from 17 words of one offset" is the join of three proofs.
+  The lock rules, the monitor, the registers, the error list and the macro
+  form of the buffer are not proved, and there is no P = 8 cover of the
+  buffer. Proofs at P = 128 passed once outside `make formal`.
+- Decoder layout: the decoder was laid out unit by unit, never whole, so the
+  paths between its units are timed only against the port budgets. The
+  reset-from-X bench checks that the control outputs are known, not the data
+  outputs, which the netlist test compares with the model.
+
 Not run: layout of the whole equalizer top, of the whole decoder or of the
 MLSE-build forms of the shared units, the full-size equalizer units at P = 8
 past 40,000 cells, layout or netlist simulation at P = 100, netlist
@@ -529,9 +572,9 @@ all three blocks are from the final RTL.
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL and the file lists `tme_edc_dfe.f` and `tme_edc_mlse.f` |
+| `rtl/` | the RTL and the file lists `tme_edc_dfe.f`, `tme_edc_mlse.f`, `tme_cdr.f` and `tme_rsfec.f` |
 | `dv/` | model, testbench, checkers, tests, channel records, proofs, scripts |
 | `doc/` | specification, design review, verification notes |
 | `syn/` | timing constraints, and the layout config, constraints and flat unit shells in `syn/pnr` |
-| `include/` | register header |
+| `include/` | register headers of the three blocks |
 | `tools/` | tool commands and their versions |
