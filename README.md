@@ -314,8 +314,8 @@ each runs.
 | decoder: ports, status, lock, degraded, irq and registers against its model | all match | all match in every cycle of the 45 CI tests and 4 long tests | `make test`, `make test-long` |
 | synthesis, DFE build, P = 100, 31 taps, observation ports timed | 1882 ps | met, 56 ps to spare by the layout estimate, 1,411,898 cells | `make synth-p100` |
 | synthesis, DFE build, P = 8, 31 taps, observation ports timed | 1882 ps | met, 79 ps to spare by the layout estimate, 367,029 cells | `make synth-p8` |
-| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16 | 1882 ps | met, 38 ps to spare by the layout estimate, 2,220,994 cells | `make synth-mlse-p100` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16 | 1882 ps | met, 43 ps to spare by the layout estimate, 668,582 cells | `make synth-mlse-p8` |
+| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16, observation ports timed | 1882 ps | met, 26 ps to spare by the layout estimate, 2,223,474 cells | `make synth-mlse-p100` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16, observation ports timed | 1882 ps | met, 65 ps to spare by the layout estimate, 668,579 cells | `make synth-mlse-p8` |
 | synthesis, clock-recovery block, P = 100 | 1882 ps | met, 2 ps to spare by the layout estimate, 46,174 cells | `make synth-cdr-p100` |
 | synthesis, clock-recovery block, P = 8 | 1882 ps | met, 12 ps to spare by the layout estimate, 7,130 cells | `make synth-cdr-p8` |
 | synthesis, decoder, P = 100, buffer on register-file macros | 1882 ps | met, 4 ps to spare by the layout estimate, 163,529 cells | `make synth-rsfec-p100` |
@@ -325,8 +325,10 @@ each runs.
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
 | MLSE netlist, P = 8, 31 taps, MLSE 4/16/16, against the model | all match | `gls_mlse_table_p8` and `gls_mlse_reconfig_p8` pass, no difference | `make gls` |
 | `rx_valid`, `pready`, `pslverr`, `los` and `irq` known after reset from X, both resets one and two cycles long | all known | all known in every checked cycle, both netlists and the RTL | `make gls` |
-| clock-recovery netlist, P = 8, against the model | all match | `gls_cdr_smoke_p8` and `gls_cdr_p8` pass, no difference in 4,877 and 10,740 compared cycles | `make gls` |
+| clock-recovery netlist, P = 8, against the model | all match | `gls_cdr_smoke_p8` and `gls_cdr_p8` pass, no difference in 5,781 and 10,740 compared cycles | `make gls` |
 | `pi_code`, `lock`, `pready`, `pslverr` and `irq` of the clock-recovery block known after reset from X, both resets one and two cycles long, then each alone, with an access in the first cycle after each | all known | all known in every checked cycle (1,227 and 1,230 cycles), netlist and RTL | `make gls` |
+| decoder netlist, P = 8, against the model | all match | `gls_rsfec_p8` passes, 41 of 46 codewords delivered and equal to the model | `make gls` (`gls-rsfec-p8`) |
+| `out_valid`, `lock`, `degraded`, `pready`, `pslverr` and `irq` of the decoder known after reset from X, one- and two-cycle resets, then each alone | all known | all known in about 32,000 checked cycles, netlist and RTL | `make gls` (`gls-rsfec-p8`) |
 | DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8` passes on both netlists and on the RTL, with the same lane figures, no slip | `make gls` (`gls-lane-p8`) |
 | RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.5% (3,587 of 3,641), branches 97.7% (3,476 of 3,558), 104 of 104 cover points hit | `make coverage` |
 | same, clock-recovery block alone | 90% | lines 99.7% (384 of 385), branches 98.7% (153 of 155) | `make coverage` |
