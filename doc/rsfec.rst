@@ -386,7 +386,7 @@ unit                         output                     timing
 ``tme_rsfec_align``          ``tme_rsfec_word_if``      word k in the cycle after its last bit arrives, word 16 at E
 ``tme_rsfec_syndrome``       ``tme_rsfec_synd_if``      E + 3
 ``tme_rsfec_kes``            ``tme_rsfec_key_if``       E + 36
-``tme_rsfec_chien``          ``tme_rsfec_result_if``    E + 60 = R, list held to R + 17
+``tme_rsfec_chien``          ``tme_rsfec_result_if``    E + 60 = R, list held to R + 16
 ``tme_rsfec_lock``           ``tme_rsfec_lock_if``      state from R + 1, deliver in R
 ``tme_rsfec_correct``        ports, ``status_if``       O = E + 61
 ``tme_rsfec_mon``            ``tme_rsfec_mon_if``       counts at O, visible from O + 1
@@ -404,6 +404,8 @@ is Ω(α^-e) / Λodd(α^-e), where Λodd holds the odd terms of Λ.
 The Chien unit writes the errors of successive codewords to two lists in
 turn, starting with list 0 after ``rst_n``, and the result names its list
 (``list_select``).
+The list of a result stays on ``tme_rsfec_result_if`` to R + 16, the cycle
+that reads word 16, and to R + 17 unless the next result comes then.
 
 The data buffer is a 1R1W RAM of 320-bit words behind ``tme_ram_1r1w``. A word
 is held from its write until word 16 of its codeword is read for O + 16, so

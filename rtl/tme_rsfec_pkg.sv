@@ -29,7 +29,7 @@ package tme_rsfec_pkg;
   localparam int AT_KEY = 36;
   localparam int AT_RESULT = 60;
   localparam int AT_OUTPUT = 61;
-  localparam int LIST_HOLD = 17;  // cycles the list stays after the result
+  localparam int LIST_HOLD = 17;  // cycles the list stays unless a new result comes
   localparam int L_OUT = AT_OUTPUT + 1;  // from the cycle of the last input bit
 
   // DATA BUFFER

@@ -1,4 +1,4 @@
-// Decoding result of one codeword at R = E + 60, with its error list held to R + 17.
+// Decoding result of one codeword at R = E + 60, with its error list held to R + 16.
 interface tme_rsfec_result_if;
   import tme_rsfec_pkg::*;
 
