@@ -542,14 +542,16 @@ and what was done:
      - Lowering ``MAX_STEP`` below the frequency in use clips ``F`` without
        the interrupt, and the code slips.
      - low
-     - Stated in the operating rules. Listed as a known issue.
-     - none
+     - The frequency-limit interrupt is raised whenever the frequency reaches
+       its limit, also when a lowered ``MAX_STEP`` clips it.
+     - ``cdr_slew_lowered``
    * - CS-10
      - ``KP`` = 15 at P = 128 lets the proportional term pass half a UI and
        act the other way.
      - low
-     - The operating rules bound ``KP``. Listed as a known issue.
-     - none
+     - A ``KP`` or ``KP_ACQ`` above ``KP_LIMIT`` (the largest k with
+       3·P·2^(ADC_W+k) below 2^29) is refused with PSLVERR.
+     - ``cdr_kp_limit``, ``cdr_kp_limit_p64``, ``cdr_kp_limit_p128``
    * - CS-11
      - Counted adder levels in cycle c and c + 4 exceed two per stage.
      - low
