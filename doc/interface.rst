@@ -238,8 +238,10 @@ Let ``a_i`` be the raw samples of word n and ``sum_n`` their sum.
 - Loss of signal counts the raw samples with ``|a| >= LOS_MAG`` over a window of
   ``LOS_WIN`` valid words. When a window closes with a count below
   ``LOS_ASSERT`` the ``los`` state is set, and at or above ``LOS_DEASSERT`` it is
-  cleared. Otherwise it is kept. The state is 0 after ``rst_n``. The first word
-  after ``rst_n`` and every flagged word start a new window.
+  cleared. Otherwise it is kept. A count below ``LOS_ASSERT`` sets the state
+  even when it is at or above ``LOS_DEASSERT``. The state is 0 after
+  ``rst_n``. The first word after ``rst_n`` and every flagged word start a new
+  window.
 - Every word carries a freeze tag, set when the ``los`` state after that word
   (including a window that closes with it) is set or when ``CTRL.FREEZE`` is set
   during cycle ``t_n``. The ``los`` port shows the state from cycle
@@ -310,7 +312,8 @@ drops or repeats a symbol. The decided symbol m is transmitted symbol
 DFE
 ~~~
 
-Levels ``L_0 .. L_3`` and thresholds ``t_0 < t_1 < t_2`` are ``Y_W``-bit signed.
+Levels ``L_0 .. L_3`` and thresholds ``t_0 .. t_2`` are ``Y_W``-bit signed. They
+may take any order, and the rules below apply as written.
 For each hypothesis h of the previous decision::
 
     bL_h = (b * L_h + 2**(BF-1)) >>> BF
@@ -366,8 +369,9 @@ per-word sum ``G_j`` and step ``MU = STEP.FFE``:
      - ``(G_j << (CF + AF - ADC_W + 1)) >>> MU``
 
 Here ``e3 = sat_Y_W((e*e*e) >>> (2*ADC_W + 2))`` is the saturated cube in
-y units. Before the step is added, leakage subtracts ``w_j >>> LEAK`` when
-``LEAK`` is not zero. Accumulators of taps ``j >= NACT`` are held at zero.
+y units. Leakage applies to the FFE accumulators only. Before the step is
+added, it subtracts ``w_j >>> LEAK`` when ``LEAK`` is not zero. Accumulators
+of taps ``j >= NACT`` are held at zero.
 The sign is that of the lead paper, ``e`` being target minus slicer input.
 
 The DFE tap has an accumulator ``wb`` of ``B_W + AF`` bits and ``b = wb >>> AF``.
@@ -384,17 +388,21 @@ bits, ``L = wl >>> AF``, and for each level l::
     wl_l = wl_l - (((sum over positions with d_p = l of e_p) << AF) >>> STEP.LVL)
 
 ``L_0`` and ``L_3`` are taken from the level registers of the word's epoch and
-never adapt, so they hold the gain reference. The tap and level updates of a word both use the
+never adapt, so they hold the gain reference. Without a reload, the DFE and the
+slicer take a changed ``L_0`` or ``L_3`` with the first publish of the new
+epoch. The tap and level updates of a word both use the
 levels and tap as they were before that word, and each accumulator is
-saturated once, after leakage and step are applied. ``MODE.ADAPT_FFE``,
+saturated once, after the step is applied. ``MODE.ADAPT_FFE``,
 ``ADAPT_TAP`` and ``ADAPT_LVL`` enable the three updates. In NRZ the levels do not adapt. The algorithm choice
 applies to the FFE only. The tap and the levels always use these LMS rules.
 
 Adaptive state is published once per valid word, at cycle ``t_n + 26``, tagged
 with the epoch of word n. The block that starts with word m uses the state
 after the latest word n of its own epoch with ``t_n <= t_m - 24``. Where no
-such word exists, it uses the state it held at the start of its epoch (see
-commits below).
+such word exists, it uses the state it held at the start of its epoch, which
+is the state of the block before the flagged word f as changed by the commit
+(see commits below). A publish of the old epoch made up to ``t_f + 2`` is not
+taken.
 
 Step schedule
 ^^^^^^^^^^^^^
@@ -808,7 +816,9 @@ recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
   sets its interrupt bit from cycle ``t_n + 19``. A word's bits are in the
   counters read by a transfer whose first access cycle is ``t_n + 19`` or
   later. ``STATUS.training`` is set while ``TRAIN_EN`` is set and training has
-  not ended, and clears from ``t_c + 3`` after a ``DD_NOW`` write. A restart
+  not ended, and clears from ``t_c + 3`` after a ``DD_NOW`` write. For a word n
+  that restarts training or ends it by ``TRAIN_WORDS`` it changes from
+  ``t_n + 19`` (``s_n + 2`` in the MLSE build). A restart
   clears ``STATUS`` bit 6 from ``t_f + 19`` without setting interrupt bit 5.
 - Windows. Relock windows are consecutive groups of ``RELOCK.WIN`` words that
   use the reference, counted from the lock. When ``DD_NOW`` and a restart reach
@@ -1140,14 +1150,19 @@ and the commit sequencer return to defaults. A pending commit is cancelled.
 The active configuration returns to its defaults, so the adaptive state starts
 from the default initial values. The shadow registers are kept, so one commit
 restores the host's settings. A word at the first cycle with ``rst_n`` high is
-accepted. APB accesses to ``COMMIT`` (write) and to every register at 0x200
-and above (the datapath windows, counters and histogram included) complete
-with ``PSLVERR`` while ``rst_n`` is low. ``CTRL.CNT_CLEAR`` is accepted, and the
-counters stay at zero until ``rst_n`` rises.
+accepted. Writes to ``COMMIT`` and every access to a datapath window (see
+the register map) complete with ``PSLVERR`` while ``rst_n`` is low.
+``CTRL.CNT_CLEAR`` is accepted, and the counters stay at zero until ``rst_n``
+rises. A read whose first access cycle is the first cycle of ``rst_n`` low
+shows ``STATUS`` and ``COMMIT`` as they were before the reset, except
+``STATUS`` bit 3. ``rst_n`` low in cycle c clears ``los`` from cycle c + 1, and
+that fall sets interrupt bit 2 under the same ``presetn`` rule as any change
+of ``los``.
 
 ``presetn`` resets the APB slave, the shadow registers, ``CTRL``, the interrupt
 registers, ``HIST_CTRL`` and ``LEVEL_MON_CFG``, cancels a pending commit and
-restarts the ingress level monitor. The datapath runs on
+restarts the ingress level monitor. A block-start word in a cycle with
+``presetn`` low takes no commit. The datapath runs on
 with its active configuration, and the counters and the SNR results are kept.
 While ``presetn`` is low no transfer is accepted: ``pready`` is low, and nothing
 is judged or written. A transfer in progress is judged in its first access
@@ -1221,8 +1236,9 @@ APB4
 
 Every transfer takes one wait state. It is judged in its first access cycle,
 where a read samples its data and every refusal below is decided, and it
-completes in the second, where a write takes effect. ``pstrb`` merges byte lanes into the old
-value before the legality check. ``pslverr`` is set, and a write has no
+completes in the second, where a write takes effect. ``pstrb`` merges byte
+lanes into the old value before the legality check. Write-only bits of a lane
+that is not strobed are zero. ``pslverr`` is set, and a write has no
 effect, for an unmapped address, a write to a read-only register, an illegal
 value (see the field ranges), a shadow write while a commit is pending, and
 the datapath windows during ``rst_n``. A refused read returns zero. An address
@@ -1512,9 +1528,9 @@ through a commit. Reset values are after ``presetn`` (shadow) or ``rst_n``
      - histogram word i, i below 512
 
 Every signed field is sign-extended on read. A value outside a field's range
-is illegal. The registers from 0x200 to 0x3FC are datapath windows. The
-start-point table at 0x400 is a shadow array, and 0x40C + 16q and 0x480 to
-0x4FC are unmapped. A snapshot
+is illegal. Every register from 0x200 up is a datapath window except the
+start-point table and ``TABLE_INIT``, which are shadow registers. The offsets
+0x40C + 16q and 0x480 to 0x4FC are unmapped. A snapshot
 requested by a write completing at ``t_w`` holds, for the coefficients, the
 tap and the levels, the latest publish made at a cycle up to ``t_w + 1``, or
 the reset values if there was none since ``rst_n``. Before the first snapshot
@@ -1528,7 +1544,8 @@ Interrupts
 ``IRQ_STATUS`` bits are set at the end of the cycle of their event: the cycle
 a commit is taken, the first cycle in which ``los`` shows a new value, ``t_j + 40``
 of a threshold-control window, and the cycles given under monitors for an SNR
-window and a counter that saturates. A write of 1 clears a bit. A set and a clear in
+window and a counter that saturates. A search dropped by a commit sets no
+bit 3. A write of 1 clears a bit. A set and a clear in
 the same cycle leave the bit set. ``irq`` is the registered OR of the enabled
 bits, one cycle after them.
 
@@ -1893,10 +1910,8 @@ Registers of the MLSE build
      - entry ``T[i][j]`` from the snapshot, under the snapshot rule of the
        coefficients. Unmapped in the DFE build
 
-``TABLE_INIT`` is a shadow register and not a datapath window, although it
-lies above 0x200, so it can be written while ``rst_n`` is low. In the MLSE
-build ``TAP_RB`` reads zero, and ``LEVEL01_RB`` and ``LEVEL23_RB`` read the
-table diagonal ``T[l][l]`` of the same snapshot.
+In the MLSE build ``TAP_RB`` reads zero, and ``LEVEL01_RB`` and
+``LEVEL23_RB`` read the table diagonal ``T[l][l]`` of the same snapshot.
 
 Untruncated reference
 ~~~~~~~~~~~~~~~~~~~~~
