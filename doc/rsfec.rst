@@ -109,7 +109,7 @@ codewords moves only between codewords, by dropping bits.
 The first codeword after ``rst_n`` starts at stream position 0. The bits
 dropped before every later codeword are fixed in the cycle that assembles
 word 16 of the codeword before it (see Timing) from the lock state in that
-cycle:
+cycle, before a restart that acts in the same cycle:
 
 ============= ====================================================
 lock state    bits dropped before the next codeword
@@ -210,8 +210,10 @@ After it the stream position restarts at 0 and the lock unit starts in
 HUNT. ``rst_n`` in mid-output ends the codeword being delivered with
 ``out_valid`` low and no ``out_last``, and the host discards a codeword that
 has no ``out_last``. This is the only way a codeword is cut. A fall of
-``lock`` caused by ``rst_n`` is not a loss of lock. ``rst_n`` changes no
-register, count or monitor state.
+``lock`` caused by ``rst_n`` is not a loss of lock. A loss judged in R with
+``rst_n`` high is not counted in ``LOCK_LOST`` and sets no interrupt bit when
+``rst_n`` is low in R + 1. ``rst_n`` changes no register, count or monitor
+state.
 
 A restart (``CTRL.RESTART``) sets the lock unit to HUNT with the counts
 cleared. A write that completes in cycle W acts on the result judged in
@@ -221,7 +223,9 @@ later codeword is judged after the restart. It is not a loss of lock.
 
 ``presetn`` resets the registers, the interrupt state, ``LOCK_LOST``,
 ``SLIPS``, the monitor counters, their snapshot copies and the degraded
-window, and clears ``degraded`` and ``irq``. While it is low the APB port
+window, and clears ``degraded`` and ``irq``. With ``presetn`` low in the
+cycle S of a snapshot, the copies read zero afterwards, as after any
+``presetn``. While it is low the APB port
 takes no transfer (``pready`` stays low), ``irq`` and ``degraded`` are low,
 the monitor counts nothing, and the datapath runs with the reset values of
 every setting. It has no effect on data in flight or on the lock state.
