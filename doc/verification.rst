@@ -1184,18 +1184,38 @@ refusals of the MLSE build are tested in the lane bench.
        ``WINDOW_ERROR`` polled throughout. Then 40 changes a few cycles from
        a restart or a freeze, a change while frozen and one across ``rst_n``
    * - ``cdr_stress``, ``cdr_stress_p16_sps2``
-     - 1500 random steps: writes of every setting that moves the code
-       (``CTRL`` with freeze, override, source and restart, ``PHASE_OFFSET``,
-       ``OVERRIDE_CODE``, ``SLEW``, ``GAIN`` up to ``KP_LIMIT`` and illegal,
-       ``LOCK_CFG``), modulation and frequency steps of the far end, ``los``,
-       gaps of up to 80 cycles and both resets with a first-cycle access,
-       compared with the model alone
+     - 1500 random steps of the code-moving writes that the operating rules
+       allow, with the slip monitor on from the first lock to the end and
+       started again only at the lock after each ``rst_n``. The writes are
+       ``PHASE_OFFSET`` with any strobes, ``CTRL`` with source and restart,
+       freezes and clears of ``ENABLE`` of up to 64 cycles, overrides at the
+       current code, ``OVERRIDE_CODE`` outside an override, ``SLEW`` at or
+       above the step rate of 200 ppm, ``CODE_INIT``, and ``GAIN`` and
+       ``LOCK_CFG`` at the run's settings or illegal. Around them the far end
+       changes its modulation (the looser ``LOCK_CFG`` first) and its
+       frequency in steps of up to 5 ppm with the phase kept, and ``los``,
+       gaps of up to 80 cycles and both resets with a first-cycle access
+       occur. Every reset is followed by the run's settings. The P = 16 run
+       takes the gains of ``cdr_p16_sps2`` and clears ``FD_EN``
+   * - ``cdr_override_drift``
+     - at +120 ppm in lock, overrides at the current code that last from
+       the read of ``PHASE`` until the far end has drifted 0.1, 0.2, 0.3,
+       0.35, 0.4 and 0.45 UI, each followed by 2000 cycles under the slip
+       monitor
+   * - ``cdr_random_writes``, ``cdr_random_writes_p16_sps2``
+     - 1500 random steps: writes of every setting that moves the code, also
+       in the forms that can slip (``CTRL`` with freeze, override, source and
+       restart, ``PHASE_OFFSET``, ``OVERRIDE_CODE``, ``SLEW``, ``GAIN`` up to
+       ``KP_LIMIT`` and illegal, ``LOCK_CFG``), modulation and frequency steps
+       of the far end, ``los``, gaps of up to 80 cycles and both resets with a
+       first-cycle access, compared with the model alone
 
 Slips, lock times and the distance from the eye centre are printed as notes,
 and fail only the tests run with ``+strict=1`` (``cdr_smoke``, the
 ``_strict`` and ``_reset_lock`` tests, ``cdr_reset_settings``,
-``cdr_override_release``, ``cdr_offset_change`` and ``cdr_modulation``), so
-that a loop figure never hides a comparison. The tests at ±200 ppm that do
+``cdr_override_release``, ``cdr_offset_change``, ``cdr_modulation``, the two
+``cdr_stress`` runs and ``cdr_override_drift``), so that a loop figure never
+hides a comparison. The tests at ±200 ppm that do
 not keep ``LOCK_CFG`` at reset write 0x04807007 (windows of 128 words,
 ``THR_LOCK`` 112, ``THR_LOST`` 128, ``LOCK_RUN`` 4) and keep ``GAIN`` at
 reset. With both at reset, ``cdr_acquire_reset_lock`` locked from all six
@@ -1214,6 +1234,14 @@ sums still arrive while ``los`` is high, as with a detector that releases
 ``los`` a little late. The override of ``cdr_override_freeze_gap`` lasts 4
 cycles, because the sampling instant is held with the code while the far
 end drifts at 200 ppm.
+
+In ``cdr_stress`` the host holds the loop only in lock, at least 300 cycles
+after the last hold ended and once ``STATUS`` shows the applied offset
+settled, because offset steps taken while held move the sampling instant. An
+override lasts from the read of ``PHASE`` for at most a quarter UI of drift
+at the run's frequency offset, and ``PHASE_OFFSET`` is never written while
+the host holds the loop. The three tests with a slip known issue run with
+``+max_mismatch=100``, so that their slip counts cover the whole run.
 
 In ``cdr_modulation`` the model counted 49 change words on seed 121, 1 of
 them in a restart cycle and 4 in a held cycle, so both orders of the
@@ -1244,6 +1272,22 @@ Known issues:
   most of them the sampling offset swinging across ±0.5 UI in consecutive
   cycles, and none in ``cdr_p8`` (10740 cycles, ``make test``), so these
   tests print slips as notes.
+- An override released before the far end has drifted half a UI should
+  leave the loop on the same symbol, but at +120 ppm only the overrides of
+  0.1, 0.2 and 0.3 UI returned to the eye centre, and those of 0.35, 0.4 and
+  0.45 UI slipped (``cdr_override_drift``). Beyond about a third of a UI the
+  loop does not pull the sampling back in this bench's channel at unity
+  taps. Design and model agree.
+- ``cdr_stress`` slipped in two places over its 1500 steps, at cycles
+  56,459 (the monitor fired seven times there while the offset swung about
+  half a UI) and 58,454. Each came a few hundred cycles after an override at
+  the current code at +117 and +121 ppm, whose drift took the sampling 0.32
+  and 0.36 UI from the eye centre, from where the loop did not return.
+- ``cdr_stress_p16_sps2`` slipped 10 times, the first at cycle 3,852, all at
+  negative frequency offsets and with no hold, override or ``rst_n`` in the
+  600 cycles before any of them. The loop of this bench at P = 16 with 6-bit
+  samples also slips in ``cdr_p16_sps2`` (above), which makes no
+  code-moving write.
 - With ``RESTART`` after an acquisition at ``KP_LIMIT`` had left ``F`` at
   its limit, the loop at P = 128 did not lock again within 2^18 symbols
   (178 limit events). ``RESTART`` keeps ``F``, so ``cdr_kp_limit`` starts

@@ -29,6 +29,13 @@ package tme_cdr_tb_tests_pkg;
     real worst_offset;
     longint slips;
 
+    // random mix
+    int unsigned stress_gain;
+    int unsigned stress_ctrl;
+    int stress_min_step;  // MAX_STEP above 200 ppm of this P
+    real stress_worst;
+    longint stress_hold_end;
+
     localparam int REGISTERS[REG_COUNT] = '{
         REG_ID, REG_PARAM, REG_CTRL, REG_GAIN, REG_SLEW, REG_PHASE_OFFSET, REG_OVERRIDE_CODE,
         REG_CODE_INIT, REG_LOCK_CFG, REG_ACQ_CFG, REG_STATUS, REG_FREQ, REG_PHASE, REG_LEVEL,
@@ -79,10 +86,12 @@ package tme_cdr_tb_tests_pkg;
         "cdr_reset_settings": reset_settings();
         "cdr_override_release": override_release();
         "cdr_offset_change": offset_change();
+        "cdr_override_drift": override_drift();
         "cdr_slew_lowered": slew_lowered();
         "cdr_kp_limit": kp_limit();
         "cdr_modulation": modulation();
         "cdr_stress": stress();
+        "cdr_random_writes": random_writes();
         default: $fatal(1, "unknown test %s", name);
       endcase
       $display("%s: %0d slips, %0d loop notes%s", name, slips, notes, strict ? ", loop figures checked" : "");
@@ -831,6 +840,39 @@ package tme_cdr_tb_tests_pkg;
       read_all();
     endtask
 
+    // OVERRIDE WITH DRIFT
+    // At +120 ppm an override at the current code holds the sampling instant
+    // while the far end drifts 0.012 UI a cycle. Each override lasts from the
+    // read of PHASE until that drift reaches its share of a UI. Every share is
+    // below half a UI, so the loop must return to the same eye centre.
+    task override_drift();
+      real drifts[6] = '{0.1, 0.2, 0.3, 0.35, 0.4, 0.45};
+      int unsigned data;
+      bit err;
+      longint start_cycle;
+      real start_offset;
+      longint slips_before;
+      words.gap_percent = 3;
+      foreach (drifts[i]) begin
+        loop_reset(2);
+        settle_lock($sformatf("override drift %.2f UI", drifts[i]), 120.0, 0.0);
+        env.cycles(600);
+        watch(1'b1);
+        slips_before = slips;
+        start_offset = eye_offset();
+        env.bus.transfer(1'b0, REG_PHASE, 0, 0, data, err, 0);
+        start_cycle = sb.cycle;
+        env.bus.transfer(1'b1, REG_OVERRIDE_CODE, (data >> 24) & 'h7F, 'hF, data, err, 0);
+        env.bus.transfer(1'b1, REG_CTRL, CTRL_RESET | CTRL_OVERRIDE, 'hF, data, err, 0);
+        while (real'(sb.cycle - start_cycle + 2) * 120.0e-6 * prm.p < drifts[i]) env.cycles(1);
+        env.bus.transfer(1'b1, REG_CTRL, CTRL_RESET, 'hF, data, err, 0);
+        env.cycles(2000);
+        $display("override drift %.2f UI: from %.3f UI, worst offset %.3f UI, %0d slips, %.3f UI 2000 cycles after",
+                 drifts[i], start_offset, worst_offset, slips - slips_before, eye_offset());
+        watch(1'b0);
+      end
+    endtask
+
     // PHASE_OFFSET CHANGES
     // While the loop runs, each step of the applied offset is taken out of PH,
     // so no change of PHASE_OFFSET, however large, may move the sampling
@@ -1105,11 +1147,12 @@ package tme_cdr_tb_tests_pkg;
       end
     endtask
 
-    // RANDOM MIX
-    // Every setting that moves the code, the modulation of the far end, los,
-    // gaps, both resets and frequency steps in random order, for the
-    // comparison with the model alone.
-    task stress();
+    // RANDOM WRITES
+    // Every setting that moves the code, also in the forms that can slip,
+    // the modulation of the far end, los, gaps, both resets and frequency
+    // steps of up to 400 ppm in random order, for the comparison with the
+    // model alone.
+    task random_writes();
       int unsigned data;
       int rounds;
       rounds = cycles_arg > 0 ? cycles_arg : 1500;
@@ -1152,6 +1195,184 @@ package tme_cdr_tb_tests_pkg;
         env.cycles(rng.range(0, 40));
       end
       read_all();
+    endtask
+
+    // RANDOM MIX
+    // Writes that move the code, in the forms the operating rules allow,
+    // mixed with modulation changes, frequency steps of up to 5 ppm, los,
+    // gaps and both resets. The slip monitor runs from the first lock to the
+    // end. Only an rst_n, after which the loop starts again from CODE_INIT,
+    // stops it until the next lock.
+
+    // The run's settings, written again after every reset
+    task stress_settings();
+      env.write_ok(REG_GAIN, stress_gain);
+      env.write_ok(REG_SLEW, 4);
+      env.write_ok(REG_LOCK_CFG, signal.pam4 ? LOCK_CFG_RESET : LOCK_CFG_NRZ);
+      env.write_ok(REG_ACQ_CFG, 16);
+      env.write_ok(REG_CTRL, stress_ctrl);
+      env.write_ok(REG_IRQ_ENABLE, 'hF);
+    endtask
+
+    // A frequency step with the sampling phase kept
+    function void step_frequency(real ppm);
+      signal.tau0 += real'(words.cycle * prm.p) * (signal.ppm - ppm) * 1.0e-6;
+      signal.ppm = ppm;
+    endfunction
+
+    task stress_relock(string what);
+      expect_lock(what, (1 << 18) / prm.p);
+      env.cycles(300);
+      watch(1'b1);
+    endtask
+
+    // A hold starts only in lock, some time after the last one ended, and
+    // once the applied offset has settled, because offset steps taken while
+    // held move the sampling instant.
+    task hold_allowed(output bit allowed);
+      int unsigned status;
+      bit err;
+      allowed = 1'b0;
+      if (sb.cycle < stress_hold_end + 300) return;
+      repeat (40) begin
+        env.bus.transfer(1'b0, REG_STATUS, 0, 0, status, err, 0);
+        if (!status[0]) return;
+        if ((status & STATUS_OFFSET_MOVING) == 0) begin
+          allowed = 1'b1;
+          return;
+        end
+        env.cycles(4);
+      end
+    endtask
+
+    // Override at the current code. The sampling instant stays with the code
+    // while the far end drifts, so the time from the read of PHASE to the
+    // release is kept within a quarter UI of drift.
+    task stress_override();
+      int unsigned data;
+      bit err;
+      real drift;
+      int hold;
+      drift = (signal.ppm < 0 ? -signal.ppm : signal.ppm) * 1.0e-6 * prm.p;
+      hold = drift > 0.0 ? int'($floor(0.25 / drift)) - 10 : 200;
+      if (hold < 0) hold = 0;
+      if (hold > 200) hold = 200;
+      env.bus.transfer(1'b0, REG_PHASE, 0, 0, data, err, 0);
+      env.bus.transfer(1'b1, REG_OVERRIDE_CODE, (data >> 24) & 'h7F, 'hF, data, err, 0);
+      env.bus.transfer(1'b1, REG_CTRL, stress_ctrl | CTRL_OVERRIDE, 'hF, data, err, 0);
+      env.cycles(rng.range(0, hold));
+      env.bus.transfer(1'b1, REG_CTRL, stress_ctrl, 'hF, data, err, 0);
+    endtask
+
+    task stress();
+      int unsigned data;
+      int rounds;
+      bit allowed;
+      longint locks, losses, escapes, limits, windows, active;
+      longint relocks;
+      rounds = cycles_arg > 0 ? cycles_arg : 1500;
+
+      // product settings of this P: the gains from +gain, and the frequency
+      // aid off below P = 64
+      if (!$value$plusargs("gain=%h", stress_gain)) stress_gain = GAIN_RESET;
+      stress_ctrl = prm.p < 64 ? CTRL_ENABLE : CTRL_RESET;
+      stress_min_step = int'($floor(200.0e-6 * 128.0 * prm.p)) + 1;
+      words.gap_percent = 5;
+      words.decided_drop_percent = 3;
+      words.decision_error_permille = 5;
+      words.los_permille = 3;
+      words.los_max = 6;
+      stress_settings();
+      loop_reset(2);
+      set_offset(rng.uniform() - 0.5, real'(rng.range(-200, 200)));
+      stress_relock("stress");
+
+      for (int i = 0; i < rounds; i++) begin
+        case (rng.range(0, 17))
+          // source and restart, with any strobes
+          0: begin
+            stress_ctrl = stress_ctrl & ~CTRL_SRC | CTRL_SRC * int'(rng.chance(40));
+            env.write(REG_CTRL, stress_ctrl | CTRL_RESERVED * rng.range(0, 1) | CTRL_RESTART * int'(rng.chance(30)),
+                      rng.chance(85) ? 'hF : rng.range(0, 15));
+            env.read(REG_CTRL, data);
+            stress_ctrl = data & ~CTRL_RESERVED;
+          end
+          1, 2: env.write(REG_PHASE_OFFSET, rng.next(), rng.chance(90) ? 'hF : rng.range(0, 15));
+          3: begin
+            hold_allowed(allowed);
+            if (allowed) begin
+              env.write_ok(REG_CTRL, rng.chance(70) ? stress_ctrl | CTRL_FREEZE : stress_ctrl & ~CTRL_ENABLE);
+              env.cycles(rng.range(0, 64));
+              env.write_ok(REG_CTRL, stress_ctrl);
+              stress_hold_end = sb.cycle;
+            end
+          end
+          4: begin
+            hold_allowed(allowed);
+            if (allowed) begin
+              stress_override();
+              stress_hold_end = sb.cycle;
+            end
+          end
+          5: env.write(REG_OVERRIDE_CODE, rng.next());
+          6: env.write(REG_SLEW, rng.chance(85) ? rng.range(stress_min_step, 4) : illegal_value(REG_SLEW),
+                       rng.chance(90) ? 'hF : rng.range(0, 15));
+          7: env.write(REG_GAIN, rng.chance(70) ? stress_gain : illegal_value(REG_GAIN));
+          8: env.write(REG_LOCK_CFG, rng.chance(70) ? (signal.pam4 ? LOCK_CFG_RESET : LOCK_CFG_NRZ)
+                                                     : illegal_value(REG_LOCK_CFG));
+          9: env.write(REG_CODE_INIT, rng.next());
+          10: env.write(REG_IRQ_STATUS, rng.next());
+
+          // far end: modulation after its LOCK_CFG, and frequency steps
+          11: begin
+            if (signal.pam4) begin
+              env.write_ok(REG_LOCK_CFG, LOCK_CFG_NRZ);
+              env.cycles(rng.range(0, 300));
+              signal.pam4 = 1'b0;
+            end else begin
+              signal.pam4 = 1'b1;
+              env.cycles(words.decided_delay + rng.range(8, 300));
+              env.write_ok(REG_LOCK_CFG, LOCK_CFG_RESET);
+            end
+          end
+          12: begin
+            real ppm;
+            ppm = signal.ppm + real'(rng.range(-5, 5));
+            if (ppm > 200.0) ppm = 200.0;
+            if (ppm < -200.0) ppm = -200.0;
+            step_frequency(ppm);
+          end
+
+          // resets
+          13: begin
+            if (worst_offset > stress_worst) stress_worst = worst_offset;
+            watch(1'b0);
+            reset_with_access(1'b1, rng.range(1, 3));
+            stress_settings();
+            relocks++;
+            stress_relock("stress after rst_n");
+          end
+          14: begin
+            if (rng.chance(50)) reset_with_access(1'b0, rng.range(1, 3));
+            else presetn_in_transfer(rng.range(1, 3));
+            stress_ctrl = prm.p < 64 ? CTRL_ENABLE : CTRL_RESET;
+            stress_settings();
+          end
+          15: begin
+            words.pause = 1'b1;
+            env.cycles(rng.range(1, 80));
+            words.pause = 1'b0;
+          end
+          default: env.read(REGISTERS[rng.range(0, REG_COUNT - 1)], data);
+        endcase
+        env.cycles(rng.range(0, 40));
+      end
+      if (worst_offset > stress_worst) stress_worst = worst_offset;
+      watch(1'b0);
+      read_all();
+      env.events(locks, losses, escapes, limits, windows, active);
+      $display("stress: %0d rounds at %.0f ppm at the end, worst offset %.3f UI, %0d slips, %0d relocks after rst_n, %0d lock losses, %0d escapes",
+               rounds, signal.ppm, stress_worst, slips, relocks, losses, escapes);
     endtask
 
     // P = 8 and P = 16 with two samples per symbol
