@@ -132,10 +132,10 @@ Own checks
   from the ports and the bus. A fall of ``lock`` counts as a loss unless
   ``rst_n`` is low or a restart written in W drops ``lock`` in W + 2. ``irq``
   is compared in every cycle, and every read of ``IRQ_STATUS`` and
-  ``LOCK_LOST`` is checked. A fall under ``rst_n`` can hide a loss judged the
-  cycle before, so where the codeword judged then is not known to be
-  correctable, ``irq`` and the loss count go unchecked until they are cleared.
-  No test reached that case.
+  ``LOCK_LOST`` is checked. A loss judged in the cycle before a fall under
+  ``rst_n`` is not counted either. The ``rsfec_loss_reset`` tests hold
+  ``rst_n`` low for one cycle in R, R + 1 or R + 2, where R is the result
+  cycle of the codeword that loses lock.
 - Offset. The hunt, stream and slip tests read ``STATUS`` and require
   ``LOCKED`` at the offset of the last delivered stream codeword, and the hunt
   tests also the offset at which the script placed the stream.

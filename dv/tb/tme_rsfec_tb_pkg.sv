@@ -57,6 +57,7 @@ package tme_rsfec_tb_pkg;
   localparam int unsigned CTRL_RESTART = 'h100;
   localparam int unsigned MON_SNAPSHOT = 'h1;
   localparam int unsigned MON_CLEAR = 'h2;
+  localparam int unsigned IRQ_LOCK_LOST = 'h2;
 
   localparam int STATE_LOCKED = 2;
 
@@ -300,10 +301,7 @@ package tme_rsfec_tb_pkg;
     int lost_count;
     int lost_judged;
     bit irq_expected;
-    bit status_unknown;  // a fall under rst_n that may have been a loss
-    bit count_unknown;
     longint restart_cycle = -10;
-    longint irq_blind_cycles;
 
     // first cycles after a reset ends
     bit last_rst_n;
@@ -725,27 +723,23 @@ package tme_rsfec_tb_pkg;
     // INTERRUPTS
     // IRQ_STATUS, IRQ_ENABLE and LOCK_LOST from the ports and the bus. A fall
     // of lock is a loss unless rst_n is low or a restart written in W drops it
-    // in W + 2. A fall in a cycle with rst_n low is a loss only if a result
-    // judged the cycle before was one, which the bench can rule out only when
-    // that result is of a stream codeword with 15 or fewer errors.
+    // in W + 2. A loss judged the cycle before a fall under rst_n is not
+    // counted either.
     function void check_interrupts(bit rst_n, bit presetn, bit psel, bit penable, bit pwrite);
       bit done;
       bit rose;
       bit fell;
       bit loss;
       bit irq_next;
-      logic [3:0] mask;
 
-      mask = status_unknown ? 4'b1101 : 4'b1111;
       if (!presetn) irq_expected = 1'b0;
-      if (status_unknown && irq_enable[1]) irq_blind_cycles++;
-      else if (vif.irq !== irq_expected) mismatch("irq against the bench's interrupt state", irq_expected, 64'(vif.irq));
+      if (vif.irq !== irq_expected) mismatch("irq against the bench's interrupt state", irq_expected, 64'(vif.irq));
 
       done = presetn && psel && penable && vif.pready === 1'b1 && vif.pslverr !== 1'b1;
       if (done && !pwrite) begin
-        if (vif.paddr == 12'(REG_IRQ_STATUS) && (vif.prdata[3:0] & mask) !== (status_judged & mask))
+        if (vif.paddr == 12'(REG_IRQ_STATUS) && vif.prdata[3:0] !== status_judged)
           mismatch("IRQ_STATUS against the bench's interrupt state", longint'(status_judged), 64'(vif.prdata));
-        if (vif.paddr == 12'(REG_LOCK_LOST) && !count_unknown && vif.prdata !== 32'(lost_judged))
+        if (vif.paddr == 12'(REG_LOCK_LOST) && vif.prdata !== 32'(lost_judged))
           mismatch("LOCK_LOST against the bench's count", lost_judged, 64'(vif.prdata));
       end
       status_judged = irq_status;
@@ -756,8 +750,6 @@ package tme_rsfec_tb_pkg;
         irq_enable = 0;
         lost_count = 0;
         irq_expected = 1'b0;
-        status_unknown = 1'b0;
-        count_unknown = 1'b0;
         status_judged = 0;
         lost_judged = 0;
         return;
@@ -766,24 +758,14 @@ package tme_rsfec_tb_pkg;
 
       // bus writes of this cycle, then the events, which win
       if (done && pwrite) begin
-        if (vif.paddr == 12'(REG_IRQ_STATUS) && vif.pstrb[0] === 1'b1) begin
-          irq_status &= ~vif.pwdata[3:0];
-          if (vif.pwdata[1]) status_unknown = 1'b0;
-        end
+        if (vif.paddr == 12'(REG_IRQ_STATUS) && vif.pstrb[0] === 1'b1) irq_status &= ~vif.pwdata[3:0];
         if (vif.paddr == 12'(REG_IRQ_ENABLE) && vif.pstrb[0] === 1'b1) irq_enable = vif.pwdata[3:0];
-        if (vif.paddr == 12'(REG_LOCK_LOST)) begin
-          lost_count = 0;
-          count_unknown = 1'b0;
-        end
+        if (vif.paddr == 12'(REG_LOCK_LOST)) lost_count = 0;
         if (vif.paddr == 12'(REG_CTRL) && vif.pstrb[1] === 1'b1 && vif.pwdata[8]) restart_cycle = cycle;
       end
       rose = vif.lock === 1'b1 && !last_lock;
       fell = vif.lock !== 1'b1 && last_lock;
       loss = fell && rst_n && restart_cycle + 2 != cycle;
-      if (fell && !rst_n && may_be_loss(cycle - L_OUT)) begin
-        status_unknown = 1'b1;
-        count_unknown = 1'b1;
-      end
       if (rose) irq_status[0] = 1'b1;
       if (loss) begin
         irq_status[1] = 1'b1;
@@ -792,23 +774,6 @@ package tme_rsfec_tb_pkg;
       if (vif.degraded === 1'b1 && !last_degraded) irq_status[2] = 1'b1;
       if (vif.degraded !== 1'b1 && last_degraded) irq_status[3] = 1'b1;
       irq_expected = irq_next;
-    endfunction
-
-    // Whether a result judged in lock one cycle before this one could have
-    // been uncorrectable: the codeword at the locked offset whose last bit
-    // came in cycle at, if there is one.
-    function bit may_be_loss(longint at);
-      rsfec_segment record;
-      longint last;
-      record = record_at(at);
-      if (next_start < 0) return 1'b1;
-      if (record != null && (record.start - next_start) % CODEWORD_BITS == 0) return !(record.kind == "T" || record.kind == "M");
-      for (int k = 0; k < 8; k++) begin
-        last = next_start + k * CODEWORD_BITS + CODEWORD_BITS - 1;
-        foreach (history_pos[i])
-          if (last >= history_pos[i] && last < history_pos[i] + 2 * prm.p && history_cycle[i] == at) return 1'b1;
-      end
-      return 1'b0;
     endfunction
 
     // DEGRADED WINDOWS
@@ -1263,7 +1228,6 @@ package tme_rsfec_tb_pkg;
                assembled, judged, delivered, slips, losses);
       $display("%s: %0d rst_n and %0d presetn releases, %0d and %0d with an access in the first cycle after",
                name, sb.rst_n_releases, sb.presetn_releases, sb.accesses_after_rst_n, sb.accesses_after_presetn);
-      $display("%s: irq left unchecked in %0d cycles after a fall of lock under rst_n", name, sb.irq_blind_cycles);
       if (sb.compared_cycles == 0) sb.fail("no cycle was compared");
       if (delivered != sb.delivered) sb.fail($sformatf("the model delivered %0d codewords, the design %0d",
                                                        delivered, sb.delivered));

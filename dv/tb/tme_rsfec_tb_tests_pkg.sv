@@ -15,6 +15,7 @@ package tme_rsfec_tb_tests_pkg;
     int min_delivered;
     int loss_bad;
     int expect_losses;
+    int reset_after;
     string which;
 
     localparam int REGISTERS[REG_COUNT] = '{
@@ -37,6 +38,7 @@ package tme_rsfec_tb_tests_pkg;
       if (!$value$plusargs("min_delivered=%d", min_delivered)) min_delivered = -1;
       if (!$value$plusargs("loss_bad=%d", loss_bad)) loss_bad = 3;
       if (!$value$plusargs("expect_losses=%d", expect_losses)) expect_losses = 1;
+      if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 1;
       if (!$value$plusargs("which=%s", which)) which = "rst_n";
       void'($value$plusargs("max_cycles=%d", sb.max_cycles));
       void'($value$plusargs("max_mismatch=%d", sb.max_errors));
@@ -56,6 +58,7 @@ package tme_rsfec_tb_tests_pkg;
         "rsfec_no_lock": no_lock();
         "rsfec_slips": slips();
         "rsfec_loss": loss();
+        "rsfec_loss_reset": loss_reset();
         "rsfec_cut": cut();
         "rsfec_snapshot": snapshot();
         "rsfec_control": control();
@@ -306,6 +309,80 @@ package tme_rsfec_tb_tests_pkg;
       env.read(REG_IRQ_STATUS, value);
       env.write_ok(REG_LOCK_LOST, 0);
       env.read(REG_LOCK_LOST, value);
+      read_counters();
+    endtask
+
+    // rst_n low for one cycle, +reset_after cycles after the result cycle R of
+    // the LOSS_BAD-th uncorrectable codeword of a run in lock. From
+    // reset_after 1 on lock falls in R + 1, and it is a loss only with rst_n
+    // high in that cycle.
+    task loss_reset();
+      rsfec_segment segment;
+      longint end_at;
+      longint result_at;
+      longint uncorrectable_before;
+      longint falls_before;
+      int run;
+      bit lost;
+      int unsigned count;
+      int unsigned value;
+      need_stream();
+      sb.max_cycles = words.file.total_bits / (2 * prm.p) * 2 + 20000;
+      env.write_ok(REG_LOCK_CFG, 3 | loss_bad << 8, 0);
+      env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK_LOST);
+      expect_lock("loss_reset", 40000);
+
+      // the run, from the stream
+      run = 0;
+      while (run < loss_bad) begin
+        next_codeword_end(end_at);
+        segment = sb.records[$];
+        if (segment.kind == "X" && segment.errors > 15) begin
+          if (run == 0) uncorrectable_before = sb.uncorrectable_seen;
+          run++;
+        end else begin
+          run = 0;
+        end
+      end
+      result_at = end_at + L_OUT - 1;
+      lost = reset_after >= 2;
+      $display("loss_reset: codeword %0d ends in cycle %0d, result in %0d, rst_n low in %0d", segment.index,
+               end_at, result_at, result_at + reset_after);
+
+      // locked in R with LOSS_BAD - 1 of the run delivered as uncorrectable
+      env.run_until(result_at);
+      if (env.vif.lock !== 1'b1) sb.fail($sformatf("loss_reset: no lock in the result cycle %0d", result_at));
+      if (sb.uncorrectable_seen - uncorrectable_before != loss_bad - 1)
+        sb.fail($sformatf("loss_reset: %0d codewords of the run delivered as uncorrectable, %0d expected",
+                          sb.uncorrectable_seen - uncorrectable_before, loss_bad - 1));
+
+      env.run_until(result_at + reset_after);
+      pulse_rst_n(1);
+      if (sb.lock_fall_cycle != result_at + (reset_after == 0 ? 0 : 1))
+        sb.fail($sformatf("loss_reset: lock fell in cycle %0d", sb.lock_fall_cycle));
+
+      // loss counted only with rst_n high in R + 1
+      env.cycles(4);
+      env.read(REG_LOCK_LOST, count);
+      if (count != 32'(lost)) sb.fail($sformatf("loss_reset: LOCK_LOST reads %0d, %0d expected", count, lost));
+      env.read(REG_IRQ_STATUS, value);
+      if (value[1] != lost) sb.fail($sformatf("loss_reset: IRQ_STATUS reads 0x%0h, LOCK_LOST bit %0d expected",
+                                              value, lost));
+      if (env.vif.irq !== lost) sb.fail($sformatf("loss_reset: irq is %b, %0d expected", env.vif.irq, lost));
+      $display("loss_reset: rst_n low %0d cycles after the result, LOCK_LOST %0d, IRQ_STATUS 0x%0h", reset_after,
+               count, value);
+
+      // later losses counted as usual
+      env.write_ok(REG_IRQ_STATUS, value);
+      env.write_ok(REG_LOCK_LOST, 0);
+      falls_before = sb.lock_falls;
+      drain();
+      env.read(REG_LOCK_LOST, value);
+      if (value != sb.lock_falls - falls_before)
+        sb.fail($sformatf("loss_reset: LOCK_LOST reads %0d after %0d later losses", value,
+                          sb.lock_falls - falls_before));
+      $display("loss_reset: %0d later losses counted", value);
+      env.write_ok(REG_MON_CTRL, MON_SNAPSHOT);
       read_counters();
     endtask
 
