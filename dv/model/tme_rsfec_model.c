@@ -813,7 +813,7 @@ void tme_rsfec_model_cycle(int handle, int rst_n, int presetn, int in_valid,
     *prdata = complete && !m->pending_write && !m->pending_error ? m->pending_data : 0;
 
     /* interrupt events shown by the ports */
-    loss_now = m->loss_shows;
+    loss_now = m->loss_shows && rst_n;  /* a fall under rst_n is the reset's */
     m->loss_shows = 0;
     if (lock_now && !m->lock_before)
         events |= IRQ_LOCK;

@@ -949,6 +949,48 @@ static void test_second_loss(void)
     bench_free(&b);
 }
 
+/* LOSS UNDER RST_N */
+/* As above, TX3 locks and TX4 loses in its result cycle R, and rst_n is low
+   for the one cycle R + after. lock falls in R + 1 either way, and only a fall
+   with rst_n high is a loss. */
+static void test_loss_under_rst_n(int after)
+{
+    static struct sent pool[12];
+    static const struct sent *words[12];
+    struct bench b;
+    long long result;
+    long long assembled, judged, delivered, slips, losses;
+    int lost = after >= 2;
+    char name[64];
+
+    for (int j = 0; j < 12; j++) {
+        make_sent(&pool[j], j == 4 ? -1 : 2);
+        words[j] = &pool[j];
+    }
+    bench_new(&b, 8, 48, 0);
+    b.stream.count = 12;
+    b.stream.word = words;
+    reset_both(&b);
+    reg_write(&b, REG_LOCK_CFG, 0x101);
+    reg_write(&b, REG_IRQ_ENABLE, 2);
+    result = last_bit_cycle(&b, CW_BITS * 4LL) + AT_RESULT;
+
+    run_until(&b, result + after);
+    b.rst_n = 0;
+    step(&b);
+    b.rst_n = 1;
+    run_until(&b, result + 4);
+
+    snprintf(name, sizeof name, "loss with rst_n low in R + %d", after);
+    check(b.lock[result] && !b.lock[result + 1], name);
+    check_value(b.irq[result + 3], lost, name);
+    check_value(reg_read(&b, REG_LOCK_LOST), lost, name);
+    check_value(reg_read(&b, REG_IRQ_STATUS), 1 | lost << 1, name);
+    tme_rsfec_model_events(b.model, &assembled, &judged, &delivered, &slips, &losses);
+    check_value(losses, lost, name);
+    bench_free(&b);
+}
+
 /* MONITOR AND RESETS */
 /* P = 16 from offset 0 with LOCK_GOOD 3: TX0 is found, one trial follows at
    offset 1, TX3 to TX5 confirm, and TX5 is the first codeword delivered. */
@@ -1373,6 +1415,8 @@ int main(void)
     test_hunt(92, 0, 6);
     test_lock_rules();
     test_second_loss();
+    test_loss_under_rst_n(1);
+    test_loss_under_rst_n(2);
     test_monitor_and_resets();
     test_saturation();
     test_false_lock(1, 0, "no lock on an all-zero stream");
