@@ -30,7 +30,7 @@ REQUIRED_KEYS = {
 }
 DISPERSION_KEYS = {"cd_ps_nm", "beta2l_ps2"}
 NOISE_KEYS = {"osnr_db", "target_ber", "operating_point"}
-OPTIONAL_KEYS = {"description", "kind", "osnr_margin_db", "payload", "training_symbols"}
+OPTIONAL_KEYS = {"description", "kind", "osnr_margin_db", "payload", "training_symbols", "tx_rise", "reference"}
 
 # OPERATING POINT
 # The Wiener receiver of the product build (31 taps, reset cursor) over the whole record.
@@ -102,6 +102,10 @@ def check_params(name, params):
         raise ValueError(f"case {name}: an rs payload needs training_symbols, and only it")
     if "training_symbols" in keys and not 0 < params["training_symbols"] < params["symbols"]:
         raise ValueError(f"case {name}: training_symbols must lie inside the record")
+    if params["obpf_bw"] < 0 or params.get("tx_rise", 0.0) < 0:
+        raise ValueError(f"case {name}: obpf_bw and tx_rise must not be negative")
+    if params.get("reference", "record") not in ("record", "undistorted"):
+        raise ValueError(f"case {name}: reference must be record or undistorted")
     if params.get("kind", "record") not in ("record", "waveform"):
         raise ValueError(f"case {name}: kind must be record or waveform")
     if params.get("kind") == "waveform":
@@ -174,6 +178,14 @@ def super_gaussian_response(freq, bandwidth, order):
     return np.exp(-math.log(math.sqrt(2)) * square ** int(order))
 
 
+def raised_cosine_edge_response(freq, rise):
+    """Transitions of a raised-cosine shape lasting rise symbols, 0 to 100%."""
+    product = 2 * rise * freq
+    near = np.abs(np.abs(product) - 1) < 1e-6
+    safe = np.where(near, 0.0, product)
+    return np.where(near, math.pi / 4, np.cos(math.pi * rise * freq) / (1 - safe * safe))
+
+
 def bessel_response(freq, f3db, order):
     coeffs = [math.factorial(2 * order - k) / (2 ** (order - k) * math.factorial(k)
               * math.factorial(order - k)) for k in range(order + 1)]
@@ -232,13 +244,19 @@ def optical_fields(params, symbols, rng):
         rfreq = np.fft.rfftfreq(length, d=1 / oversample).astype(np.float32)
         power = np.fft.irfft(np.fft.rfft(power) * gaussian_response(rfreq, params["tx_bw"]), length)
         power = np.maximum(power, 0.0)
+    if params.get("tx_rise", 0.0) > 0:
+        rfreq = np.fft.rfftfreq(length, d=1 / oversample)
+        power = np.fft.irfft(np.fft.rfft(power) * raised_cosine_edge_response(rfreq, params["tx_rise"]), length)
     mean_power = float(power.mean(dtype=np.float64))
     spectrum = np.fft.fft(np.sqrt(power))
 
     # fibre and optical filter
     symbol_time = 1e12 / (params["baud_gbd"] * 1e9)                       # ps
     omega = (2 * math.pi / symbol_time) * freq                             # rad/ps
-    obpf = super_gaussian_response(freq, params["obpf_bw"], params["obpf_order"])
+    # Without an optical filter the ASE fills the simulated band of oversample times the baud rate.
+    obpf = np.ones(length, dtype=np.float32)
+    if params["obpf_bw"] > 0:
+        obpf = super_gaussian_response(freq, params["obpf_bw"], params["obpf_order"])
     common = spectrum * obpf
     if beta2_length(params) != 0:
         common *= np.exp(1j * (0.5 * beta2_length(params) * omega * omega)).astype(np.complex64)
@@ -370,7 +388,8 @@ def rs_payload(params, symbols):
 
 def receive(params):
     """Transmitted symbols and the received intensity spectra after the front end, with the
-    noiseless eye centre in symbols."""
+    noiseless eye centre in symbols. With reference = "undistorted" the centre is that of the
+    same channel without PMD, and its noiseless spectrum comes back as the last item."""
     check_params("override", params)
     count = params["symbols"]
     oversample = params["oversample"]
@@ -397,17 +416,31 @@ def receive(params):
     clean_spectrum = np.fft.rfft(clean) * afe
     noisy_spectrum = np.fft.rfft(noisy) * afe
     centre = eye_centre(clean_spectrum, levels, oversample)
-    return symbols, clean_spectrum, noisy_spectrum, mean_power, centre
+
+    # undistorted reference
+    reference_spectrum = None
+    if params.get("reference") == "undistorted":
+        plain = dict(params, dgd_symbols=0.0, osnr_db=math.inf)
+        plain_fields, _, _ = optical_fields(plain, symbols, np.random.default_rng(0))
+        reference_spectrum = np.fft.rfft(detect(plain_fields)) * afe
+        centre = eye_centre(reference_spectrum, levels, oversample)
+    return symbols, clean_spectrum, noisy_spectrum, mean_power, centre, reference_spectrum
 
 
-def agc(params, symbols, clean_centre, noisy_centre):
+def agc(params, symbols, clean_centre, noisy_centre, reference_centre=None):
     """ADC scaling in LSB from the samples at the record's phase, and whether the peak cap
-    limited it."""
+    limited it. Given the noiseless samples of the channel without PMD, the gain puts their
+    outer levels at the outer fraction and the record's mean is removed."""
     top = 2 ** (params["adc_w"] - 1)
     outer = params["outer_fraction"] * top
-    mean_low = noisy_centre[symbols == 0].mean()
-    mean_high = noisy_centre[symbols == 3].mean()
-    middle = 0.5 * (mean_low + mean_high)
+    if reference_centre is None:
+        mean_low = noisy_centre[symbols == 0].mean()
+        mean_high = noisy_centre[symbols == 3].mean()
+        middle = 0.5 * (mean_low + mean_high)
+    else:
+        mean_low = reference_centre[symbols == 0].mean()
+        mean_high = reference_centre[symbols == 3].mean()
+        middle = noisy_centre.mean()
     gain = 2 * outer / (mean_high - mean_low)
 
     # Heavy ISI pulls the outer means inward, so the gain is capped to keep the
@@ -451,14 +484,17 @@ def override(params, symbols_count=None, adc_w=None, sps=None):
 
 def make_record(params, symbols_count=None, adc_w=None, sps=None):
     params = override(params, symbols_count, adc_w, sps)
-    symbols, clean_spectrum, noisy_spectrum, mean_power, centre = receive(params)
+    symbols, clean_spectrum, noisy_spectrum, mean_power, centre, reference_spectrum = receive(params)
     length = params["symbols"] * params["oversample"]
 
     # fixed sampling phase
     offset = centre + params["phase_offset"]
     clean_centre, _ = sample(clean_spectrum, length, params["oversample"], offset)
     noisy_centre, noisy_half = sample(noisy_spectrum, length, params["oversample"], offset)
-    to_lsb, gain, limited = agc(params, symbols, clean_centre, noisy_centre)
+    reference_centre = None
+    if reference_spectrum is not None:
+        reference_centre, _ = sample(reference_spectrum, length, params["oversample"], offset)
+    to_lsb, gain, limited = agc(params, symbols, clean_centre, noisy_centre, reference_centre)
 
     # ADC
     columns = [noisy_centre] if params["sps"] == 1 else [noisy_centre, noisy_half]
@@ -647,11 +683,14 @@ def operating_point(name, cases, folder, adc_w, sps, log=None):
 def waveform(params):
     """The noisy waveform in LSB, scaled as the symbol-rate records are, at the noiseless
     eye centre."""
-    symbols, clean_spectrum, noisy_spectrum, mean_power, centre = receive(params)
+    symbols, clean_spectrum, noisy_spectrum, mean_power, centre, reference_spectrum = receive(params)
     length = params["symbols"] * params["oversample"]
     clean_centre, _ = sample(clean_spectrum, length, params["oversample"], centre)
     noisy_centre, noisy_half = sample(noisy_spectrum, length, params["oversample"], centre)
-    to_lsb, gain, limited = agc(params, symbols, clean_centre, noisy_centre)
+    reference_centre = None
+    if reference_spectrum is not None:
+        reference_centre, _ = sample(reference_spectrum, length, params["oversample"], centre)
+    to_lsb, gain, limited = agc(params, symbols, clean_centre, noisy_centre, reference_centre)
     wave = to_lsb(np.fft.irfft(noisy_spectrum, length)).astype(np.float32)
     return {"symbols": symbols, "wave": wave, "centre": centre, "to_lsb": to_lsb, "gain": gain,
             "limited": limited, "mean_power": mean_power, "clean_centre": clean_centre,
@@ -912,6 +951,38 @@ def self_test(cases):
           f"symmetric pulse centre at {derived['centre_symbols']}")
     check(all(eyes[0.0] > eyes[offset] for offset in eyes if offset != 0.0),
           "eye opening largest at the centre (" + ", ".join(f"{k:g}:{v:.1f}" for k, v in eyes.items()) + ")")
+
+    # raised-cosine transitions
+    oversample = 64
+    steps = np.repeat(np.array([0.0, 1.0] * 4), 16 * oversample)
+    rfreq = np.fft.rfftfreq(len(steps), d=1 / oversample)
+    edged = np.fft.irfft(np.fft.rfft(steps) * raised_cosine_edge_response(rfreq, 0.5), len(steps))
+    times = (np.arange(-oversample, oversample) + 0.5) / oversample
+    expected = np.where(times < -0.25, 0.0, np.where(times > 0.25, 1.0, 0.5 - 0.5 * np.cos(2 * math.pi * (times + 0.25))))
+    error = np.abs(edged[16 * oversample - oversample:16 * oversample + oversample] - expected).max()
+    check(error < 0.01, f"raised-cosine edge over half a symbol ({error:.1e})")
+
+    # ASE without an optical filter
+    params = dict(base, osnr_db=20.0, obpf_bw=0.0, symbols=16384)
+    symbols = symbols_from_bits(prbs_bits(2 * params["symbols"], [31, 28], 0x7FFFFFFF), True)
+    clean, noisy, mean_power = optical_fields(params, symbols, np.random.default_rng(7))
+    length = len(noisy[0])
+    freq = np.fft.fftfreq(length, d=1 / params["oversample"])
+    in_band = sum(np.mean(np.abs(np.fft.fft(noisy[i] - clean[i])[np.abs(freq) < 0.25]) ** 2) for i in (0, 1))
+    out_band = sum(np.mean(np.abs(np.fft.fft(noisy[i] - clean[i])[np.abs(freq) > 3.5]) ** 2) for i in (0, 1))
+    check(abs(out_band / in_band - 1) < 0.05, f"ase flat without an optical filter ({out_band / in_band:.3f})")
+
+    # undistorted reference: phase and gain of the channel without PMD
+    plain = dict(base, osnr_db=math.inf, tx_bw=0.0, tx_rise=0.5, obpf_bw=0.0, afe_order=3, extinction_db=10.0,
+                 reference="undistorted", symbols=16384)
+    _, symbols, codes, undistorted = make_record(dict(plain, dgd_symbols=0.0))
+    outer = plain["outer_fraction"] * 2 ** (plain["adc_w"] - 1)
+    levels = undistorted["noiseless_level_lsb"]
+    check(abs(levels[3] - levels[0] - 2 * outer) < 0.05 and abs(codes[0].mean()) < 0.5,
+          f"undistorted reference at DGD 0: outer levels {levels[0]}, {levels[3]}, mean {codes[0].mean():.2f}")
+    _, _, _, split = make_record(dict(plain, dgd_symbols=1.0))
+    check(split["centre_symbols"] == undistorted["centre_symbols"] and split["agc_gain_lsb"] == undistorted["agc_gain_lsb"],
+          f"undistorted reference at DGD 1 keeps phase {split['centre_symbols']} and gain {split['agc_gain_lsb']}")
 
     # PMD with all power in one principal state
     plain = dict(base, osnr_db=math.inf, cd_ps_nm=30.0, gamma=0.5, dgd_symbols=0.0, symbols=8192)
