@@ -8,6 +8,7 @@ Point 0 is the unity centre tap. With --write the table is rewritten between the
 generated-block markers of rtl/tme_pkg.sv.
 """
 import argparse
+import re
 import sys
 from pathlib import Path
 
@@ -31,17 +32,30 @@ TAP_UNITY = 1 << 9
 LEVELS = np.array([-384, -128, 128, 384]) / 4.0  # ADC codes at ADC_W = 8
 
 
-def fit(delay):
-    case = dict(tme_channel.load_cases(tme_channel.CASES_FILE)[BASE_CASE])
+def channel(name):
+    """Parameters of a case. An operating-point case loses its noise."""
+    case = dict(tme_channel.load_cases(tme_channel.CASES_FILE)[name])
     case.pop("description", None)
+    if "target_ber" in case:
+        del case["target_ber"]
+        case["osnr_db"] = float("inf")
+    return case
+
+
+def regressors(samples, symbols, k):
+    return np.stack([samples[k + 2], samples[k + 1], samples[k], samples[k - 1],
+                     samples[k - 2], -LEVELS[symbols[k - 1]]], axis=1)
+
+
+def fit(delay, base=BASE_CASE):
+    case = channel(base)
     rows, targets = [], []
     for seed in SEEDS:
         params = dict(case, dgd_symbols=delay, seed=seed, adc_w=8, sps=1)
         _, symbols, codes, _ = tme_channel.make_record(params, symbols_count=SYMBOLS)
         samples = codes[0].astype(float)
         k = np.arange(4, len(samples) - 4)
-        rows.append(np.stack([samples[k + 2], samples[k + 1], samples[k], samples[k - 1],
-                              samples[k - 2], -LEVELS[symbols[k - 1]]], axis=1))
+        rows.append(regressors(samples, symbols, k))
         targets.append(LEVELS[symbols[k]])
     weights, *_ = np.linalg.lstsq(np.concatenate(rows), np.concatenate(targets), rcond=None)
     coef = [int(round(w * COEF_UNITY)) for w in weights[:5]]
@@ -49,9 +63,9 @@ def fit(delay):
     return coef, tap
 
 
-def table():
+def table(base=BASE_CASE):
     unity = ([0, 0, COEF_UNITY, 0, 0], 0)
-    points = [unity] + [fit(delay) for delay in DELAYS]
+    points = [unity] + [fit(delay, base) for delay in DELAYS]
     return points + [unity] * (POINTS - len(points))
 
 
@@ -77,6 +91,46 @@ def rewrite(points):
     head, rest = text.split(BEGIN, 1)
     _, tail = rest.split(END, 1)
     OUTPUT.write_text(head + BEGIN + render(points) + END + tail)
+
+
+def package_table():
+    """The table as written in the package."""
+    block = OUTPUT.read_text().split(BEGIN, 1)[1].split(END, 1)[0]
+    coef_text = block.split("SEARCH_COEF", 1)[1].split("};", 1)[0]
+    tap_text = block.split("SEARCH_TAP", 1)[1].split(";", 1)[0]
+    rows = [[int(value) for value in row.split(",")] for row in re.findall(r"'\{([-0-9, ]+)\}", coef_text)]
+    taps = [int(value) for value in re.findall(r"'\{([-0-9, ]+)\}", tap_text)[0].split(",")]
+    return list(zip(rows, taps))
+
+
+def decided_errors(samples, symbols, coef, tap):
+    """Symbol error ratio of a five-tap FFE and DFE tap in register units, with decided
+    feedback and the slicer at the reset levels."""
+    k = np.arange(4, len(samples) - 4)
+    ffe = regressors(samples, symbols, k)[:, :5] @ (np.array(coef) / COEF_UNITY)
+    weight = tap / TAP_UNITY
+    thresholds = np.array([-64.0, 0.0, 64.0])
+    previous, wrong = 0, 0
+    for value, sent in zip(ffe.tolist(), symbols[k].tolist()):
+        decision = int((value - weight * LEVELS[previous] >= thresholds).sum())
+        wrong += decision != sent
+        previous = decision
+    return wrong / len(k)
+
+
+def point_check(name):
+    """Symbol errors of the package table and of a least-squares point on the noiseless
+    record of a case, with decided feedback."""
+    _, symbols, codes, derived = tme_channel.make_record(channel(name))
+    samples = codes[0].astype(float)
+    print(f"{name} without noise: levels {derived['noiseless_level_lsb']}, eye {derived['noiseless_eye_lsb']}")
+    for index, (coef, tap) in enumerate(package_table()):
+        print(f"  package point {index} {coef} tap {tap}: symbol errors {decided_errors(samples, symbols, coef, tap):.4f}")
+    k = np.arange(4, len(samples) - 4)
+    weights, *_ = np.linalg.lstsq(regressors(samples, symbols, k), LEVELS[symbols[k]], rcond=None)
+    coef = [int(round(w * COEF_UNITY)) for w in weights[:5]]
+    tap = int(round(weights[5] * TAP_UNITY))
+    print(f"  least-squares point {coef} tap {tap}: symbol errors {decided_errors(samples, symbols, coef, tap):.4f}")
 
 
 def feedback_check(delay, symbols=1 << 16, half=15):
@@ -112,13 +166,26 @@ def main():
     parser.add_argument("--write", action="store_true", help="rewrite the table in the package")
     parser.add_argument("--feedback-check", type=float, metavar="DELAY",
                         help="compare decided and ideal DFE feedback for a 31-tap fit at DELAY symbols")
+    parser.add_argument("--channel", metavar="CASE", default=BASE_CASE,
+                        help="fit on the channel of CASE, without noise for an operating-point case")
+    parser.add_argument("--plusargs", action="store_true", help="print the table as plusargs of converge_train")
+    parser.add_argument("--check", metavar="CASE",
+                        help="symbol errors of the package table and of a least-squares point on CASE without noise")
     args = parser.parse_args()
     if args.feedback_check is not None:
         feedback_check(args.feedback_check)
         return 0
-    points = table()
+    if args.check:
+        point_check(args.check)
+        return 0
+    if args.write and args.channel != BASE_CASE:
+        parser.error(f"the package table comes from {BASE_CASE}")
+    points = table(args.channel)
     for index, (coef, tap) in enumerate(points):
         print(f"point {index}: taps {coef} tap {tap}")
+    if args.plusargs:
+        print(" ".join(f"+point{index}={','.join(str(c) for c in coef)},{tap}"
+                       for index, (coef, tap) in enumerate(points[:len(DELAYS) + 1])))
     if args.write:
         rewrite(points)
         print(f"wrote {OUTPUT.relative_to(ROOT)}")

@@ -2281,8 +2281,9 @@ package tme_tb_tests_pkg;
     endtask
 
     // Convergence on a record with training and the start-point search from the
-    // reset table (+search=0 leaves the search off). The MSE over the last
-    // quarter against the Wiener MMSE, whether the checker locked and where.
+    // reset table (+search=0 leaves the search off, +pointQ=c0,c1,c2,c3,c4,tap
+    // writes entry Q first). The MSE over the last quarter against the Wiener
+    // MMSE, whether the checker locked and where.
     task converge_train();
       longint total_words;
       longint total;
@@ -2325,6 +2326,19 @@ package tme_tb_tests_pkg;
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, train_words), relock_value(relock_win, relock_limit));
       if (search != 0) env.write_ok(REG_SEARCH, search_value(1, points, hold));
+      for (int q = 0; q < 8; q++) begin
+        string text;
+        int coef[5];
+        int tap;
+        if (!$value$plusargs($sformatf("point%0d=%%s", q), text)) continue;
+        if ($sscanf(text, "%d,%d,%d,%d,%d,%d", coef[0], coef[1], coef[2], coef[3], coef[4], tap) != 6) begin
+          sb.fail($sformatf("+point%0d=%s is not five coefficients and a DFE tap", q, text));
+          continue;
+        end
+        write_point(q, coef, tap);
+        $display("%s: start point %0d written: %0d %0d %0d %0d %0d, DFE tap %0d", name, q, coef[0], coef[1], coef[2],
+                 coef[3], coef[4], tap);
+      end
       env.write_ok(REG_STEP, step_value(step_ffe, step_tap, step_lvl, 0));
       if (gear_words > 0) env.write_ok(REG_GEAR, gear_value(1, gear_start, gear_words));
       $display("%s: TRAIN_WORDS %0d, RELOCK %0d words %0d bits, SEARCH %0d POINTS %0d HOLD %0d, STEP %0d %0d %0d, GEAR %0s start %0d words %0d",
