@@ -19,11 +19,18 @@ Structure
   sampled at a fixed phase. The cases are in ``dv/tests/cases/records.toml``,
   and records are made in the build folder when a test needs them.
 - Every record is sampled at the noiseless eye centre, the peak of the pulse
-  response that the CDR sees, shifted by the case's ``phase_offset``. The
-  differential delay is split evenly about that phase (each principal state
-  is delayed by half of it, in opposite directions), so at one symbol of delay
-  and a split of 0.5 the sampled channel is about [1/4, 1/2, 1/4] (precursor,
-  cursor, postcursor).
+  response that the CDR sees, shifted by the case's ``phase_offset``. Each
+  principal state is delayed by half the differential delay, in opposite
+  directions. At one symbol of delay and a split of 0.5 the pulse has a flat
+  top about one symbol wide, and the peak search lands near its early edge
+  (0.67 symbol in ``op_g05_d1``, against 0.89 symbol without PMD). Those
+  records therefore see about [0.10, 0.50, 0.40] (precursor, cursor,
+  postcursor).
+- A case with ``reference = "undistorted"`` is sampled at the eye centre of
+  the same channel without PMD, so the delay is split evenly about the
+  sampling phase and the channel at one symbol is about [1/4, 1/2, 1/4]. Its
+  mean is removed, and the gain puts the outer levels of the channel without
+  PMD at the case's ``outer_fraction`` (96 codes at ``ADC_W`` 8).
 - ``dv/scripts/tme_start_points.py`` derives the reset values of the
   start-point table from the same channel model (least-squares equalizers at
   differential delays of 0.5 to 1 symbol, on seeds that no test uses) and
@@ -74,10 +81,12 @@ Tests
        ``step_change``, ``converge_d0``, ``converge_d05``, ``converge_d1``,
        ``converge_op_d0``, ``converge_op_d05``, ``converge_op_d075``,
        ``converge_op_d1``, ``converge_op_d1_b``, ``converge_op_d1_fast``,
-       ``converge_op_d1_b_fast``
+       ``converge_op_d1_b_fast``, ``converge_op_rc_d05``,
+       ``converge_op_rc_d075``, ``converge_op_rc_d1`` to
+       ``converge_op_rc_d1_d``, ``converge_op_d1_split``
      - MSE falls toward the Wiener MMSE for every algorithm, the convergence
-       acceptance on the operating-point records, and the 34 dB stress
-       records (long suite)
+       acceptance on the operating-point records of both filter sets, and the
+       34 dB stress records (long suite)
    * - reconfiguration
      - ``reconfig``, ``reconfig_seed2``, ``commit_cases``, ``matrix_*``
      - commits changing modulation, algorithm, step, tap count and cursor at
@@ -430,6 +439,135 @@ error ratio over the last quarter.
 The records at 34 dB (``pmd_g05_d0`` to ``pmd_g05_d1_b``) are kept as stress
 cases. At one symbol of delay their link is far below its operating point, so
 decided feedback cannot follow the ideal-feedback Wiener figure there.
+
+Second filter set
+~~~~~~~~~~~~~~~~~
+
+The start-point table is fitted on the project's own channel, so we also
+run the bring-up on records of a second filter set. These cases send PAM4 at
+10 dB extinction with raised-cosine transitions over half a symbol
+(``tx_rise`` 0.5, no Gaussian), have no optical filter, so the ASE fills the
+simulated band of eight times the baud rate, and detect behind a third-order
+Bessel at 0.75 baud. They are sampled and scaled with ``reference =
+"undistorted"``, and their OSNR follows the operating-point rule above. The
+records are ``op_rc_g05_d05``, ``op_rc_g05_d075`` and ``op_rc_g05_d1`` to
+``op_rc_g05_d1_d`` (four noise seeds and PRBS states at one symbol).
+``op_g05_d1_split`` is ``op_g05_d1`` with the same seed, sampled and scaled in
+the same way, so it shows the project's channel with the delay split evenly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - OSNR
+     - eye centre, symbol
+     - noiseless outer levels, codes
+   * - ``op_rc_g05_d05``
+     - 32.45 dB
+     - 0.846
+     - -87.2, 82.8
+   * - ``op_rc_g05_d075``
+     - 34.35 dB
+     - 0.846
+     - -70.5, 67.6
+   * - ``op_rc_g05_d1``
+     - 41.75 dB
+     - 0.846
+     - -48.4, 47.9
+   * - ``op_rc_g05_d1_b``
+     - 41.55 dB
+     - 0.846
+     - -48.3, 47.8
+   * - ``op_rc_g05_d1_c``
+     - 41.60 dB
+     - 0.846
+     - -48.5, 48.1
+   * - ``op_rc_g05_d1_d``
+     - 41.70 dB
+     - 0.846
+     - -48.4, 48.0
+   * - ``op_g05_d1_split``
+     - 44.80 dB
+     - 0.895
+     - -50.0, 49.7
+
+The tests use the bring-up of the operating-point records unchanged
+(``converge_op_rc_d05`` to ``converge_op_rc_d1_d`` and
+``converge_op_d1_split``, long suite). They were run by ``make test
+ONLY="converge_op_rc_d05 converge_op_rc_d075 converge_op_rc_d1
+converge_op_rc_d1_b converge_op_rc_d1_c converge_op_rc_d1_d
+converge_op_d1_split" TEST_JOBS=2`` on the same RTL as the table above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - first lock, symbol
+     - start point
+     - lock losses
+     - MSE above the Wiener MMSE
+     - symbol error ratio, last quarter
+   * - ``converge_op_rc_d05``
+     - 41,100
+     - 2
+     - 0
+     - 0.03 dB
+     - 5.5e-4
+   * - ``converge_op_rc_d075``
+     - 42,300
+     - 3
+     - 0
+     - 0.03 dB
+     - 7.8e-4
+   * - ``converge_op_rc_d1``
+     - never
+     - none
+     - 0
+     - 14.16 dB
+     - 0.54
+   * - ``converge_op_rc_d1_b``
+     - never
+     - none
+     - 0
+     - 14.02 dB
+     - 0.54
+   * - ``converge_op_rc_d1_c``
+     - never
+     - none
+     - 0
+     - 14.04 dB
+     - 0.53
+   * - ``converge_op_rc_d1_d``
+     - never
+     - none
+     - 0
+     - 14.17 dB
+     - 0.54
+   * - ``converge_op_d1_split``
+     - never
+     - none
+     - 0
+     - 13.60 dB
+     - 0.51
+
+At one symbol the search makes 98 loads in 2^18 symbols and no point locks
+the checker, so adaptation stays held. The five one-symbol tests are known
+issues. ``tme_start_points.py --check CASE`` shows why. Over the noiseless
+record, with decided feedback and the slicer at the reset levels, every point
+of the reset table makes 51 to 58% symbol errors on ``op_rc_g05_d1`` and 47 to
+55% on ``op_g05_d1_split``, while the least-squares point of the five taps and
+the DFE tap makes 5.9% and 3.2%. On ``op_g05_d1`` point 5 makes none. The
+table therefore suits only the early-edge sampling of the older records, and
+the least-squares point of ``op_g05_d1_split`` needs a centre tap of 2099,
+beyond the signed 12-bit coefficient range.
+
+With the table fitted on the second filter set (``tme_start_points.py
+--channel op_rc_g05_d1 --plusargs``) and written by the host through
+``+pointQ`` plusargs of ``converge_train``, the checker locks at point 5 by
+symbol 47,500 to 48,200 on the four one-symbol records. The MSE then ends
+4.32 to 4.59 dB above the ideal-feedback Wiener MMSE with a symbol error ratio
+of 2.6e-2 to 2.9e-2, and one record loses the lock three times. These runs
+are not in the test list.
 
 Waveform records
 ----------------
