@@ -426,6 +426,20 @@ compilation included.
      - ci
      - presetn alone in mid-traffic and in mid-output with a read held in its access phase, a read in the first cycle after, lock kept
      - PASS, 1.4 s
+   * - ``rsfec_restart_presetn``
+     - 100
+     - mix
+     - none
+     - ci
+     - restart written in W from LOCKED and from CONFIRM at LOCK_GOOD 15, with presetn low in W + 1, W + 2 or later, STATUS in HUNT after it, lock low from W + 2 for three codeword intervals, relock at the reset LOCK_GOOD
+     - PASS, 8.3 s
+   * - ``rsfec_restart_presetn_p8``
+     - 8
+     - mix
+     - random
+     - ci
+     - the same at P = 8
+     - PASS, 20.3 s
    * - ``rsfec_random_traffic_p100``
      - 100
      - traffic

@@ -296,9 +296,11 @@ module tme_rsfec_csr
 
   // SETTINGS TO THE DATAPATH
   // Every setting shows its reset value from the first cycle of presetn,
-  // before the registers are cleared at the end of that cycle.
+  // before the registers are cleared at the end of that cycle. RESTART is a
+  // command, not a setting, so a write completed just before presetn falls
+  // still acts in the next cycle.
   assign cfg.correct_en = presetn ? correct_en_q : 1'b1;
-  assign cfg.restart = restart_q & presetn;
+  assign cfg.restart = restart_q;
   assign cfg.lock_good = presetn ? lock_good_q : COUNT_W'(LOCK_GOOD_RESET);
   assign cfg.loss_bad = presetn ? loss_bad_q : COUNT_W'(LOSS_BAD_RESET);
   assign cfg.snapshot = snapshot_q & presetn;

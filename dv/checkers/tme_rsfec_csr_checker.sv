@@ -113,14 +113,15 @@ module tme_rsfec_csr_checker
 
   a_settings_reset :
   assert property (@(posedge clk) !presetn |->
-      correct_en && !restart && !snapshot && !clear
+      correct_en && !snapshot && !clear
       && lock_good == COUNT_W'(LOCK_GOOD_RESET) && loss_bad == COUNT_W'(LOSS_BAD_RESET)
       && window == WINDOW_W'(WINDOW_RESET) && act_threshold == THRESHOLD_W'(ACT_RESET)
       && deact_threshold == THRESHOLD_W'(DEACT_RESET))
   else $error("a setting is not at its reset value while presetn is low");
 
+  // A restart written in W acts in W + 1 even with presetn low in W + 1.
   a_restart_pulse :
-  assert property (@(posedge clk) presetn && past_valid |-> restart == $past(
+  assert property (@(posedge clk) past_valid |-> restart == $past(
       write_done && paddr == REG_CTRL && pstrb[1] && pwdata[CTRL_RESTART]
   ))
   else $error("restart is not the pulse after a CTRL write with RESTART set");

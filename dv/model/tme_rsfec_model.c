@@ -826,7 +826,7 @@ void tme_rsfec_model_cycle(int handle, int rst_n, int presetn, int in_valid,
     if (loss_now)
         m->losses++;
 
-    restart_now = presetn && m->restart_pending;
+    restart_now = m->restart_pending;
     snapshot_now = presetn && m->snapshot_pending;
     clear_now = m->clear_pending;
     m->restart_pending = 0;

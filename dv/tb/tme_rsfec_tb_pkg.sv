@@ -58,6 +58,8 @@ package tme_rsfec_tb_pkg;
   localparam int unsigned MON_SNAPSHOT = 'h1;
   localparam int unsigned MON_CLEAR = 'h2;
 
+  localparam int STATE_HUNT = 0;
+  localparam int STATE_CONFIRM = 1;
   localparam int STATE_LOCKED = 2;
 
   function automatic void to_words(bit [CODEWORD_BITS-1:0] bits, output int unsigned words[170]);

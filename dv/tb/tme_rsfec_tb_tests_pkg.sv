@@ -61,6 +61,7 @@ package tme_rsfec_tb_tests_pkg;
         "rsfec_control": control();
         "rsfec_saturate": saturate();
         "rsfec_resets": resets();
+        "rsfec_restart_presetn": restart_presetn();
         "rsfec_regs": regs();
         "rsfec_random_traffic": random_traffic();
         default: $fatal(1, "unknown test %s", name);
@@ -508,6 +509,92 @@ package tme_rsfec_tb_tests_pkg;
       end
       env.read(REG_LOCK_LOST, value);
       env.read(REG_IRQ_STATUS, value);
+      env.write_ok(REG_MON_CTRL, MON_SNAPSHOT);
+      read_counters();
+    endtask
+
+    // A restart written in W, then presetn low for one cycle from W + delay.
+    // W is the result cycle of a codeword, so no result is judged in W + 1
+    // and the unit must stay in HUNT until the next one, at least 21 cycles
+    // on. Lock cannot return before LOCK_GOOD + 1 more results, so it must
+    // stay low for three codeword intervals after W + 2.
+    task restart_under_presetn(string what, int delay);
+      longint end_at;
+      longint written;
+      longint quiet_until;
+      int falls, rises;
+      bit was_locked;
+      int state, offset;
+      bit locked;
+      next_codeword_end(end_at);
+      written = end_at + L_OUT - 1;
+      was_locked = env.vif.lock === 1'b1;
+      falls = sb.lock_falls;
+      rises = sb.lock_rises;
+      write_at(written, REG_CTRL, CTRL_CORRECT_EN | CTRL_RESTART);
+      env.run_until(written + delay);
+      env.vif.presetn = 1'b0;
+      env.cycles(1);
+      env.vif.presetn = 1'b1;
+      status(state, offset, locked);
+      if (state != STATE_HUNT || locked)
+        sb.fail($sformatf("%s: STATUS shows state %0d lock %0d after the restart", what, state, locked));
+
+      quiet_until = written + 2 + 3 * CODEWORD_BITS / (2 * prm.p);
+      env.run_until(quiet_until);
+      if (sb.lock_rises != rises || env.vif.lock === 1'b1)
+        sb.fail($sformatf("%s: lock high again before cycle %0d", what, quiet_until));
+      if (was_locked && (sb.lock_falls != falls + 1 || sb.lock_fall_cycle != written + 2))
+        sb.fail($sformatf("%s: restart written in cycle %0d, lock fell %0d times, last in cycle %0d", what, written,
+                          sb.lock_falls - falls, sb.lock_fall_cycle));
+      $display("%s: restart written in cycle %0d, presetn low in cycle %0d, STATUS state %0d", what, written,
+               written + delay, state);
+    endtask
+
+    // Waits for STATUS.STATE CONFIRM at most limit cycles.
+    task wait_confirm(string what, longint limit);
+      int state, offset;
+      bit locked;
+      longint start;
+      start = sb.cycle;
+      do begin
+        status(state, offset, locked);
+      end while (state != STATE_CONFIRM && sb.cycle - start < limit);
+      if (state != STATE_CONFIRM) sb.fail($sformatf("%s: no CONFIRM within %0d cycles", what, limit));
+    endtask
+
+    // RESTART from LOCKED and from CONFIRM with presetn low in W + 1, W + 2
+    // or later. presetn leaves LOCK_GOOD at its reset value for the relock.
+    task restart_presetn();
+      longint out_at;
+      int unsigned value;
+      need_stream();
+      sb.max_cycles = words.file.total_bits / (2 * prm.p) * 2 + 20000;
+      expect_lock("restart_presetn", 40000);
+      repeat (2) next_output(out_at);
+
+      // from LOCKED
+      restart_under_presetn("LOCKED, presetn in W + 1", 1);
+      expect_lock("relock after the restart", 40000);
+      repeat (2) next_output(out_at);
+      restart_under_presetn("LOCKED, presetn in W + 2", 2);
+      expect_lock("relock after the restart", 40000);
+      repeat (2) next_output(out_at);
+      restart_under_presetn("LOCKED, presetn later", rng.range(3, 8));
+      expect_lock("relock after the restart", 40000);
+
+      // from CONFIRM with LOCK_GOOD 15
+      for (int delay = 1; delay <= 2; delay++) begin
+        repeat (2) next_output(out_at);
+        env.write_ok(REG_LOCK_CFG, 15 | 3 << 8);
+        env.write_ok(REG_CTRL, CTRL_CORRECT_EN | CTRL_RESTART);
+        wait_confirm("restart_presetn", 4000);
+        restart_under_presetn($sformatf("CONFIRM, presetn in W + %0d", delay), delay);
+        env.read(REG_LOCK_CFG, value);
+        if (value != (3 | 3 << 8)) sb.fail($sformatf("LOCK_CFG reads 0x%0h after presetn", value));
+        expect_lock("relock after the restart", 40000);
+      end
+      drain();
       env.write_ok(REG_MON_CTRL, MON_SNAPSHOT);
       read_counters();
     endtask
