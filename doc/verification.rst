@@ -140,7 +140,9 @@ Tests
      - ``search_last_point``, ``search_none``, ``search_short_hold``,
        ``search_relock``, ``search_commit``, ``search_reset_datapath``,
        ``search_reset_register``, ``search_thresholds``, ``search_regs``,
-       ``search_hold_limit``, ``converge_d1_train``, ``converge_d1_train_b``,
+       ``search_hold_limit``, ``search_clamp_equal``, ``search_clamp_crossed``,
+       ``search_clamp_equal_p16``, ``search_clamp_crossed_p16``,
+       ``converge_d1_train``, ``converge_d1_train_b``,
        ``converge_d075_train``, ``mlse_search_last_point_p16``,
        ``mlse_search_short_hold_p16``, ``mlse_search_thresholds_p16``,
        ``mlse_search_thresholds_clean_p16``
@@ -148,7 +150,9 @@ Tests
        and adaptation held, the shortest hold where the lock run ends after
        the next load, relock from the last locked point, commits and each
        reset in mid-search with an access in the first cycle after it,
-       thresholds between their levels, ``HOLD`` refused one below
+       thresholds between their levels, the first clamped publish against
+       the clamp rule with equal inner levels and with L_1 above L_2 (P = 100
+       and 16), ``HOLD`` refused one below
        ``HOLD_MIN`` and accepted at it and ``LOCK_RUN`` refused one above what
        the hold allows (P = 100, 16 and 8), convergence from the reset
        table at 0.75 and one symbol (long suite), and three of the routines

@@ -24,6 +24,8 @@ module tme_slicer_checker #(
     input logic thr_valid,
     input logic [tme_pkg::EPOCH_W-1:0] thr_epoch,
     input logic [3*Y_W-1:0] thr_thr,
+    input logic clamp,
+    input logic [3:0][Y_W-1:0] clamp_level,
     input logic closing,
     input logic restart,
     input logic hold,
@@ -77,6 +79,23 @@ module tme_slicer_checker #(
     high = (Y_W + 1)'($signed(value[2*Y_W+:Y_W]));
     gap = (Y_W + 1)'(1) << shift;
     return (middle - low >= gap) && (high - middle >= gap);
+  endfunction
+
+  // Under the level clamp t_i lies in [L_i + 1, L_(i+1) - 1], so a pair is two
+  // apart when its three levels are, and levels closer or out of order may
+  // leave it in any order.
+  function automatic logic clamped_ordered(input logic [3*Y_W-1:0] value,
+                                           input logic [3:0][Y_W-1:0] level);
+    logic signed [Y_W+1:0] thr[3];
+    logic signed [Y_W+1:0] target[4];
+    for (int i = 0; i < 3; i++) thr[i] = (Y_W + 2)'($signed(value[i*Y_W+:Y_W]));
+    for (int i = 0; i < 4; i++) target[i] = (Y_W + 2)'($signed(level[i]));
+    for (int i = 0; i < 2; i++) begin
+      if (target[i+1] - target[i] >= 2 && target[i+2] - target[i+1] >= 2 && thr[i+1] - thr[i] < 2) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // WORD TAGS
@@ -267,12 +286,18 @@ module tme_slicer_checker #(
   a_publish_epoch :
   assert property (disable iff (!rst_n) thr_valid |-> thr_epoch == epoch);
 
+  // A publish that moves the thresholds passed the order check, unless the
+  // level clamp of the cycle before moved them afterwards.
   a_publish_ordered :
   assert property (disable iff (!rst_n) thr_valid && held_pam4 && (thr_thr != $past(
       thr_thr
-  )) |-> ordered(
+  )) |-> ($past(
+      clamp
+  ) ? clamped_ordered(
+      thr_thr, $past(clamp_level)
+  ) : ordered(
       thr_thr, held_bin_shift
-  ));
+  )));
 
   a_thresholds_held :
   assert property (disable iff (!rst_n) $past(
@@ -359,6 +384,8 @@ bind tme_slicer tme_slicer_checker #(
     .thr_valid     (thr.valid),
     .thr_epoch     (thr.epoch),
     .thr_thr       (thr.thr),
+    .clamp         (search_en),
+    .clamp_level   (clamp_level),
     .closing       (u_atc.closing),
     .restart       (u_atc.restart),
     .hold          (u_atc.skip_q),

@@ -88,6 +88,7 @@ package tme_tb_tests_pkg;
         "search_thresholds": search_thresholds();
         "search_regs": search_regs();
         "search_hold_limit": search_hold_limit();
+        "search_clamp": search_clamp();
         "gear_halving": gear_halving();
         "gear_train": gear_train();
         "gear_commit": gear_commit();
@@ -2903,6 +2904,87 @@ package tme_tb_tests_pkg;
       if (!locked) sb.fail("no lock within the run");
       if ((irq & IRQ_WINDOW) == 0) sb.fail("no threshold window closed");
     endtask
+
+    // With SEARCH.EN held by the slicer every active threshold of a window's
+    // result is clamped between its levels, whatever their order. The first
+    // publish must equal min(max(t_i + m_i, L_i + 1), L_(i+1) - 1) for moves
+    // m_i within ATC.STEP, and the run then goes on to its end. +levels=equal
+    // gives L_1 = L_2, and +levels=crossed gives L_1 above L_2.
+    task search_clamp();
+      int level[4] = '{-384, 100, 100, 384};
+      int start[3] = '{200, 210, 256};
+      int step = 1;
+      int thr[3];
+      int low, high;
+      int unsigned data;
+      int unsigned pair;
+      int unsigned single;
+      bit err;
+      longint limit;
+      longint begun;
+      string levels;
+      if (!$value$plusargs("levels=%s", levels)) levels = "equal";
+      if (levels == "crossed") begin
+        level[1] = 300;
+        start[0] = 150;
+        start[1] = 200;
+      end else if (levels != "equal") begin
+        $fatal(1, "unknown +levels=%s", levels);
+      end
+      use_source("pam4");
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 0, 0, 0, 1));
+      env.write_ok(REG_LEVEL01, pair_value(level[0], level[1]));
+      env.write_ok(REG_LEVEL23, pair_value(level[2], level[3]));
+      env.write_ok(REG_THR01, pair_value(start[0], start[1]));
+      env.write_ok(REG_THR2, pair_value(start[2], 0));
+      env.write_ok(REG_ATC, atc_value(12, 0, 0, step));
+      env.write_ok(REG_SEARCH, search_value(1, 6, 64));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_WINDOW);
+      env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_LVL);
+      limit = 4 * ((longint'(1) << 12) / prm.p + 200);
+      fork
+        play_words(words_or(1200));
+        begin
+          env.wait_not_pending();
+
+          // The next window cannot publish within 70 cycles of this one, so a
+          // snapshot taken at once holds the first result.
+          begun = sb.cycle;
+          do begin
+            env.bus.transfer(1'b0, REG_IRQ_STATUS, 0, 0, data, err, 0);
+          end while ((data & IRQ_WINDOW) == 0 && sb.cycle - begun < limit && !traffic_done);
+          if ((data & IRQ_WINDOW) == 0) begin
+            sb.fail($sformatf("no threshold window closed in %0d cycles", limit));
+          end else begin
+            env.bus.transfer(1'b1, REG_SNAP, 1, 'hF, data, err, 0);
+            if (err) sb.fail("the snapshot write was refused");
+            env.read(REG_THR01_RB, pair);
+            env.read(REG_THR2_RB, single);
+            split_thresholds(pair, single, thr);
+            for (int i = 0; i < 3; i++) begin
+              low = clamp_between(start[i] - step, level[i], level[i + 1]);
+              high = clamp_between(start[i] + step, level[i], level[i + 1]);
+              if (thr[i] < low || thr[i] > high) begin
+                sb.fail($sformatf("first publish t_%0d %0d, the clamp between %0d and %0d gives %0d to %0d", i,
+                                  thr[i], level[i], level[i + 1], low, high));
+              end
+            end
+            $display("%s: levels %0d %0d %0d %0d, thresholds %0d %0d %0d, first publish %0d %0d %0d", name,
+                     level[0], level[1], level[2], level[3], start[0], start[1], start[2], thr[0], thr[1],
+                     thr[2]);
+          end
+        end
+      join
+      env.drain();
+      env.read(REG_IRQ_STATUS, data);
+      $display("%s: IRQ_STATUS 0x%02h at the end", name, data);
+    endtask
+
+    function int clamp_between(int value, int low_level, int high_level);
+      if (value < low_level + 1) value = low_level + 1;
+      if (value > high_level - 1) value = high_level - 1;
+      return value;
+    endfunction
 
     // Field ranges of the search registers and the cross check of HOLD and LOCK_RUN.
     task search_regs();
