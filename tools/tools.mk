@@ -66,6 +66,30 @@ SYNTH_UNIT = gatesyn --top $(1) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_L
   $(foreach unit,$(6),--keep $(unit)) \
   --stat $(4)/cells.txt -o $(4)/$(1).v $(3) -f $(2) > $(4)/synth.log 2>&1
 
+# RESET PATHS
+# The netlist is timed again as written with its constraints. resets.rpt
+# holds the latest path from each reset port, the 20 latest endpoints behind
+# the resets and the latest endpoint of the whole netlist. This timing has
+# ideal clocks and no buffers on wide nets, so its slack runs below that of
+# FLOW-040, and a reset path is read against the latest path of the same
+# report. The check fails when a reset port has no timed path.
+# $(1) target name, $(2) top, $(3) output folder, $(4) constraints, $(5) libraries
+SYNTH_RESETS := rst_n presetn
+SYNTH_RESET_REPORT = rm -f $(3)/resets.rpt && \
+  gatesyn -e "$(foreach lib,$(5),read_liberty $(lib);) read_verilog $(3)/$(2).v; \
+    link_design -as_written $(2); read_sdc $(4); \
+    $(foreach port,$(SYNTH_RESETS),report_checks -from [get_ports $(port)] >> $(3)/resets.rpt;) \
+    report_checks -from [get_ports {$(SYNTH_RESETS)}] -path_count 20 -format end >> $(3)/resets.rpt; \
+    report_checks -format end >> $(3)/resets.rpt" \
+    > $(3)/resets.log 2>&1 || { tail -5 $(3)/resets.log; echo "$(1): no reset report"; exit 1; }; \
+  for port in $(SYNTH_RESETS); do \
+    slack=$$(awk -v port=$$port '$$1 == "Startpoint" { found = ($$2 == port ",") } \
+      found && $$2 == "slack" { print $$1; exit }' $(3)/resets.rpt); \
+    [ -n "$$slack" ] || { echo "$(1): no timed path from $$port"; exit 1; }; \
+    echo "$(1): as written, the latest path from $$port has $$slack ps of slack"; \
+  done; \
+  echo "$(1): as written, the latest path of all: $$(tail -1 $(3)/resets.rpt)"
+
 # NETLIST SIMULATION
 # The kit's cell models run without their specify blocks. Every register starts
 # unknown: no random or zero start is asked for.
