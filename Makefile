@@ -374,6 +374,7 @@ synth: $(addprefix synth-,$(SYNTH_CONFIGS)) synth-cdr synth-rsfec
 synth-%: flow-check
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	$(call SYNTH,$(SYNTH_LIST_$*),$(foreach p,$(SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/$*,$(SYNTH_DECISION_$*))
+	@$(call SYNTH_RESET_REPORT,synth-$*,tme_edc,$(BUILD_DIR)/synth/$*,syn/tme_edc.sdc,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS))
 	@$(call SYNTH_CHECK,synth-$*,$(BUILD_DIR)/synth/$*)
 
 # CLOCK RECOVERY
@@ -388,6 +389,7 @@ synth-cdr: $(addprefix synth-cdr-,$(CDR_SYNTH_CONFIGS))
 synth-cdr-%: flow-check
 	@mkdir -p $(BUILD_DIR)/synth/cdr-$*
 	$(call SYNTH_CDR,$(CDR_LIST),$(foreach p,$(CDR_SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/cdr-$*)
+	@$(call SYNTH_RESET_REPORT,synth-cdr-$*,tme_cdr,$(BUILD_DIR)/synth/cdr-$*,syn/tme_cdr.sdc,$(ASAP7_SLOW_LIBS))
 	@$(call SYNTH_CHECK,synth-cdr-$*,$(BUILD_DIR)/synth/cdr-$*)
 
 # REED-SOLOMON DECODER
@@ -402,6 +404,7 @@ synth-rsfec: $(addprefix synth-rsfec-,$(RSFEC_SYNTH_CONFIGS))
 synth-rsfec-%: flow-check
 	@mkdir -p $(BUILD_DIR)/synth/rsfec-$*
 	$(call SYNTH_RSFEC,$(RSFEC_LIST),$(foreach p,$(RSFEC_SYNTH_PARAMS_$*),-G $(p)),$(BUILD_DIR)/synth/rsfec-$*)
+	@$(call SYNTH_RESET_REPORT,synth-rsfec-$*,tme_rsfec,$(BUILD_DIR)/synth/rsfec-$*,syn/tme_rsfec.sdc,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS))
 	@$(call SYNTH_CHECK,synth-rsfec-$*,$(BUILD_DIR)/synth/rsfec-$*)
 
 # MLSE DETECTOR ALONE

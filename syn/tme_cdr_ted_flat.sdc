@@ -1,7 +1,7 @@
 # 531.25 MHz line clock, times in ps, for the timing detector synthesized alone
 create_clock -name clk -period 1882 [get_ports clk]
 
-set data_inputs [get_ports {obs_* cfg_* state_*}]
+set data_inputs [get_ports {rst_n obs_* cfg_* state_*}]
 set data_outputs [get_ports {sums_*}]
 
 set_input_delay -clock clk -max 500 $data_inputs
@@ -9,6 +9,7 @@ set_input_delay -clock clk -min 50 $data_inputs
 set_output_delay -clock clk -max 500 $data_outputs
 set_output_delay -clock clk -min 50 $data_outputs
 
-# The reset is distributed unbuffered until placement builds its tree, so only
-# data pins are timed before placement.
-set_false_path -from [get_ports rst_n]
+# RESETS
+# Layout builds the reset tree, so the reset net is ideal here and the logic
+# behind it is timed like data.
+set_ideal_network [get_ports rst_n]

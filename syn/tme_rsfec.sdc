@@ -9,6 +9,7 @@ set_input_delay -clock clk -min 50 $data_inputs
 set_output_delay -clock clk -max 500 $data_outputs
 set_output_delay -clock clk -min 50 $data_outputs
 
-# The resets are distributed unbuffered until placement builds their trees,
-# so only data pins are timed before placement.
-set_false_path -from [get_ports {rst_n presetn}]
+# RESETS
+# Layout builds the reset trees, so the reset nets are ideal here and the logic
+# behind them is timed like data.
+set_ideal_network [get_ports {rst_n presetn}]
