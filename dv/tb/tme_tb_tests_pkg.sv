@@ -75,6 +75,7 @@ package tme_tb_tests_pkg;
         "train_nrz": train_nrz();
         "train_restart": train_restart();
         "train_restart_errors": train_restart_errors();
+        "train_dd_now_restart": train_dd_now_restart();
         "train_counter_loads": train_counter_loads();
         "train_regs": train_regs();
         "converge_train": converge_train();
@@ -2174,6 +2175,165 @@ package tme_tb_tests_pkg;
       if (sb.prbs_errors_at_lock == 0) begin
         sb.fail("no reference word of an earlier lock holds a bit error, so the record does not reach the case");
       end
+    endtask
+
+    // DD_NOW AT A RESTART
+    // Words on the decided port, paired with their rx_bits block one cycle later.
+    // A word counts the symbols whose obs_decisions differ from its rx_bits.
+    longint paired_slicer[$];  // slicer cycle, two cycles before the decided port
+    int paired_differ[$];
+
+    task watch_decisions();
+      logic [255:0] held_decisions;
+      bit held;
+      longint now;
+      int differ;
+      int decision;
+      while (!traffic_done) begin
+        @(negedge env.adc.clk);
+        #4;
+        now = sb.cycle - 1;
+        if (held) begin
+          if (env.adc.rx_valid !== 1'b1) begin
+            sb.fail("no rx_bits block in the cycle after a decided word");
+          end else begin
+            differ = 0;
+            for (int k = 0; k < prm.p; k++) begin
+              case ({env.adc.rx_bits[2*k], env.adc.rx_bits[2*k+1]})
+                2'b00: decision = 0;
+                2'b01: decision = 1;
+                2'b11: decision = 2;
+                default: decision = 3;
+              endcase
+              if (held_decisions[2*k +: 2] !== 2'(decision)) differ++;
+            end
+            paired_slicer.push_back(now - 3);
+            paired_differ.push_back(differ);
+          end
+        end
+        held = (env.adc.obs_valid === 1'b1 && env.adc.rst_n === 1'b1);
+        held_decisions = env.adc.obs_decisions;
+      end
+    endtask
+
+    // Symbols on the decided port that differ from rx_bits, over the words that
+    // reach the slicer from cycle first on, and the number of such words.
+    function void paired_count(longint first, output longint symbols, output longint count);
+      symbols = 0;
+      count = 0;
+      foreach (paired_slicer[i]) begin
+        if (paired_slicer[i] >= first) begin
+          symbols += paired_differ[i];
+          count++;
+        end
+      end
+    endfunction
+
+    // A commit that restarts training, and DD_NOW written so that it reaches the
+    // slicer one cycle before (offset -1), with (0) or one cycle after (1) the
+    // flagged word f. Traffic is continuous, so f is the word after the commit
+    // write and its slicer cycle follows from the specified timing. Training ends
+    // for the new stream only when DD_NOW reaches the slicer with f or later.
+    task train_dd_now_restart();
+      int offsets[3] = '{-1, 1, 0};
+      int window = 200;
+      int unsigned status;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      int unsigned data;
+      bit err;
+      void'($value$plusargs("window=%d", window));
+      if (env.words.gap_percent != 0) $fatal(1, "%s needs continuous traffic, +gap=0", name);
+      use_source("pam4");
+      sb.count_errors = 1'b1;
+      train_setup(1'b1, train_value(1, 1, 64, 0));
+      env.write_ok(REG_COMMIT, COMMIT_GO);
+      fork
+        play_words(-1);
+        watch_decisions();
+        begin
+          wait_words(sb.words + 150);
+          foreach (offsets[round]) begin
+            longint written;
+            longint first_word;
+            longint flag_slicer;
+            longint dd_now_at;
+            longint access;
+            longint locked_from;
+            longint errors_from;
+            longint differ;
+            longint counted;
+            int offset = offsets[round];
+            bit ended = (offset >= 0);
+
+            wait_words(sb.words + rng.range(20, 60));
+            env.write_ok(REG_TRAIN, train_value(1, 1, (round % 2 == 0) ? 65 : 64, 0));
+
+            // The commit is taken by the first word after the write.
+            env.bus.transfer(1'b1, REG_COMMIT, COMMIT_GO, 'hF, data, err, 0);
+            written = sb.cycle - 1;
+            if (err) sb.fail("COMMIT.GO was refused");
+            first_word = written + 1;
+            env.bus.transfer(1'b0, REG_STATUS, 0, 0, status, err, 0);
+            if ((status & (STATUS_PENDING | STATUS_IN_FLIGHT)) != STATUS_IN_FLIGHT) begin
+              sb.fail($sformatf("STATUS 0x%02h at t_f + 1, the commit was not taken by the word at %0d", status,
+                                first_word));
+            end
+            flag_slicer = prm.mlse ? first_word + prm.mlse_wl + prm.mlse_win + 17 : first_word + 17;
+
+            // DD_NOW completing at t_c reaches the slicer at t_c + 2.
+            dd_now_at = flag_slicer - 2 + offset;
+            env.cycles(int'(dd_now_at - 2 - sb.cycle));
+            env.bus.transfer(1'b1, REG_CTRL, CTRL_DD_NOW, 'hF, data, err, 0);
+            if (sb.cycle - 1 != dd_now_at) begin
+              sb.fail($sformatf("DD_NOW completed at %0d, not at %0d", sb.cycle - 1, dd_now_at));
+            end
+            $display("%s: restart by the word at %0d, slicer cycle %0d, DD_NOW at %0d (offset %0d)", name,
+                     first_word, flag_slicer, dd_now_at, offset);
+
+            // STATUS bit 7 from t_c + 3, with first access cycles of both parities
+            for (int i = 0; i < 12; i++) begin
+              int idle = (i == 0 || i == 6) ? 1 : 0;
+              bit expect_training;
+              access = sb.cycle + idle + 1;
+              env.bus.transfer(1'b0, REG_STATUS, 0, 0, status, err, idle);
+              expect_training = !ended && access >= flag_slicer + 2;
+              if (((status & STATUS_TRAINING) != 0) != expect_training) begin
+                sb.fail($sformatf("STATUS 0x%02h read at t_c + %0d with DD_NOW offset %0d, training bit %0d expected",
+                                  status, access - dd_now_at, offset, expect_training));
+              end
+            end
+
+            // After the lock, words that use the reference show whether they train.
+            wait_locked(700);
+            if (!train_locked) sb.fail("no lock after the restart");
+            wait_words(sb.words + 30);
+            locked_from = sb.cycle;
+            errors_from = sb.decision_errors;
+            wait_words(sb.words + window);
+            slicer_catch_up();
+            env.cycles(40);
+            train_update();
+            paired_count(ended ? dd_now_at + 2 : locked_from, differ, counted);
+            $display("%s: offset %0d, %0d decision errors after the lock, %0d symbols of %0d words trained", name,
+                     offset, sb.decision_errors - errors_from, differ, counted);
+            if (counted == 0) sb.fail("no decided word was paired with its rx_bits");
+            if (sb.decision_errors == errors_from) begin
+              sb.fail("no decision error after the lock, so trained and decision-directed words cannot be told apart");
+            end
+            if (ended) begin
+              if (differ != 0) sb.fail($sformatf("%0d symbols trained after DD_NOW at offset %0d", differ, offset));
+              if (train_active) sb.fail("the model still trains after DD_NOW");
+            end else begin
+              if (differ == 0) sb.fail("no word trained after the restart that followed DD_NOW");
+              if (!train_active) sb.fail("the model ended training at the restart after DD_NOW");
+            end
+          end
+          env.words.stop();
+        end
+      join
+      train_close(status, irq, errors, bits);
     endtask
 
     // Loads of the PRBS counters while locked: PRBS_BITS brought to saturation,
