@@ -238,6 +238,9 @@ module tme_slicer_train #(
   assign use_reference = word_valid && !restart && locked_after_previous2;
 
   // TRAINING STATE
+  // A restart word takes the DD_NOW that reaches the slicer in its own cycle from a
+  // copy of its own, because ended_q holds it mixed with the end of the old stream.
+  logic        dd_now_q;
   logic        ended_q;
   logic        ended;
   logic [15:0] trained_q;
@@ -245,7 +248,7 @@ module tme_slicer_train #(
   logic        count_end;
   logic        training_q;
 
-  assign ended = restart ? 1'b0 : ended_q;
+  assign ended = restart ? dd_now_q : ended_q;
   assign trained = restart ? '0 : trained_q;
   assign train_word = use_reference && train_en && !ended;
   assign reference_valid = use_reference;
@@ -254,10 +257,12 @@ module tme_slicer_train #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      dd_now_q   <= 1'b0;
       ended_q    <= 1'b0;
       trained_q  <= '0;
       training_q <= 1'b0;
     end else begin
+      dd_now_q   <= dd_now;
       ended_q    <= dd_now || ((word_valid ? ended : ended_q) || count_end);
       trained_q  <= trained + 16'(train_word);
       training_q <= train_en_q && !ended_q;

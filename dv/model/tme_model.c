@@ -482,6 +482,7 @@ static struct {
     long long trained_words;
     int count_ended;
     long long restart_slicer;
+    long long restart_ahead;  /* slicer cycle of the latest restart, at arrival */
     long long dd_now_cycle;
     struct pending_word deferred[DEFERRED_MAX];
     int deferred_head, deferred_count;
@@ -1106,6 +1107,7 @@ static void datapath_reset(void)
     m.trained_words = 0;
     m.count_ended = 0;
     m.restart_slicer = m.now + 1;
+    m.restart_ahead = NONE;
     m.deferred_head = 0;
     m.deferred_count = 0;
     search_reset();
@@ -2057,6 +2059,14 @@ static void dd_now_write(long long c)
     m.dd_now_cycle = c;
     change.training = 0;
     train_push(&change);
+
+    /* A restart word that reaches the slicer with the DD_NOW sets STATUS one
+       cycle after the end shows, so the end is pushed again behind it. */
+    if (m.restart_ahead != NONE && c + AT_DD_NOW >= m.restart_ahead &&
+        change.cycle < m.restart_ahead + AT_TRAIN_STATUS - AT_SLICER) {
+        change.cycle = m.restart_ahead + AT_TRAIN_STATUS - AT_SLICER;
+        train_push(&change);
+    }
 }
 
 /* Step schedule of one word at adaptation. Returns the settings with the steps in use. */
@@ -2333,6 +2343,7 @@ static void slicer_word_at(struct word_record *w, long long t)
         change.locked = 0;
         change.training = cfg->train_en;
         train_push(&change);
+        m.restart_ahead = t + AT_SLICER;
     }
     pending->point = w->point;
     pending->locked_before = m.check_locked;
