@@ -259,7 +259,19 @@ the routines drive one more word when a block is left open before they read.
 in the reference words of the earlier lock periods, and the test fails if none
 does.
 
-Every test runs with random valid gaps. The parameter matrix covers P = 8, 16,
+``train_dd_now_restart`` commits three training restarts on ``pmd_g05_d0`` and
+writes ``DD_NOW`` so that it reaches the slicer one cycle before, in the same
+cycle as and one cycle after the flagged word. The write is timed from the
+specified slicer cycle of that word, ``t_f + 17`` or ``s_f``, and the traffic
+has no gaps, so the flagged word is the first after the ``COMMIT`` write. The
+routine reads ``STATUS`` from ``t_c + 3`` on. After the new lock it pairs each
+word on the decided port with its ``rx_bits`` block, because a trained word
+carries the reference there and a decision-directed word its own decisions.
+The test fails when the window after the lock holds no decision error, since
+the two could not then be told apart. It runs at P = 100 and 16 in the DFE
+build and at P = 100 and 8 in the MLSE build.
+
+Every test runs with random valid gaps, except those that set ``+gap=0``. The parameter matrix covers P = 8, 16,
 100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,
 COEF_W 8 and 10, and MAX_POS 1 and 3.
 
