@@ -294,7 +294,8 @@ each runs.
 | acquisition grid, 16 phases at 0, ±100 and ±200 ppm, both builds | same | every start locked by 128,800 symbols and none at a false point; 73 of 80 (DFE) and 78 of 80 (MLSE) within ±0.05 UI, misses 0.055 to 0.092 UI (known issue) | `make test-lane-long` (`lane_acquire_grid_*`) |
 | tracking ±200 ppm over 2^20 symbols, both builds | no cycle slip | no slip, bit error ratio 4.6e-5 to 1.6e-4 | `make test-lane-long` (`lane_track_long_*`) |
 | clock recovery from its reset settings, only enabled, ±200 ppm | acquires | locks, no slip | `make test` (`cdr_reset_settings`, `cdr_acquire_reset_lock`, `lane_reset_settings`) |
-| override release, `PHASE_OFFSET` change in lock, random mixes of code-moving writes | no slip | at most 3 steps pending after a release, worst 0.052 UI during an offset change, no slip | `make test` (`cdr_override_release`, `cdr_offset_change`, `cdr_stress`, `cdr_stress_p16_sps2`) |
+| override release, `PHASE_OFFSET` change in lock | no slip | at most 3 steps pending after a release, worst 0.052 UI during an offset change, no slip | `make test` (`cdr_override_release`, `cdr_offset_change`) |
+| random mixes of the code-moving writes that the operating rules allow, slip monitor on throughout | no slip | slips (known issues) | `make test` (`cdr_stress`, `cdr_stress_p16_sps2`, `cdr_override_drift`) |
 | modulation change under traffic, both directions, both builds | no slip, transfer within 1 dB | no slip; transfer within 0.85 dB after the change | `make test` (`cdr_modulation`, `lane_modulation`, `lane_modulation_mlse`, `lane_jitter_transfer_pam4_nrz`) |
 | MLSE build tracking on the early port at ±200 ppm, decided source refused | no slip | no slip, `CTRL.SRC` refused | `make test` (`lane_track_mlse`) |
 | two samples per symbol in the closed lane, P = 16 | no slip | no slip | `make test` (`lane_track_sps2`) |
@@ -509,6 +510,21 @@ not figures from a floor plan of the top.
   `doc/cdr.rst` states. A lowered `MAX_STEP` raises the frequency-limit
   interrupt but is accepted, so the loop slips unless the host raises it
   again.
+- Clock recovery, overrides shorter than the specification allows: at
+  +120 ppm an override at the current code released after 0.1, 0.2 or 0.3 UI
+  of drift returns to the eye centre, but one released after 0.35, 0.4 or
+  0.45 UI slips, although `doc/cdr.rst` allows up to half a UI
+  (`cdr_override_drift`). The detector's mean error changes sign near a third
+  of a UI from the eye centre in this channel at unity taps.
+- Clock recovery, random mixes of the writes that the operating rules allow,
+  watched for slips throughout: `cdr_stress` slips twice in 1,500 steps
+  (cycles 56,459 and 58,454), each a few hundred cycles after an override near
+  +120 ppm that left the sampling 0.32 and 0.36 UI from the eye centre, and
+  `cdr_stress_p16_sps2` slips 10 times with no hold in progress, on the
+  P = 16, 6-bit bench where `cdr_p16_sps2` also slips. Design and model agree
+  in both. The wider mix of every code-moving write, also those that can slip,
+  is compared with the model alone (`cdr_random_writes`,
+  `cdr_random_writes_p16_sps2`).
 - Clock recovery: the applied offset steps only in cycles where the code has
   reached its target, so with the frequency near its limit an offset change
   can take long (`STATUS` bit 7 shows it). The NRZ lock thresholds
