@@ -325,7 +325,8 @@ flagged word of a modulation change.
 Slicer
 ~~~~~~
 
-- Error: ``e_k = sat_Y_W(L(d_k) - x_k)``.
+- Error: ``e_k = sat_Y_W(L(d_k) - x_k)``, or the trained error of the
+  training rules below.
 - Gray demapping: symbol 0, 1, 2, 3 gives bit pair 00, 01, 11, 10. In PAM4
   ``rx_bits[2k]`` is the first bit of symbol k's pair and ``rx_bits[2k+1]``
   the second. In NRZ ``rx_bits[k]`` is 1 for symbol 3, with the first word of
@@ -791,11 +792,18 @@ recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
   training ends has its error taken against the reference symbols (Gray
   demapping in reverse in PAM4, a one bit is symbol 3 in NRZ). The error word
   to adaptation then carries the reference symbols as its decisions, and the
-  reference symbol before its first symbol as the previous decision. Training
-  ends after ``TRAIN_WORDS`` such words (never when it is zero), or for words
-  that reach the slicer at ``t_n + 17 >= t_c + 2`` after a ``CTRL.DD_NOW``
-  write completing at ``t_c``. Then the error is decision-directed again and
-  the count goes on.
+  reference symbol before its first symbol as the previous decision. In the
+  DFE build the error of such a word is also taken with the reference symbol
+  before it in the feedback, ``e_k = sat_Y_W(L(r_k) - x_k - bL(d_(k-1)) +
+  bL(r_(k-1)))``, with the word's ``bL_h`` and ``d_(-1)`` of the DFE rules and
+  ``r_(-1)`` the reference symbol before the word. We do this because at a
+  DFE tap near 1 a decision error moves the next slicer input by about a level
+  spacing, and the bursts that follow would otherwise drive the trained taps
+  away from the channel. The decisions, the bits and the checker still use
+  ``x_k``. Training ends after ``TRAIN_WORDS`` such words (never when it is
+  zero), or for words that reach the slicer at ``t_n + 17 >= t_c + 2`` after a
+  ``CTRL.DD_NOW`` write completing at ``t_c``. Then the error is
+  decision-directed again and the count goes on.
 - Hold. While ``TRAIN_EN`` and ``HOLD`` are set and training has not ended, a
   word that does not use the reference reaches adaptation with its freeze tag
   set.

@@ -10,6 +10,7 @@ interface tme_decision_if #(
   logic          [      1:0] previous;  // decision before symbol 0
   logic          [P*X_W-1:0] slicer_in;
   logic          [4*Y_W-1:0] level;  // L_l in [l*Y_W +: Y_W]
+  logic          [4*X_W-1:0] feedback;  // b*L_h in [h*X_W +: X_W], zero in the MLSE build
 
   modport source(
       output valid,
@@ -17,7 +18,8 @@ interface tme_decision_if #(
       output decision,
       output previous,
       output slicer_in,
-      output level
+      output level,
+      output feedback
   );
   modport sink(
       input valid,
@@ -25,6 +27,7 @@ interface tme_decision_if #(
       input decision,
       input previous,
       input slicer_in,
-      input level
+      input level,
+      input feedback
   );
 endinterface

@@ -390,6 +390,7 @@ module tme_dfe #(
   logic          [  SYMBOL_W-1:0] out_previous;
   logic          [     P*X_W-1:0] out_slicer_in;
   logic          [     4*Y_W-1:0] out_level;
+  feedback_set_t                  out_feedback;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -405,6 +406,7 @@ module tme_dfe #(
     out_previous  <= carry_in;
     out_slicer_in <= slicer_in;
     out_level     <= side_level[PREFIX_STAGES];
+    out_feedback  <= resolve_feedback;
   end
 
   assign out.valid = out_valid;
@@ -413,5 +415,6 @@ module tme_dfe #(
   assign out.previous = out_previous;
   assign out.slicer_in = out_slicer_in;
   assign out.level = out_level;
+  assign out.feedback = out_feedback;
 
 endmodule

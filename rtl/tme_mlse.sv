@@ -163,5 +163,6 @@ module tme_mlse
   assign out.previous = out_previous;
   assign out.slicer_in = out_slicer_in;
   assign out.level = out_level;
+  assign out.feedback = '0;
 
 endmodule

@@ -28,8 +28,8 @@ module tme_slicer #(
   // cycles before it may enter the pending set.
   localparam int LEVEL_DELAY = AT_SLICER_IN - (AT_PUBLISH - PUBLISH_LAG) - 1;
 
-  localparam logic signed [X_W:0] ERROR_MAX = (X_W + 1)'((1 << (Y_W - 1)) - 1);
-  localparam logic signed [X_W:0] ERROR_MIN = -(X_W + 1)'(1 << (Y_W - 1));
+  localparam logic signed [X_W+1:0] ERROR_MAX = (X_W + 2)'((1 << (Y_W - 1)) - 1);
+  localparam logic signed [X_W+1:0] ERROR_MIN = -(X_W + 2)'(1 << (Y_W - 1));
 
   // WORD CONTROL
   logic                restart;
@@ -165,6 +165,11 @@ module tme_slicer #(
   logic [3:0][Y_W-1:0] level_target;
 
   if (BUILD == BUILD_MLSE) begin : g_word_level
+    // verilator lint_off UNUSEDSIGNAL
+    logic [4*X_W-1:0] unused_feedback;  // zero, the MLSE build has no DFE tap
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_feedback = in.feedback;
     assign level_target = in.level;
   end else begin : g_published_level
     // verilator lint_off UNUSEDSIGNAL
@@ -294,19 +299,45 @@ module tme_slicer #(
     logic signed [X_W-1:0] sample;
     logic signed [Y_W-1:0] target;
     logic signed [  X_W:0] difference;
+    logic signed [X_W+1:0] corrected;
 
     assign decision = in.decision[2*k+:2];
     assign sample = in.slicer_in[k*X_W+:X_W];
     assign target = level_target[decision_used[2*k+:2]];
     assign difference = (X_W + 1)'(target) - (X_W + 1)'(sample);
 
+    // A trained DFE word takes its error with the reference symbol before it in the
+    // feedback, so that a decision error does not reach the next symbol's error.
+    if (BUILD == BUILD_DFE) begin : g_reference_feedback
+      logic        [    1:0] decided_before;
+      logic        [    1:0] sent_before;
+      logic signed [X_W-1:0] decided_feedback;
+      logic signed [X_W-1:0] sent_feedback;
+
+      if (k == 0) begin : g_word_start
+        assign decided_before = in.previous;
+        assign sent_before = reference_previous;
+      end else begin : g_in_word
+        assign decided_before = in.decision[2*k-2+:2];
+        assign sent_before = reference_symbols[k-1];
+      end
+
+      assign decided_feedback = in.feedback[decided_before*X_W+:X_W];
+      assign sent_feedback = in.feedback[sent_before*X_W+:X_W];
+      assign corrected = train_word ?
+          (X_W + 2)'(difference) - (X_W + 2)'(decided_feedback) + (X_W + 2)'(sent_feedback) :
+          (X_W + 2)'(difference);
+    end else begin : g_decided_feedback
+      assign corrected = (X_W + 2)'(difference);
+    end
+
     always_comb begin
-      if (difference > ERROR_MAX) begin
+      if (corrected > ERROR_MAX) begin
         error_now[k*Y_W+:Y_W] = ERROR_MAX[Y_W-1:0];
-      end else if (difference < ERROR_MIN) begin
+      end else if (corrected < ERROR_MIN) begin
         error_now[k*Y_W+:Y_W] = ERROR_MIN[Y_W-1:0];
       end else begin
-        error_now[k*Y_W+:Y_W] = difference[Y_W-1:0];
+        error_now[k*Y_W+:Y_W] = corrected[Y_W-1:0];
       end
     end
 

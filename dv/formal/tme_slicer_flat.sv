@@ -17,6 +17,7 @@ module tme_slicer_flat #(
     input  logic          [             2*P-1:0] in_decision,
     input  logic          [                 1:0] in_previous,
     input  logic          [     P*(ADC_W+5)-1:0] in_slicer_in,
+    input  logic          [     4*(ADC_W+5)-1:0] in_feedback,
     input  logic                                 level_valid,
     input  logic          [tme_pkg::EPOCH_W-1:0] level_epoch,
     input  logic          [    tme_pkg::B_W-1:0] level_tap,
@@ -81,6 +82,7 @@ module tme_slicer_flat #(
   assign decision_word.decision = in_decision;
   assign decision_word.previous = in_previous;
   assign decision_word.slicer_in = in_slicer_in;
+  assign decision_word.feedback = in_feedback;
   assign level_publish.valid = level_valid;
   assign level_publish.epoch = level_epoch;
   assign level_publish.tap = level_tap;

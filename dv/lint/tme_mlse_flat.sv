@@ -27,7 +27,8 @@ module tme_mlse_flat #(
     output logic          [        2*P-1:0] out_decision,
     output logic          [            1:0] out_previous,
     output logic          [P*(ADC_W+5)-1:0] out_slicer_in,
-    output logic          [4*(ADC_W+4)-1:0] out_level
+    output logic          [4*(ADC_W+4)-1:0] out_level,
+    output logic          [4*(ADC_W+5)-1:0] out_feedback
 );
 
   localparam int Y_W = ADC_W + 4;
@@ -90,5 +91,6 @@ module tme_mlse_flat #(
   assign out_previous = decision_word.previous;
   assign out_slicer_in = decision_word.slicer_in;
   assign out_level = decision_word.level;
+  assign out_feedback = decision_word.feedback;
 
 endmodule

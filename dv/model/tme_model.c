@@ -2271,7 +2271,7 @@ static void slicer_word_at(struct word_record *w, long long t)
     int flagged = w->flagged;
     int freeze = w->freeze;
     struct pending_word *pending;
-    int64_t x[MAX_P], error[MAX_P], level_tap[4], level[4];
+    int64_t x[MAX_P], error[MAX_P], level_tap[4] = {0, 0, 0, 0}, level[4];
     int decision[MAX_P];
     int previous, d;
     struct config *cfg = &m.cfg;
@@ -2360,8 +2360,16 @@ static void slicer_word_at(struct word_record *w, long long t)
             mark->level[l] = (int)level[l];
         m.level_mark_count++;
     }
+    /* A trained DFE word feeds back the reference symbol before each symbol in
+       place of the decision, so a decision error does not enter the next error. */
     for (int p = 0; p < m.p; p++) {
-        pending->ref_error[p] = pending->uses_ref ? saturate(level[pending->ref_symbol[p]] - x[p], m.y_w) : 0;
+        int64_t feedback = 0;
+        if (pending->uses_ref && !ml.enabled) {
+            int decided = p == 0 ? previous : decision[p - 1];
+            int sent = p == 0 ? pending->ref_previous : pending->ref_symbol[p - 1];
+            feedback = level_tap[decided] - level_tap[sent];
+        }
+        pending->ref_error[p] = pending->uses_ref ? saturate(level[pending->ref_symbol[p]] - x[p] - feedback, m.y_w) : 0;
     }
 
     /* bits */

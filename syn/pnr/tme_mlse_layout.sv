@@ -32,7 +32,8 @@ module tme_mlse_layout #(
     output logic          [  2*P-1:0] out_decision,
     output logic          [      1:0] out_previous,
     output logic          [P*X_W-1:0] out_slicer_in,
-    output logic          [4*Y_W-1:0] out_level
+    output logic          [4*Y_W-1:0] out_level,
+    output logic          [4*X_W-1:0] out_feedback
 );
 
   tme_cfg_if cfg ();
@@ -84,5 +85,6 @@ module tme_mlse_layout #(
   assign out_previous = decision_word.previous;
   assign out_slicer_in = decision_word.slicer_in;
   assign out_level = decision_word.level;
+  assign out_feedback = decision_word.feedback;
 
 endmodule

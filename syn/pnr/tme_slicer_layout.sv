@@ -23,6 +23,7 @@ module tme_slicer_layout #(
     input logic          [      1:0] in_previous,
     input logic          [P*X_W-1:0] in_slicer_in,
     input logic          [4*Y_W-1:0] in_level,
+    input logic          [4*X_W-1:0] in_feedback,
 
     input logic                        level_valid,
     input logic [tme_pkg::EPOCH_W-1:0] level_epoch,
@@ -98,6 +99,7 @@ module tme_slicer_layout #(
   assign decision_word.previous = in_previous;
   assign decision_word.slicer_in = in_slicer_in;
   assign decision_word.level = in_level;
+  assign decision_word.feedback = in_feedback;
   assign level_publish.valid = level_valid;
   assign level_publish.epoch = level_epoch;
   assign level_publish.tap = level_tap;
