@@ -34,7 +34,8 @@ Structure
 - ``dv/scripts/tme_start_points.py`` derives the reset values of the
   start-point table from the same channel model (least-squares equalizers at
   differential delays of 0.5 to 1 symbol, on seeds that no test uses) and
-  writes them into ``rtl/tme_pkg.sv``.
+  writes them into ``rtl/tme_pkg.sv``. Entry 1 is the one-symbol point of the
+  second filter set and the others come from the first.
 - ``dv/tb`` holds the testbench: word driver with random valid gaps, APB4
   driver, scoreboard with a cycle watchdog, and the test routines.
 - ``dv/checkers`` holds the bound checker modules with the concurrent
@@ -387,7 +388,10 @@ The five records with this bring-up were run by ``make test
 ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1
 converge_op_d1_b" TEST_JOBS=2``, and the long suite (``make test-long``)
 holds the same tests. The first lock at the reset hold of 64 comes from the same tests
-with the bring-up of release 1.0, on the same RTL with the schedule off:
+with the bring-up of release 1.0, on the RTL before the trained error took the
+reference feedback, with the schedule off. The other columns are from the RTL
+with that change and with entry 1 of the table fitted on the second filter
+set:
 
 .. list-table::
    :header-rows: 1
@@ -401,27 +405,27 @@ with the bring-up of release 1.0, on the same RTL with the schedule off:
      - 45,200, then 50,800
      - 0
      - 0.01 dB
-     - 7.3e-4
+     - 7.0e-4
    * - ``converge_op_d05``
      - 41,700, then 41,600
      - 2
      - 0.06 dB
-     - 6.0e-4
+     - 6.1e-4
    * - ``converge_op_d075``
      - 53,400, then 41,400
      - 2
      - 0.09 dB
-     - 9.2e-4
+     - 9.3e-4
    * - ``converge_op_d1``
      - 72,400, then 47,900
      - 5
-     - 0.66 dB
-     - 3.0e-3
+     - 0.67 dB
+     - 3.1e-3
    * - ``converge_op_d1_b``
      - 72,300, then 47,700
      - 5
-     - 0.80 dB
-     - 4.0e-3
+     - 0.84 dB
+     - 4.2e-3
 
 Every run's Wiener bit error ratio lay inside the record window (2.3e-4 to
 2.4e-4).
@@ -496,7 +500,9 @@ The tests use the bring-up of the operating-point records unchanged
 ``converge_op_d1_split``, long suite). They were run by ``make test
 ONLY="converge_op_rc_d05 converge_op_rc_d075 converge_op_rc_d1
 converge_op_rc_d1_b converge_op_rc_d1_c converge_op_rc_d1_d
-converge_op_d1_split" TEST_JOBS=2`` on the same RTL as the table above:
+converge_op_d1_split" TEST_JOBS=2`` with entry 1 of the reset table fitted on
+the second filter set and the trained error taken with the reference
+feedback (see below):
 
 .. list-table::
    :header-rows: 1
@@ -520,46 +526,64 @@ converge_op_d1_split" TEST_JOBS=2`` on the same RTL as the table above:
      - 0.03 dB
      - 7.8e-4
    * - ``converge_op_rc_d1``
-     - never
-     - none
+     - 53,700
+     - 1
      - 0
-     - 14.16 dB
-     - 0.54
+     - 3.93 dB
+     - 2.4e-2
    * - ``converge_op_rc_d1_b``
-     - never
-     - none
+     - 52,900
+     - 1
      - 0
-     - 14.02 dB
-     - 0.54
+     - 3.95 dB
+     - 2.5e-2
    * - ``converge_op_rc_d1_c``
-     - never
-     - none
+     - 53,300
+     - 1
      - 0
-     - 14.04 dB
-     - 0.53
+     - 3.77 dB
+     - 2.2e-2
    * - ``converge_op_rc_d1_d``
-     - never
-     - none
+     - 53,900
+     - 1
      - 0
-     - 14.17 dB
-     - 0.54
+     - 4.06 dB
+     - 2.6e-2
    * - ``converge_op_d1_split``
-     - never
-     - none
-     - 0
-     - 13.60 dB
-     - 0.51
+     - 55,200
+     - 1
+     - 7
+     - 13.18 dB
+     - 0.46
 
-At one symbol the search makes 98 loads in 2^18 symbols and no point locks
-the checker, so adaptation stays held. The five one-symbol tests are known
-issues. ``tme_start_points.py --check CASE`` shows why. Over the noiseless
-record, with decided feedback and the slicer at the reset levels, every point
-of the reset table makes 51 to 58% symbol errors on ``op_rc_g05_d1`` and 47 to
-55% on ``op_g05_d1_split``, while the least-squares point of the five taps and
-the DFE tap makes 5.9% and 3.2%. On ``op_g05_d1`` point 5 makes none. The
-table therefore suits only the early-edge sampling of the older records, and
-the least-squares point of ``op_g05_d1_split`` needs a centre tap of 2099,
-beyond the signed 12-bit coefficient range.
+When every point of the table came from the first filter set, the search
+made 98 loads in 2^18 symbols at one symbol and no point locked the checker,
+so adaptation stayed held and the MSE ended 14.02 to 14.17 dB above on the
+four records of the second filter set and 13.60 dB above on
+``op_g05_d1_split``. ``tme_start_points.py --check CASE`` shows why. Over the
+noiseless record, with decided feedback and the slicer at the reset levels,
+every point of that table made 51 to 58% symbol errors on ``op_rc_g05_d1``
+and 47 to 55% on ``op_g05_d1_split``, while the least-squares point of the
+five taps and the DFE tap makes 5.9% and 3.2%. On ``op_g05_d1`` point 5 makes
+none. The table therefore suited only the early-edge sampling of the older
+records, and the least-squares point of ``op_g05_d1_split`` needs a centre tap
+of 2099, beyond the signed 12-bit coefficient range.
+
+Entry 1 of the reset table is now the one-symbol point of the second filter
+set. The 0.5-symbol point it replaces never locked first in any test, because
+the 0.625-symbol point serves the half-symbol records. On the four one-symbol
+records of the second filter set the checker now locks at point 1 and keeps
+the lock, but the MSE still ends 3.77 to 4.06 dB above the Wiener MMSE, so the
+four tests stay known issues. A least-squares fit of the 31 taps and the DFE
+tap on ``op_rc_g05_d1`` shows what adaptation has to reach: an alternating
+tail on the precursor taps out to about c-6 and one tap of 2243, beyond the
+coefficient range. Five taps around the cursor leave that fit 4.3 dB worse,
+and the taps from c-6 to c+4 0.41 dB worse. From the five taps of a start
+point the LMS does not build the tail in the 1,500 trained words and the
+decision-directed words after them, and the decision errors that remain
+propagate through the DFE tap of about 0.93. On ``op_g05_d1_split`` point 1
+locks but does not fit the project's channel, and the lock is lost seven
+times.
 
 With the table fitted on the second filter set (``tme_start_points.py
 --channel op_rc_g05_d1 --plusargs``) and written by the host through
@@ -567,7 +591,33 @@ With the table fitted on the second filter set (``tme_start_points.py
 symbol 47,500 to 48,200 on the four one-symbol records. The MSE then ends
 4.32 to 4.59 dB above the ideal-feedback Wiener MMSE with a symbol error ratio
 of 2.6e-2 to 2.9e-2, and one record loses the lock three times. These runs
-are not in the test list.
+were made before the trained error took the reference feedback and are not in
+the test list.
+
+Trained error with reference feedback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At one symbol the DFE tap settles near 0.9, so one decision error moves the
+next slicer input by about a level spacing and starts a burst. The trained
+error used to be formed from the slicer input with the decided feedback, so
+each burst pushed errors of a level spacing into the trained taps, the taps
+moved away from the channel, the bursts grew and the relock window threw the
+lock away. The search then loaded the start point again and discarded the
+trained taps. The DFE build now takes a trained word's error with the
+reference symbol before each symbol in the feedback (see training in
+``doc/interface.rst``). The decisions, the bits and the checker still use
+the decided feedback. The one-symbol records of the second filter set lock
+once and keep the lock in the runs above.
+
+The change moves the other convergence figures a little. ``converge_op_d1``
+and ``converge_op_d1_b`` end 0.67 and 0.84 dB above (0.66 and 0.80 before),
+``converge_op_d1_fast`` and ``converge_op_d1_b_fast`` 1.06 and 1.20 dB
+(1.08 and 1.21), and the stress cases ``converge_d1_train`` and
+``converge_d1_train_b`` 7.21 and 5.66 dB (6.74 and 7.35). The operating-point
+records at 0, 0.5 and 0.75 symbol keep their MSE figures. The new figures come
+from ``make test`` with the tests named, on the RTL with both changes. The
+symbol error ratios of the records at 0, 0.5 and 0.75 symbol moved by at
+most 0.3e-4.
 
 Waveform records
 ----------------

@@ -39,7 +39,7 @@ package tme_pkg;
   localparam int SEARCH_DEFAULT_HOLD = 64;
   localparam int SEARCH_COEF[SEARCH_POINTS][5] = '{
       '{0, 0, 1024, 0, 0},
-      '{8, -87, 1009, 94, -9},
+      '{312, -802, 1355, 1624, -575},
       '{19, -146, 1083, 149, -22},
       '{46, -250, 1210, 242, -52},
       '{105, -431, 1397, 390, -118},
@@ -47,7 +47,7 @@ package tme_pkg;
       '{0, 0, 1024, 0, 0},
       '{0, 0, 1024, 0, 0}
   };
-  localparam int SEARCH_TAP[SEARCH_POINTS] = '{0, 95, 144, 212, 300, 432, 0, 0};
+  localparam int SEARCH_TAP[SEARCH_POINTS] = '{0, 464, 144, 212, 300, 432, 0, 0};
   // END GENERATED BLOCK
   // MLSE BUILD
   localparam int MLSE_BLOCK_DEFAULT = 50;

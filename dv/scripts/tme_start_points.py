@@ -4,7 +4,9 @@
 Each point is the least-squares equalizer (five FFE taps around the cursor and the
 DFE tap) for the ASE-loaded PAM4 channel of the pmd_g05_d1 case with its differential
 delay replaced, measured on records of the channel model with seeds that no test uses.
-Point 0 is the unity centre tap. With --write the table is rewritten between the
+Point 0 is the unity centre tap. Point 1 is the one-symbol point of the second filter set
+(op_rc_g05_d1 without noise), because at one symbol the points of one filter set do not
+open the eye of the other. With --write the table is rewritten between the
 generated-block markers of rtl/tme_pkg.sv.
 """
 import argparse
@@ -22,7 +24,10 @@ OUTPUT = ROOT / "rtl" / "tme_pkg.sv"
 BEGIN = "  // BEGIN GENERATED BLOCK\n"
 END = "  // END GENERATED BLOCK\n"
 BASE_CASE = "pmd_g05_d1"
-DELAYS = [0.5, 0.625, 0.75, 0.875, 1.0]  # symbols, points 1 to 5
+DELAYS = [0.625, 0.75, 0.875, 1.0]  # symbols, points 2 to 5
+SECOND_CASE = "op_rc_g05_d1"
+SECOND_DELAY = 1.0  # point 1
+DEFAULT_POINTS = 6
 SEEDS = [9001, 9002, 9003]
 SYMBOLS = 1 << 15
 POINTS = 8
@@ -66,6 +71,8 @@ def fit(delay, base=BASE_CASE):
 def table(base=BASE_CASE):
     unity = ([0, 0, COEF_UNITY, 0, 0], 0)
     points = [unity] + [fit(delay, base) for delay in DELAYS]
+    if base == BASE_CASE:
+        points.insert(1, fit(SECOND_DELAY, SECOND_CASE))
     return points + [unity] * (POINTS - len(points))
 
 
@@ -74,7 +81,7 @@ def render(points):
         "  // Written by dv/scripts/tme_start_points.py from the channel model, do not edit.",
         "  // Taps cursor-2 to cursor+2 in units of 2**-10, the DFE tap in units of 2**-9.",
         f"  localparam int SEARCH_POINTS = {POINTS};",
-        f"  localparam int SEARCH_DEFAULT_POINTS = {len(DELAYS) + 1};",
+        f"  localparam int SEARCH_DEFAULT_POINTS = {DEFAULT_POINTS};",
         f"  localparam int SEARCH_DEFAULT_HOLD = {DEFAULT_HOLD};",
         "  localparam int SEARCH_COEF[SEARCH_POINTS][5] = '{",
     ]
@@ -185,7 +192,7 @@ def main():
         print(f"point {index}: taps {coef} tap {tap}")
     if args.plusargs:
         print(" ".join(f"+point{index}={','.join(str(c) for c in coef)},{tap}"
-                       for index, (coef, tap) in enumerate(points[:len(DELAYS) + 1])))
+                       for index, (coef, tap) in enumerate(points[:DEFAULT_POINTS])))
     if args.write:
         rewrite(points)
         print(f"wrote {OUTPUT.relative_to(ROOT)}")

@@ -179,7 +179,7 @@ package tme_tb_regs_pkg;
   function automatic void start_point_reset(int q, int coef_w, output int coef[5], output int tap);
     int table_values[6][6] = '{
         '{0, 0, 1024, 0, 0, 0},
-        '{8, -87, 1009, 94, -9, 95},
+        '{312, -802, 1355, 1624, -575, 464},
         '{19, -146, 1083, 149, -22, 144},
         '{46, -250, 1210, 242, -52, 212},
         '{105, -431, 1397, 390, -118, 300},
