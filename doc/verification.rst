@@ -574,14 +574,16 @@ set. The 0.5-symbol point it replaces never locked first in any test, because
 the 0.625-symbol point serves the half-symbol records. On the four one-symbol
 records of the second filter set the checker now locks at point 1 and keeps
 the lock, but the MSE still ends 3.77 to 4.06 dB above the Wiener MMSE, so the
-four tests stay known issues. A least-squares fit of the 31 taps and the DFE
-tap on ``op_rc_g05_d1`` shows what adaptation has to reach: an alternating
-tail on the precursor taps out to about c-6 and one tap of 2243, beyond the
-coefficient range. Five taps around the cursor leave that fit 4.3 dB worse,
-and the taps from c-6 to c+4 0.41 dB worse. From the five taps of a start
-point the LMS does not build the tail in the 1,500 trained words and the
-decision-directed words after them, and the decision errors that remain
-propagate through the DFE tap of about 0.93. On ``op_g05_d1_split`` point 1
+four tests stay known issues. ``tme_start_points.py --span RECORD`` fits the
+FFE and the DFE tap with ideal feedback on a record over shorter spans and
+shows what adaptation has to reach. On ``op_rc_g05_d1`` the 31-tap fit has
+one tap of 2243, beyond the coefficient range, the taps from c-6 to c+4 are
+0.41 dB worse and the five taps around the cursor 4.30 dB worse, because the
+fit puts an alternating tail on the precursor taps. On ``op_g05_d1`` the five
+taps are only 0.42 dB worse. From the five taps of a start point the LMS does
+not build that tail in the 1,500 trained words and the decision-directed
+words after them, and the decision errors that remain propagate through the
+DFE tap of about 0.93. On ``op_g05_d1_split`` point 1
 locks but does not fit the project's channel, and the lock is lost seven
 times.
 

@@ -168,6 +168,23 @@ def feedback_check(delay, symbols=1 << 16, half=15):
           f"symbol errors {wrong / len(ffe):.3f}")
 
 
+def span_check(path, spans=((15, 15), (6, 4), (2, 2))):
+    """Least-squares FFE and DFE tap with ideal feedback on a record, over FFE spans of
+    taps before and after the cursor, against the full 31 taps."""
+    table = np.loadtxt(path, dtype=np.int64, comments="#")
+    symbols, samples = table[:, 0], table[:, 1].astype(float)
+    k = np.arange(16, len(samples) - 16)
+    target = LEVELS[symbols[k]]
+    full = None
+    for before, after in spans:
+        rows = np.stack([samples[k + i] for i in range(before, -after - 1, -1)] + [-LEVELS[symbols[k - 1]]], axis=1)
+        weights, *_ = np.linalg.lstsq(rows, target, rcond=None)
+        mse = np.mean((rows @ weights - target) ** 2)
+        full = full or mse
+        print(f"taps c-{before} to c+{after}: {10 * np.log10(mse / full):.2f} dB above the full span, "
+              f"largest tap {np.abs(weights[:-1]).max() * COEF_UNITY:.0f}, DFE tap {weights[-1]:.3f}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--write", action="store_true", help="rewrite the table in the package")
@@ -176,6 +193,8 @@ def main():
     parser.add_argument("--channel", metavar="CASE", default=BASE_CASE,
                         help="fit on the channel of CASE, without noise for an operating-point case")
     parser.add_argument("--plusargs", action="store_true", help="print the table as plusargs of converge_train")
+    parser.add_argument("--span", metavar="RECORD",
+                        help="least-squares fits with ideal feedback on a record over shorter FFE spans")
     parser.add_argument("--check", metavar="CASE",
                         help="symbol errors of the package table and of a least-squares point on CASE without noise")
     args = parser.parse_args()
@@ -184,6 +203,9 @@ def main():
         return 0
     if args.check:
         point_check(args.check)
+        return 0
+    if args.span:
+        span_check(args.span)
         return 0
     if args.write and args.channel != BASE_CASE:
         parser.error(f"the package table comes from {BASE_CASE}")
