@@ -615,7 +615,7 @@ static void build_reset_image(void)
     for (int q = 0; q < SEARCH_ENTRIES; q++) {
         static const int table[6][SEARCH_SPAN + 1] = {
             {0, 0, 1024, 0, 0, 0},
-            {8, -87, 1009, 94, -9, 95},
+            {312, -802, 1355, 1624, -575, 464},
             {19, -146, 1083, 149, -22, 144},
             {46, -250, 1210, 242, -52, 212},
             {105, -431, 1397, 390, -118, 300},
@@ -2281,7 +2281,7 @@ static void slicer_word_at(struct word_record *w, long long t)
     int flagged = w->flagged;
     int freeze = w->freeze;
     struct pending_word *pending;
-    int64_t x[MAX_P], error[MAX_P], level_tap[4], level[4];
+    int64_t x[MAX_P], error[MAX_P], level_tap[4] = {0, 0, 0, 0}, level[4];
     int decision[MAX_P];
     int previous, d;
     struct config *cfg = &m.cfg;
@@ -2371,8 +2371,16 @@ static void slicer_word_at(struct word_record *w, long long t)
             mark->level[l] = (int)level[l];
         m.level_mark_count++;
     }
+    /* A trained DFE word feeds back the reference symbol before each symbol in
+       place of the decision, so a decision error does not enter the next error. */
     for (int p = 0; p < m.p; p++) {
-        pending->ref_error[p] = pending->uses_ref ? saturate(level[pending->ref_symbol[p]] - x[p], m.y_w) : 0;
+        int64_t feedback = 0;
+        if (pending->uses_ref && !ml.enabled) {
+            int decided = p == 0 ? previous : decision[p - 1];
+            int sent = p == 0 ? pending->ref_previous : pending->ref_symbol[p - 1];
+            feedback = level_tap[decided] - level_tap[sent];
+        }
+        pending->ref_error[p] = pending->uses_ref ? saturate(level[pending->ref_symbol[p]] - x[p] - feedback, m.y_w) : 0;
     }
 
     /* bits */

@@ -4,7 +4,9 @@
 Each point is the least-squares equalizer (five FFE taps around the cursor and the
 DFE tap) for the ASE-loaded PAM4 channel of the pmd_g05_d1 case with its differential
 delay replaced, measured on records of the channel model with seeds that no test uses.
-Point 0 is the unity centre tap. With --write the table is rewritten between the
+Point 0 is the unity centre tap. Point 1 is the one-symbol point of the second filter set
+(op_rc_g05_d1 without noise), because at one symbol the points of one filter set do not
+open the eye of the other. With --write the table is rewritten between the
 generated-block markers of rtl/tme_pkg.sv.
 """
 import argparse
@@ -22,7 +24,10 @@ OUTPUT = ROOT / "rtl" / "tme_pkg.sv"
 BEGIN = "  // BEGIN GENERATED BLOCK\n"
 END = "  // END GENERATED BLOCK\n"
 BASE_CASE = "pmd_g05_d1"
-DELAYS = [0.5, 0.625, 0.75, 0.875, 1.0]  # symbols, points 1 to 5
+DELAYS = [0.625, 0.75, 0.875, 1.0]  # symbols, points 2 to 5
+SECOND_CASE = "op_rc_g05_d1"
+SECOND_DELAY = 1.0  # point 1
+DEFAULT_POINTS = 6
 SEEDS = [9001, 9002, 9003]
 SYMBOLS = 1 << 15
 POINTS = 8
@@ -66,6 +71,8 @@ def fit(delay, base=BASE_CASE):
 def table(base=BASE_CASE):
     unity = ([0, 0, COEF_UNITY, 0, 0], 0)
     points = [unity] + [fit(delay, base) for delay in DELAYS]
+    if base == BASE_CASE:
+        points.insert(1, fit(SECOND_DELAY, SECOND_CASE))
     return points + [unity] * (POINTS - len(points))
 
 
@@ -74,7 +81,7 @@ def render(points):
         "  // Written by dv/scripts/tme_start_points.py from the channel model, do not edit.",
         "  // Taps cursor-2 to cursor+2 in units of 2**-10, the DFE tap in units of 2**-9.",
         f"  localparam int SEARCH_POINTS = {POINTS};",
-        f"  localparam int SEARCH_DEFAULT_POINTS = {len(DELAYS) + 1};",
+        f"  localparam int SEARCH_DEFAULT_POINTS = {DEFAULT_POINTS};",
         f"  localparam int SEARCH_DEFAULT_HOLD = {DEFAULT_HOLD};",
         "  localparam int SEARCH_COEF[SEARCH_POINTS][5] = '{",
     ]
@@ -161,6 +168,23 @@ def feedback_check(delay, symbols=1 << 16, half=15):
           f"symbol errors {wrong / len(ffe):.3f}")
 
 
+def span_check(path, spans=((15, 15), (6, 4), (2, 2))):
+    """Least-squares FFE and DFE tap with ideal feedback on a record, over FFE spans of
+    taps before and after the cursor, against the full 31 taps."""
+    table = np.loadtxt(path, dtype=np.int64, comments="#")
+    symbols, samples = table[:, 0], table[:, 1].astype(float)
+    k = np.arange(16, len(samples) - 16)
+    target = LEVELS[symbols[k]]
+    full = None
+    for before, after in spans:
+        rows = np.stack([samples[k + i] for i in range(before, -after - 1, -1)] + [-LEVELS[symbols[k - 1]]], axis=1)
+        weights, *_ = np.linalg.lstsq(rows, target, rcond=None)
+        mse = np.mean((rows @ weights - target) ** 2)
+        full = full or mse
+        print(f"taps c-{before} to c+{after}: {10 * np.log10(mse / full):.2f} dB above the full span, "
+              f"largest tap {np.abs(weights[:-1]).max() * COEF_UNITY:.0f}, DFE tap {weights[-1]:.3f}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--write", action="store_true", help="rewrite the table in the package")
@@ -169,6 +193,8 @@ def main():
     parser.add_argument("--channel", metavar="CASE", default=BASE_CASE,
                         help="fit on the channel of CASE, without noise for an operating-point case")
     parser.add_argument("--plusargs", action="store_true", help="print the table as plusargs of converge_train")
+    parser.add_argument("--span", metavar="RECORD",
+                        help="least-squares fits with ideal feedback on a record over shorter FFE spans")
     parser.add_argument("--check", metavar="CASE",
                         help="symbol errors of the package table and of a least-squares point on CASE without noise")
     args = parser.parse_args()
@@ -178,6 +204,9 @@ def main():
     if args.check:
         point_check(args.check)
         return 0
+    if args.span:
+        span_check(args.span)
+        return 0
     if args.write and args.channel != BASE_CASE:
         parser.error(f"the package table comes from {BASE_CASE}")
     points = table(args.channel)
@@ -185,7 +214,7 @@ def main():
         print(f"point {index}: taps {coef} tap {tap}")
     if args.plusargs:
         print(" ".join(f"+point{index}={','.join(str(c) for c in coef)},{tap}"
-                       for index, (coef, tap) in enumerate(points[:len(DELAYS) + 1])))
+                       for index, (coef, tap) in enumerate(points[:DEFAULT_POINTS])))
     if args.write:
         rewrite(points)
         print(f"wrote {OUTPUT.relative_to(ROOT)}")
