@@ -1972,6 +1972,19 @@ package tme_tb_tests_pkg;
       if (bits == 0) sb.fail("PRBS_BITS is zero after the lock");
     endtask
 
+    // The commit that starts training. With +tap_init the DFE tap starts off
+    // zero, so wrong decisions of a trained word reach its error through the feedback.
+    task train_go(bit pam4);
+      int tap_init = 0;
+      void'($value$plusargs("tap_init=%d", tap_init));
+      if (tap_init != 0 || !pam4) begin
+        env.write_ok(REG_TAP_INIT, pair_value(tap_init, 0));
+        env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_LVL);
+      end else begin
+        env.write_ok(REG_COMMIT, COMMIT_GO);
+      end
+    endtask
+
     // Consecutive samples forced to the opposite rail while locked and training.
     task train_burst();
       int unsigned status;
@@ -1980,10 +1993,12 @@ package tme_tb_tests_pkg;
       int unsigned bits;
       int unsigned values[$];
       longint losses_before;
-      use_source("pam4");
+      bit pam4 = !$test$plusargs("nrz");
+      use_source(pam4 ? "pam4" : "nrz");
       sb.count_errors = 1'b1;
-      train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      sb.pam4 = pam4;
+      train_setup(pam4, train_value(1, 1, 64, 0));
+      train_go(pam4);
       fork
         play_words(words_or(620));
         begin
@@ -2019,7 +2034,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 32, 0), relock_value(4, 50));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      train_go(1'b1);
       fork
         play_words(words_or(900));
         begin
