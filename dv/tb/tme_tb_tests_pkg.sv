@@ -2070,7 +2070,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      train_go(1'b1);
       fork
         play_words(words_or(1300));
         begin
@@ -2144,7 +2144,7 @@ package tme_tb_tests_pkg;
       use_source("pam4");
       sb.count_errors = 1'b1;
       train_setup(1'b1, train_value(1, 1, 64, 0));
-      env.write_ok(REG_COMMIT, COMMIT_GO);
+      train_go(1'b1);
       fork
         play_words(words_or(1800));
         begin
