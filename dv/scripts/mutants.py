@@ -103,6 +103,13 @@ UNIT_BENCHES = {
 # Equivalence proofs a row may name as its test
 PROOFS = {
     "eqy_slicer": ROOT / "dv" / "formal" / "tme_slicer_equiv.eqy",
+    "eqy_slicer_train": ROOT / "dv" / "formal" / "tme_slicer_train_equiv.eqy",
+}
+
+# The wrapper each proof reads with both copies
+PROOF_WRAPPERS = {
+    "eqy_slicer": ROOT / "dv" / "formal" / "tme_slicer_flat.sv",
+    "eqy_slicer_train": ROOT / "dv" / "formal" / "tme_slicer_train_env.sv",
 }
 
 # Files whose faults a register test reaches sooner
@@ -306,7 +313,7 @@ def run_row(row, args):
         config = folder / f"{row['test']}.eqy"
         config.write_text(text.replace("{gold}", str(ROOT / "rtl")).replace(
             "{gate}", str(folder / "rtl")).replace(
-            "{wrapper}", str(ROOT / "dv" / "formal" / "tme_slicer_flat.sv")))
+            "{wrapper}", str(PROOF_WRAPPERS[row["test"]])))
         # Under make -j the partitions of eqy take their slots from the job server.
         # The wall-clock limit is the two hours allowed for all of CI, because on a
         # loaded machine an hour ran out with more than half of the partitions unproved.
