@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed twice before the RTL was written, by reviewers who had
 only the requirements and the plan. The start-point search and the MLSE
-bring-up, which changed the plan later, each had a review of their own. Each
+bring-up and the trained error, which changed the plan later, each had a review of their own. Each
 finding is a concrete failing case. The table gives the fix and the test or
 run that covers it. Tests are the top-level tests of ``dv/tests/tests.toml``
 unless another target is named.
@@ -632,3 +632,36 @@ and the zero-codeword rule. Tests are those of ``dv/tests/rsfec.toml``.
        lock acts between codewords. ``rst_n`` is the only cut, which ends
        with ``out_valid`` low and no ``out_last``.
      - ``rsfec_rf5_cut``, ``rsfec_reset_rst_n``
+
+Trained error review
+--------------------
+
+At one symbol of delay on a second filter set the link locked and then lost
+lock again and again, because a decision error moved the next slicer input by
+about a level spacing and its trained error pushed wrong corrections into the
+taps. The specification gained a trained error with the reference symbol in
+the DFE feedback, and a reviewer who had no part in the change worked the
+first word of a stream, gaps, the ends of training, relocks, NRZ, tap and
+level commits in mid-training, P = 8 and 128, two samples per symbol and the
+widths of the new sum through it. The one fault found was in the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TE-1
+     - With the trained error put back to decided feedback, or with the
+       decision before the word in place of ``r_(-1)``, in a copy of the RTL,
+       every training test still passed. Their DFE tap stays near zero, so
+       the two feedback terms are equal even where a decision is wrong.
+     - medium
+     - The training tests also run with ``TAP_INIT`` off zero, in PAM4 and
+       NRZ, at P = 8, 16 and 128 and at two samples per symbol.
+     - ``train_burst_tap``, ``train_burst_tap_nrz``,
+       ``train_burst_tap_sps2``, ``train_relock_tap``, ``train_dd_now_tap``,
+       ``train_restart_tap``
