@@ -2,9 +2,9 @@ Design review
 =============
 
 The plan was reviewed twice before the RTL was written, by reviewers who had
-only the requirements and the plan. The start-point search and the MLSE
-bring-up and the trained error, which changed the plan later, each had a review of their own. Each
-finding is a concrete failing case. The table gives the fix and the test or
+only the requirements and the plan. The start-point search, the MLSE bring-up
+and the trained error, which changed the plan later, each had a review of
+their own. Each finding is a concrete failing case. The table gives the fix and the test or
 run that covers it. Tests are the top-level tests of ``dv/tests/tests.toml``
 unless another target is named.
 
