@@ -315,15 +315,20 @@ each runs.
 | same, P = 8 | within 2^22 cycles, at the true offset | 1,851,698 cycles, at the true offset; in CI from a nearer offset, 53,109 cycles | `make test-long` (`rsfec_hunt_worst_p8`), `make test` (`rsfec_rf2_hunt_near_p8`) |
 | decoder: false lock on clean and noisy all-zero streams and on random bits | never, over at least 20,000 codewords | never, over 20,000 codewords each (2,000 each in CI) | `make test-long` (`rsfec_no_lock_*_long`), `make test` (`rsfec_no_lock_*`, `rsfec_rf4_zero_noisy_p128`) |
 | decoder behind the DFE build and the clock recovery, P = 100 and 8, codewords after training | every codeword corrected, monitor counts equal to the errors found on `rx_bits` | every delivered codeword corrected (66 and 74), lock at the true offset, `SYMBOLS` and `BITS` 110 / 110 and 130 / 130 as counted, histogram equal | `make test` (`fec_lane_p100`, `fec_lane_p8`) |
-| decoder: ports, status, lock, degraded, irq and registers against its model | all match | all match in every cycle of the 45 CI tests and 4 long tests | `make test`, `make test-long` |
-| synthesis, DFE build, P = 100, 31 taps, observation ports timed | 1882 ps | met, 56 ps to spare by the layout estimate, 1,411,898 cells | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps, observation ports timed | 1882 ps | met, 79 ps to spare by the layout estimate, 367,029 cells | `make synth-p8` |
-| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16, observation ports timed | 1882 ps | met, 26 ps to spare by the layout estimate, 2,223,474 cells | `make synth-mlse-p100` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16, observation ports timed | 1882 ps | met, 65 ps to spare by the layout estimate, 668,579 cells | `make synth-mlse-p8` |
-| synthesis, clock-recovery block, P = 100 | 1882 ps | met, 2 ps to spare by the layout estimate, 46,174 cells | `make synth-cdr-p100` |
-| synthesis, clock-recovery block, P = 8 | 1882 ps | met, 12 ps to spare by the layout estimate, 7,130 cells | `make synth-cdr-p8` |
-| synthesis, decoder, P = 100, buffer on register-file macros | 1882 ps | met, 4 ps to spare by the layout estimate, 163,529 cells | `make synth-rsfec-p100` |
-| synthesis, decoder, P = 8 | 1882 ps | met, 28 ps to spare by the layout estimate, 160,098 cells | `make synth-rsfec-p8` |
+| decoder: ports, status, lock, degraded, irq and registers against its model | all match | all match in every cycle of the 50 CI tests and 4 long tests | `make test`, `make test-long` |
+| decoder: `RESTART` written in W with `presetn` low in W + 1, W + 2 or later, from LOCKED and from CONFIRM | lock low from W + 2, HUNT | lock low from W + 2 and HUNT in every case | `make test` (`rsfec_restart_presetn`, `rsfec_restart_presetn_p8`) |
+| decoder: `rst_n` low in the cycle after the result that loses lock | no loss counted, no interrupt | `LOCK_LOST` 0 and no interrupt; low in R + 2 counts the loss | `make test` (`rsfec_loss_reset_r0`, `_r1`, `_r2`) |
+| `DD_NOW` reaching the slicer with the flagged word of a training restart, and one cycle before and after, both builds, P = 100, 16 and 8 | training ends with the restart word, `STATUS` bit 7 clear from `t_c + 3` | as specified in all three cases, every later word decision-directed | `make test` (`train_dd_now_restart`, `train_dd_now_restart_p16`, `mlse_train_dd_now_restart`, `mlse_train_dd_now_restart_p8`) |
+| start-point search with the clamp on equal or crossed inner levels, P = 100 and 16 | the clamp rule, no assertion | first publish (99, 99, 256) and (150, 99, 256) as the rule gives, checker quiet | `make test` (`search_clamp_equal`, `search_clamp_crossed`, `_p16`) |
+| synthesis, DFE build, P = 100, 31 taps, observation ports and resets timed | 1882 ps | met, 59 ps to spare by the layout estimate, 1,419,272 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps, observation ports and resets timed | 1882 ps | met, 48 ps to spare by the layout estimate, 366,052 cells | `make synth-p8` |
+| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16, observation ports and resets timed | 1882 ps | met, 40 ps to spare by the layout estimate, 2,221,664 cells | `make synth-mlse-p100` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16, observation ports and resets timed | 1882 ps | met, 55 ps to spare by the layout estimate, 664,334 cells | `make synth-mlse-p8` |
+| synthesis, clock-recovery block, P = 100, resets timed | 1882 ps | met, 12 ps to spare by the layout estimate, 46,177 cells | `make synth-cdr-p100` |
+| synthesis, clock-recovery block, P = 8, resets timed | 1882 ps | met, 34 ps to spare by the layout estimate, 7,063 cells | `make synth-cdr-p8` |
+| synthesis, decoder, P = 100, buffer on register-file macros, resets timed | 1882 ps | met, 24 ps to spare by the layout estimate, 163,695 cells | `make synth-rsfec-p100` |
+| synthesis, decoder, P = 8, resets timed | 1882 ps | met, 20 ps to spare by the layout estimate, 160,466 cells | `make synth-rsfec-p8` |
+| paths from `rst_n` and `presetn` in the same eight runs | timed like data, 1882 ps | timed in every run and met by the layout estimate. The reset report (`resets.rpt`, ideal clock and no buffers, so every netlist's latest path shows negative slack there) gives the latest reset path as never the latest path of its netlist: worst `rst_n` to the decoder's monitor counters, -194.5 ps against -206.7 ps on the netlist's latest path at P = 8 | `make synth` |
 | layout of each unit alone and of the clock-recovery block at P = 8, WC and BC corners, 1882 ps | every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | met by the seven equalizer units, the clock-recovery block and the eight decoder units (the decoder's buffer on seven register-file macros), the table below | `make pnr` |
 | routed netlist of each unit equal to its RTL | proved | proved for the seven equalizer units, the clock-recovery block and the eight decoder units | `make pnr` (`pnr-equiv`) |
 | DFE netlist, P = 8, 31 taps, against the model | all match | `gls_smoke_p8` and `gls_reconfig_p8` pass, no difference | `make gls` |
@@ -350,9 +355,7 @@ better than the fixed nominal levels the Wiener path assumes. The threshold
 acceptance uses bins of 4 y units and a step limit of 8.
 
 The synthesis, layout, netlist, coverage and CI figures were measured on the
-release RTL. They have not been measured again since the start-point search
-began to load the MLSE table, the NRZ branch metric was halved and a flat
-estimate began to keep its threshold.
+final RTL, with the resets timed in synthesis.
 
 Cells per unit (`make synth`, units kept as modules):
 
@@ -383,11 +386,11 @@ have no size parameter and are laid out at their one size:
 |---|---|---|---|---|---|---|---|---|
 | tme_ingress | P = 8, full size | 3,820 | 496 | 189.2 / 28.2 | 1057.8 / 17.1 | 0 | 4,456 of 4,456 | proved |
 | tme_ffe | P = 8, 15 taps | 36,353 | 5,151 | 318.2 / 52.1 | 997.2 / 16.7 | 0 | 43,658 of 43,658 | proved |
-| tme_dfe | P = 8, full size | 11,807 | 1,745 | 242.4 / 45.3 | 899.0 / 17.7 | 0 | 12,751 of 12,751 | proved |
-| tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 44,486 | 6,057 | 612.2 / 42.9 | 1080.3 / 17.9 | 0 | 48,800 of 48,800 | proved |
-| tme_slicer | P = 8, 6-bit samples | 156,549 | 21,692 | 77.4 / 39.2 | 758.5 / 14.4 | 0 | 168,552 of 168,552 | proved |
-| tme_adapt | P = 8, 15 taps, 2 gradient positions | 44,057 | 5,725 | 38.5 / 27.9 | 807.5 / 7.6 | 0 | 48,568 of 48,568 | proved |
-| tme_mon_csr | P = 8, full size | 29,833 | 3,870 | 195.7 / 45.5 | 669.9 / 17.4 | 0 | 31,620 of 31,620 | proved |
+| tme_dfe | P = 8, full size | 11,960 | 1,767 | 226.1 / 41.0 | 884.6 / 13.4 | 0 | 12,902 of 12,902 | proved |
+| tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 44,578 | 6,063 | 517.1 / 48.8 | 1032.9 / 18.5 | 0 | 48,892 of 48,892 | proved |
+| tme_slicer | P = 8, 6-bit samples | 155,067 | 21,691 | 25.6 / 37.0 | 734.5 / 10.5 | 0 | 167,270 of 167,270 | proved |
+| tme_adapt | P = 8, 15 taps, 2 gradient positions | 44,626 | 5,754 | 65.2 / 44.9 | 818.1 / 16.6 | 0 | 49,144 of 49,144 | proved |
+| tme_mon_csr | P = 8, full size | 30,740 | 3,915 | 149.8 / 46.5 | 693.6 / 14.9 | 0 | 32,518 of 32,518 | proved |
 | tme_cdr | P = 8, whole block | 7,700 | 1,023 | 149.6 / 32.5 | 866.9 / 17.9 | 0 | 8,611 of 8,611 | proved |
 | tme_rsfec_align | P = 8 | 6,075 | 758 | 258.8 / 58.4 | 690.9 / 31.7 | 0 | 6,135 of 6,135 | proved |
 | tme_rsfec_syndrome | full size | 25,929 | 3,688 | 518.2 / 65.2 | 1044.1 / 23.8 | 0 | 26,301 of 26,301 | proved |
@@ -396,7 +399,7 @@ have no size parameter and are laid out at their one size:
 | tme_rsfec_lock | full size | 263 | 33 | 591.1 / 19.4 | 845.1 / 17.7 | 0 | 290 of 290 | proved |
 | tme_rsfec_correct | P = 8, buffer on seven register-file macros | 8,890 | 1,691 | 758.8 / 44.5 | 931.5 / 21.1 | 0 | 9,861 of 9,861 | proved, macros at their pins |
 | tme_rsfec_mon | 48-bit counters | 10,720 | 1,361 | 147.1 / 75.3 | 846.2 / 33.4 | 0 | 10,816 of 10,816 | proved |
-| tme_rsfec_csr | P = 8, 48-bit counters | 3,084 | 329 | 229.0 / 36.2 | 813.0 / 22.1 | 0 | 4,248 of 4,248 | proved |
+| tme_rsfec_csr | P = 8, 48-bit counters | 3,085 | 329 | 193.7 / 34.8 | 853.7 / 25.5 | 0 | 4,249 of 4,249 | proved |
 
 The FFE at 31 taps has 66,172 cells and adaptation at full size 127,669, so
 both drop to 15 taps, and adaptation to two gradient positions. The MLSE
