@@ -44,31 +44,26 @@ or an equivalence check that did not pass.
 Results
 -------
 
-``make -k -j3 pnr PNR_CORES=1 BUILD_DIR=build/rsfec_pnr/full`` laid out all
-sixteen units of the three blocks and ended with exit 0. The decoder's rows
-are below. Slack is in ps and area in um². Time is synthesis, layout and
-equivalence together, in seconds.
+``make -k -j3 pnr-rsfec PNR_CORES=2`` laid out the decoder's eight units on
+the final RTL and ended with exit 0. Slack is in ps and area in um². Time is
+synthesis, layout and equivalence together, in seconds.
 
 ====================== ====== ====== ======== ======= ======== ======= === ============= =========== ===== ====
 unit                   cells  area   WC setup WC hold BC setup BC hold DRC routed nets   port delays equiv time
 ====================== ====== ====== ======== ======= ======== ======= === ============= =========== ===== ====
-``tme_rsfec_kes``      68,784 8131.0 716.8    75.2    1135.1   35.0    0   69107/69107   648/648     pass  316
-``tme_rsfec_chien``    50,800 6845.0 480.1    39.4    1000.9   13.6    0   51435/51435   677/677     pass  339
-``tme_rsfec_syndrome`` 25,929 3688.0 518.2    65.2    1044.1   23.8    0   26301/26301   655/655     pass  220
-``tme_rsfec_align``    6,075  758.0  258.8    58.4    690.9    31.7    0   6135/6135     373/373     pass  69
-``tme_rsfec_mon``      10,720 1361.0 147.1    75.3    846.2    33.4    0   10816/10816   1177/1177   pass  62
-``tme_rsfec_correct``  8,890  1691.0 758.8    44.5    931.5    21.1    0   9861/9861     999/999     pass  72
-``tme_rsfec_csr``      3,084  329.0  229.0    36.2    813.0    22.1    0   4248/4248     1279/1279   pass  49
-``tme_rsfec_lock``     263    33.0   591.1    19.4    845.1    17.7    0   290/290       58/58       pass  36
+``tme_rsfec_kes``      68,784 8131.0 716.8    75.2    1135.1   35.0    0   69107/69107   648/648     pass  423
+``tme_rsfec_chien``    50,800 6845.0 480.1    39.4    1000.9   13.6    0   51435/51435   677/677     pass  337
+``tme_rsfec_syndrome`` 25,929 3688.0 518.2    65.2    1044.1   23.8    0   26301/26301   655/655     pass  273
+``tme_rsfec_align``    6,075  758.0  258.8    58.4    690.9    31.7    0   6135/6135     373/373     pass  128
+``tme_rsfec_mon``      10,720 1361.0 147.1    75.3    846.2    33.4    0   10816/10816   1177/1177   pass  105
+``tme_rsfec_correct``  8,890  1691.0 758.8    44.5    931.5    21.1    0   9861/9861     999/999     pass  110
+``tme_rsfec_csr``      3,085  329.0  193.7    34.8    853.7    25.5    0   4249/4249     1279/1279   pass  88
+``tme_rsfec_lock``     263    33.0   591.1    19.4    845.1    17.7    0   290/290       58/58       pass  63
 ====================== ====== ====== ======== ======= ======== ======= === ============= =========== ===== ====
 
 The cell counts are those of the routed units, buffers and clock tree
-included. The whole ``make pnr`` took 930 s of wall time with three units at a
-time on one core each. The longest decoder unit was the solver, with 8 s of
-synthesis, 242 s of layout and 66 s of equivalence.
-
-An earlier ``make -k -j3 pnr-rsfec PNR_CORES=1`` gave the same figures for
-every unit but the Chien search, in 490 s of wall time.
+included. The whole run took about 15 minutes of wall time on the shared
+machine. The longest unit was the solver, 423 s in all.
 
 No path of the RTL failed, so no timing exception or constraint was changed
 for the decoder.

@@ -2534,9 +2534,10 @@ check with a one-second budget ended undecided and failed the target, the
 report failed when ``6_ports.rpt`` was removed, and the FFE shell before the
 fix below was refused for its undriven net.
 
-Each unit was run with its own targets, ``make pnr-tme_<unit>`` and then
-``make pnr-equiv-tme_<unit>``, three units at a time with ``PNR_CORES=1``
-(slack in ps, as the report printed it):
+The final RTL was laid out with ``make -k -j3 PNR_CORES=2`` on the
+``pnr-tme_<unit>`` targets of the seven equalizer units and the
+clock-recovery block, then their ``pnr-equiv-tme_<unit>`` targets and
+``make pnr-report`` (slack in ps, as the report printed it):
 
 .. list-table::
    :header-rows: 1
@@ -2550,12 +2551,12 @@ Each unit was run with its own targets, ``make pnr-tme_<unit>`` and then
      - ports with both delays
      - equal to the RTL
    * - ``tme_dfe``
-     - 11,807
-     - 242.4 / 45.3
-     - 899.0 / 17.7
+     - 11,960
+     - 226.1 / 41.0
+     - 884.6 / 13.4
      - 0
-     - 12,751 of 12,751
-     - 2,438 of 2,438
+     - 12,902 of 12,902
+     - 2,490 of 2,490
      - proved
    * - ``tme_ingress``
      - 3,820
@@ -2566,11 +2567,11 @@ Each unit was run with its own targets, ``make pnr-tme_<unit>`` and then
      - 2,189 of 2,189
      - proved
    * - ``tme_mon_csr``
-     - 29,833
-     - 195.7 / 45.5
-     - 669.9 / 17.4
+     - 30,740
+     - 149.8 / 46.5
+     - 693.6 / 14.9
      - 0
-     - 31,620 of 31,620
+     - 32,518 of 32,518
      - 3,264 of 3,264
      - proved
    * - ``tme_ffe``
@@ -2582,28 +2583,28 @@ Each unit was run with its own targets, ``make pnr-tme_<unit>`` and then
      - 2,415 of 2,415
      - proved
    * - ``tme_adapt``
-     - 44,057
-     - 38.5 / 27.9
-     - 807.5 / 7.6
+     - 44,626
+     - 65.2 / 44.9
+     - 818.1 / 16.6
      - 0
-     - 48,568 of 48,568
+     - 49,144 of 49,144
      - 2,797 of 2,797
      - proved
    * - ``tme_slicer``
-     - 156,549
-     - 77.4 / 39.2
-     - 758.5 / 14.4
+     - 155,067
+     - 25.6 / 37.0
+     - 734.5 / 10.5
      - 0
-     - 168,552 of 168,552
-     - 2,649 of 2,649
+     - 167,270 of 167,270
+     - 2,693 of 2,693
      - proved
    * - ``tme_mlse``
-     - 44,486
-     - 612.2 / 42.9
-     - 1080.3 / 17.9
+     - 44,578
+     - 517.1 / 48.8
+     - 1032.9 / 18.5
      - 0
-     - 48,800 of 48,800
-     - 2,458 of 2,458
+     - 48,892 of 48,892
+     - 2,502 of 2,502
      - proved
    * - ``tme_cdr``
      - 7,700
@@ -2614,11 +2615,10 @@ Each unit was run with its own targets, ``make pnr-tme_<unit>`` and then
      - 247 of 247
      - proved
 
-Every row is from the RTL with the MLSE start-point tables, the halved NRZ
-branch metric and the flat-histogram rule. The seven equalizer units took
-12 minutes in all. The slicer took most of it, with 44 s of synthesis, 567 s
-of layout and 127 s of equivalence, and no other unit took more than 5
-minutes. The sizes of each unit are in ``README.md``. The clock-recovery
+Every row is from the final RTL, with the trained error of the DFE build and
+the start-point table of two filter sets. The slicer took longest, 649 s of
+synthesis, layout and equivalence together, on the shared machine. The sizes
+of each unit are in ``README.md``. The clock-recovery
 block is laid out at P = 8, SPS = 1 and ADC_W = 8, whole, with the
 equalizer's configuration and constraints (400 ps of late and 25 ps of early
 input delay, 400 ps and -10 ps of output delay).

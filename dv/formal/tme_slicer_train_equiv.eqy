@@ -24,6 +24,14 @@ gate-nomatch restart
 gold-nomatch u_train.restart
 gate-nomatch u_train.restart
 
+# The next-state form of the PRBS settings is too wide for the induction, and
+# the SMT engine proves it instead.
 [strategy sat]
 use sat
 depth 5
+timeout 120
+
+[strategy sby]
+use sby
+depth 4
+engine smtbmc bitwuzla
