@@ -443,7 +443,7 @@ not figures from a floor plan of the top.
   where the channel is about [1/4, 1/2, 1/4], misses the 1 dB limit. On the
   second filter set (`converge_op_rc_d1` to `_d`) the search locks at point 1
   and keeps the lock, but the MSE ends 3.77 to 4.06 dB above the Wiener MMSE
-  with a symbol error ratio near 2.4e-2. The least-squares 31-tap FFE there
+  with symbol error ratios of 2.2e-2 to 2.6e-2. The least-squares 31-tap FFE there
   needs a tap of 2,243, beyond the 12-bit coefficient range, and its five
   taps around the cursor are 4.30 dB worse than all 31, against 0.42 dB on
   `op_g05_d1` (`dv/scripts/tme_start_points.py --span`), so adaptation from
