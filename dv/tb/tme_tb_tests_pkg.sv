@@ -1974,15 +1974,23 @@ package tme_tb_tests_pkg;
 
     // The commit that starts training. With +tap_init the DFE tap starts off
     // zero, so wrong decisions of a trained word reach its error through the feedback.
+    // With +centre_init the centre tap starts above unity, so that a forced burst
+    // takes the slicer input well beyond the outer levels.
     task train_go(bit pam4);
       int tap_init = 0;
+      int centre_init = 0;
+      int unsigned reload = 0;
       void'($value$plusargs("tap_init=%d", tap_init));
+      void'($value$plusargs("centre_init=%d", centre_init));
+      if (centre_init != 0) begin
+        env.write_ok(REG_COEF_INIT + 4 * ((prm.ntaps - 1) / 2), pair_value(centre_init, 0));
+        reload |= COMMIT_RELOAD_FFE;
+      end
       if (tap_init != 0 || !pam4) begin
         env.write_ok(REG_TAP_INIT, pair_value(tap_init, 0));
-        env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_LVL);
-      end else begin
-        env.write_ok(REG_COMMIT, COMMIT_GO);
+        reload |= COMMIT_RELOAD_LVL;
       end
+      env.write_ok(REG_COMMIT, COMMIT_GO | reload);
     endtask
 
     // Consecutive samples forced to the opposite rail while locked and training.
