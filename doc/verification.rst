@@ -2118,13 +2118,13 @@ publish that takes the last free bank.
 Deliberate test bugs
 --------------------
 
-``dv/mutants.tsv`` holds 73 deliberate test bugs, one line each, with the
-test that catches each. 71 were drawn with ``shuf`` across the units (half in
-control logic) by ``dv/scripts/mutants.py``. M37 and M38 were written by hand
+``dv/mutants.tsv`` holds 115 deliberate test bugs, one line each, with the
+test that catches each. All but two were drawn with ``shuf`` across the units
+(half in control logic) by ``dv/scripts/mutants.py``. M37 and M38 were written by hand
 for the ingress level monitor: a restart that leaves ``LEVEL_MON`` standing,
 and every sample counted in place of the on-time samples, which only a build
 at two samples per symbol can show. ``make mutants``
-applies each to a copy of ``rtl/`` and runs its test. One row is proved
+applies each to a copy of ``rtl/`` and runs its test. M24 and M115 are proved
 equivalent by an eqy run (``dv/formal/tme_slicer_equiv.eqy``, at P = 4, with
 threshold control and training as black boxes because both copies share those
 modules unchanged), and two rows are waived with their reasons in the table.
@@ -2141,6 +2141,28 @@ M71 M72 M73 M74"`` killed all six, in 29 s to 41 s each, with ``gear_commit``,
 ``level_monitor`` and ``mlse_search_thresholds_p16``. The changes of the NRZ
 branch metric and the flat-histogram rule sit in files of older units, and no
 draw was made over those lines alone.
+
+Rows M113 to M118 cover the slicer lines of the trained error with reference
+feedback and of the DD_NOW copy at a training restart. They were drawn by
+``mutants.py draw --seed 20261221 --count 6 --since`` over the lines changed
+in ``tme_slicer``, ``tme_dfe`` and ``tme_rsfec_csr``, and all six fell in the
+slicer. M114 inverts the word-start condition, so the first symbol names
+``reference_symbols[-1]``, and it does not build, so it left the table. Run
+against the slicer's default test, M113, M117 and M118 survived, and each now
+names a test that reaches its line: ``train_burst_tap`` kills M113 (decided
+feedback in the trained error), ``full_scale`` kills M117 (the
+decision-directed error cut to X_W - 2 bits), and ``train_burst_gain`` kills
+M118 (the trained error cut the same way). The last needs a slicer input
+beyond the outer levels, which only a forced burst with the centre tap above
+unity gives. M115 moves the error's upper saturation from above ERROR_MAX to
+ERROR_MAX itself, which gives the same value, and the slicer's eqy setup
+proves it equivalent. M116 sets the DD_NOW copy to 1 at reset. Only a restart
+word reads the copy, and none reaches the slicer in the first cycle after
+``rst_n``, because the decision unit's output register is reset with it. The
+eqy run ``dv/formal/tme_slicer_train_equiv.eqy`` proves it equivalent with
+the training state behind such a register (``tme_slicer_train_env``) at
+P = 4, with the copy and the word port kept inside their partitions. The same
+setup finds a restart word that takes the inverted copy not equivalent.
 
 Clock recovery
 ~~~~~~~~~~~~~~
