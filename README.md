@@ -575,9 +575,11 @@ not figures from a floor plan of the top.
   an OR gate, pass both netlist tests of the block. Whether they can reach an
   output is not known.
 
-- Decoder: synthesis at P = 100 meets 1882 ps with only 4 ps to spare, on
-  the path from the solver's hand-off register through the evaluator's
-  multipliers (`make synth-rsfec-p100`).
+- Decoder: synthesis meets 1882 ps with 24 ps to spare at P = 100 and 20 ps
+  at P = 8 (`make synth-rsfec-p100`, `make synth-rsfec-p8`). At P = 100 the
+  latest path now runs from `rst_n` through the gate of the output valid into
+  the monitor's 48-bit counters, which registering the count strobe would
+  remove. At P = 8 it lies in the key-equation solver.
 - Decoder: `SLIPS`, `STATUS.STATE` and `STATUS.OFFSET` during the hunt, the
   order of the hunt's offsets and most `PSLVERR` cases are checked against
   the model alone, and whether a codeword of 16 or more errors is truly
