@@ -250,6 +250,11 @@ test-units:
 	$(call SIM_UNIT,tb_tme_dfe_prefix,rtl/tme_pkg.sv rtl/tme_dfe_prefix.sv dv/tb/tb_tme_dfe_prefix.sv) \
 	  > $(BUILD_DIR)/units/dfe_prefix.log 2>&1 || { tail -20 $(BUILD_DIR)/units/dfe_prefix.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/dfe_prefix.log
+	$(call SIM_UNIT,tb_tme_slicer_train,rtl/tme_pkg.sv rtl/tme_train_if.sv rtl/tme_slicer_prbs_first.sv \
+	  rtl/tme_slicer_sum_tree.sv rtl/tme_slicer_train.sv dv/tb/tb_tme_slicer_train.sv) \
+	  > $(BUILD_DIR)/units/slicer_train.log 2>&1 || { tail -20 $(BUILD_DIR)/units/slicer_train.log; exit 1; }
+	@grep -q "^tb_tme_slicer_train: PASS" $(BUILD_DIR)/units/slicer_train.log || { tail -5 $(BUILD_DIR)/units/slicer_train.log; exit 1; }
+	@grep "^tb_tme_slicer_train: [0-9]" $(BUILD_DIR)/units/slicer_train.log
 	$(call SIM_UNIT,tb_tme_mon_snr,rtl/tme_pkg.sv rtl/tme_slicer_sum_tree.sv rtl/tme_mon_snr.sv dv/tb/tb_tme_mon_snr.sv) \
 	  > $(BUILD_DIR)/units/mon_snr.log 2>&1 || { tail -20 $(BUILD_DIR)/units/mon_snr.log; exit 1; }
 	@tail -1 $(BUILD_DIR)/units/mon_snr.log

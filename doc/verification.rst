@@ -2157,12 +2157,13 @@ beyond the outer levels, which only a forced burst with the centre tap above
 unity gives. M115 moves the error's upper saturation from above ERROR_MAX to
 ERROR_MAX itself, which gives the same value, and the slicer's eqy setup
 proves it equivalent. M116 sets the DD_NOW copy to 1 at reset. Only a restart
-word reads the copy, and none reaches the slicer in the first cycle after
-``rst_n``, because the decision unit's output register is reset with it. The
-eqy run ``dv/formal/tme_slicer_train_equiv.eqy`` proves it equivalent with
-the training state behind such a register (``tme_slicer_train_env``) at
-P = 4, with the copy and the word port kept inside their partitions. The same
-setup finds a restart word that takes the inverted copy not equivalent.
+word reads the copy, and in the block none reaches the slicer in the first
+cycle after ``rst_n``, so no top-level test can see it. The unit bench
+``tb_tme_slicer_train`` (run by ``make test``) drives a restart word in that
+cycle and a DD_NOW that meets a restart, and kills it. An eqy run of the
+training state behind a word-port register reset with it passed M116, but
+passed a restart word that takes the inverted copy as well, so it was not
+kept as a proof.
 
 Clock recovery
 ~~~~~~~~~~~~~~

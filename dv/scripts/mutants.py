@@ -89,6 +89,8 @@ UNIT_FILES = {
 
 # Unit testbenches a row may name as its test, with their sources in rtl/
 UNIT_BENCHES = {
+    "tb_tme_slicer_train": ["tme_pkg.sv", "tme_train_if.sv", "tme_slicer_prbs_first.sv",
+                            "tme_slicer_sum_tree.sv", "tme_slicer_train.sv"],
     "tb_tme_slicer_search": ["tme_pkg.sv", "tme_slicer_search.sv"],
     "tb_tme_dfe_prefix": ["tme_pkg.sv", "tme_dfe_prefix.sv"],
     "tb_tme_rsfec_kes": ["tme_gf_pkg.sv", "tme_rsfec_pkg.sv", "tme_rsfec_synd_if.sv",
@@ -103,13 +105,11 @@ UNIT_BENCHES = {
 # Equivalence proofs a row may name as its test
 PROOFS = {
     "eqy_slicer": ROOT / "dv" / "formal" / "tme_slicer_equiv.eqy",
-    "eqy_slicer_train": ROOT / "dv" / "formal" / "tme_slicer_train_equiv.eqy",
 }
 
 # The wrapper each proof reads with both copies
 PROOF_WRAPPERS = {
     "eqy_slicer": ROOT / "dv" / "formal" / "tme_slicer_flat.sv",
-    "eqy_slicer_train": ROOT / "dv" / "formal" / "tme_slicer_train_env.sv",
 }
 
 # Files whose faults a register test reaches sooner
