@@ -611,7 +611,12 @@ MLSE-build forms of the shared units, the full-size equalizer units at P = 8
 past 40,000 cells, layout or netlist simulation at P = 100, netlist
 simulation with timing, the MLSE netlist in the closed lane, the decoder's
 netlist in the closed lane, and `make ci` on two cores. The layout rows of
-all three blocks are from the final RTL.
+all three blocks are from the final RTL. The long lane runs of
+`make test-lane-long` (acquisition grid, 2^20-symbol tracking, jitter sweeps
+and mask) were not repeated after the trained error with reference feedback,
+the second filter set's start point and the DD_NOW fix, so their rows are
+from the RTL before those changes; the CI forms of the lane tests ran on the
+final RTL.
 
 ## Folders
 
