@@ -342,12 +342,12 @@ each runs.
 | decoder netlist, P = 8, against the model | all match | `gls_rsfec_p8` passes, 41 of 46 codewords delivered and equal to the model | `make gls` (`gls-rsfec-p8`) |
 | `out_valid`, `lock`, `degraded`, `pready`, `pslverr` and `irq` of the decoder known after reset from X, one- and two-cycle resets, then each alone | all known | all known in about 32,000 checked cycles, netlist and RTL | `make gls` (`gls-rsfec-p8`) |
 | DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8` passes on both netlists and on the RTL, with the same lane figures, no slip | `make gls` (`gls-lane-p8`) |
-| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.5% (3,587 of 3,641), branches 97.7% (3,476 of 3,558), 104 of 104 cover points hit | `make coverage` |
+| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.5% (3,593 of 3,647), branches 97.7% (3,483 of 3,565), 104 of 104 cover points hit | `make coverage` |
 | same, clock-recovery block alone | 90% | lines 99.7% (384 of 385), branches 98.7% (153 of 155) | `make coverage` |
 | same, decoder alone, with cover points for every histogram bin, lock transition, word of an error, return distance, solver, error list and a snapshot meeting a codeword's count | 90% | lines 98.1% (656 of 669), branches 98.0% (445 of 454), no exclusion, 53 of 53 decoder cover points hit | `make coverage` |
-| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 108 of 110 killed, 2 waived as before; the 31 rows of the decoder and the 6 over the new clock-recovery lines all killed | `make mutants` |
+| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 113 of 115 killed or proved equivalent, 2 waived as before; the 5 rows drawn over the new slicer lines killed or proved equivalent after 3 of them were pointed at the tests that reach their lines (a sixth did not build) | `make mutants` |
 | decoder proofs at small sizes: no bit lost or duplicated through the gearbox and the buffer, every result from the offset of its 17 words, output in codeword order, no correction of an uncorrectable codeword | proved, each also as concurrent assertions in the simulator | 5 proofs by k-induction at depth 4 at P = 8 and 64 with 4 covers, all pass; the 5 simulator benches pass | `make formal` |
-| CI on a clean clone with an empty HOME, 8 cores | half an hour | 1159 s (19 minutes), 6 of 6 stages passed, 282 tests passed and 0 failed, 128 minutes of user time | `.ci/run` (`make ci`) |
+| CI on a clean clone with an empty HOME, 8 cores | half an hour | 1717 s (29 minutes), 6 of 6 stages passed, 302 tests passed and 0 failed, 13 known issues failing as listed, 206 minutes of user time | `.ci/run` (`make ci`) |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. The OSNR of each operating-point record is chosen by the rule in
