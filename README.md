@@ -320,7 +320,7 @@ each runs.
 | decoder behind the DFE build and the clock recovery, P = 100 and 8, codewords after training | every codeword corrected, monitor counts equal to the errors found on `rx_bits` | every delivered codeword corrected (66 and 74), lock at the true offset, `SYMBOLS` and `BITS` 110 / 110 and 130 / 130 as counted, histogram equal | `make test` (`fec_lane_p100`, `fec_lane_p8`) |
 | decoder: ports, status, lock, degraded, irq and registers against its model | all match | all match in every cycle of the 50 CI tests and 4 long tests | `make test`, `make test-long` |
 | decoder: `RESTART` written in W with `presetn` low in W + 1, W + 2 or later, from LOCKED and from CONFIRM | lock low from W + 2, HUNT | lock low from W + 2 and HUNT in every case | `make test` (`rsfec_restart_presetn`, `rsfec_restart_presetn_p8`) |
-| decoder: `rst_n` low in the cycle after the result that loses lock | no loss counted, no interrupt | `LOCK_LOST` 0 and no interrupt; low in R + 2 counts the loss | `make test` (`rsfec_loss_reset_r0`, `_r1`, `_r2`) |
+| decoder: `rst_n` low in the cycle after the result that loses lock | no loss counted, no interrupt | `LOCK_LOST` 0 and no interrupt, and with `rst_n` low in R + 2 the loss is counted | `make test` (`rsfec_loss_reset_r0`, `_r1`, `_r2`) |
 | `DD_NOW` reaching the slicer with the flagged word of a training restart, and one cycle before and after, both builds, P = 100, 16 and 8 | training ends with the restart word, `STATUS` bit 7 clear from `t_c + 3` | as specified in all three cases, every later word decision-directed | `make test` (`train_dd_now_restart`, `train_dd_now_restart_p16`, `mlse_train_dd_now_restart`, `mlse_train_dd_now_restart_p8`) |
 | start-point search with the clamp on equal or crossed inner levels, P = 100 and 16 | the clamp rule, no assertion | first publish (99, 99, 256) and (150, 99, 256) as the rule gives, checker quiet | `make test` (`search_clamp_equal`, `search_clamp_crossed`, `_p16`) |
 | synthesis, DFE build, P = 100, 31 taps, observation ports and resets timed | 1882 ps | met, 59 ps to spare by the layout estimate, 1,419,272 cells | `make synth-p100` |
@@ -345,7 +345,7 @@ each runs.
 | RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.5% (3,593 of 3,647), branches 97.7% (3,483 of 3,565), 104 of 104 cover points hit | `make coverage` |
 | same, clock-recovery block alone | 90% | lines 99.7% (384 of 385), branches 98.7% (153 of 155) | `make coverage` |
 | same, decoder alone, with cover points for every histogram bin, lock transition, word of an error, return distance, solver, error list and a snapshot meeting a codeword's count | 90% | lines 98.1% (656 of 669), branches 98.0% (445 of 454), no exclusion, 53 of 53 decoder cover points hit | `make coverage` |
-| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 113 of 115 killed or proved equivalent, 2 waived as before; the 5 rows drawn over the new slicer lines killed or proved equivalent after 3 of them were pointed at the tests that reach their lines (a sixth did not build) | `make mutants` |
+| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 113 of 115 killed or proved equivalent, 2 waived as before. The 5 rows drawn over the new slicer lines are all killed or proved equivalent, 3 of them by the tests that reach their lines (a sixth did not build) | `make mutants` |
 | decoder proofs at small sizes: no bit lost or duplicated through the gearbox and the buffer, every result from the offset of its 17 words, output in codeword order, no correction of an uncorrectable codeword | proved, each also as concurrent assertions in the simulator | 5 proofs by k-induction at depth 4 at P = 8 and 64 with 4 covers, all pass; the 5 simulator benches pass | `make formal` |
 | CI on a clean clone with an empty HOME, 8 cores | half an hour | 1717 s (29 minutes), 6 of 6 stages passed, 302 tests passed and 0 failed, 13 known issues failing as listed, 206 minutes of user time | `.ci/run` (`make ci`) |
 
@@ -449,7 +449,7 @@ not figures from a floor plan of the top.
   `op_g05_d1` (`dv/scripts/tme_start_points.py --span`), so adaptation from
   a five-tap start point does not reach the optimum within 2^18 symbols. The
   project's own channel sampled the same way (`converge_op_d1_split`) locks
-  only at point 1, loses the lock seven times and ends 13.18 dB above; its
+  only at point 1, loses the lock seven times and ends 13.18 dB above. Its
   least-squares centre tap is 2,099. The records of the project's channel
   that pass at one symbol are sampled at the peak of the received pulse,
   near the early edge of its flat top. Before the trained error took the
@@ -615,7 +615,7 @@ all three blocks are from the final RTL. The long lane runs of
 `make test-lane-long` (acquisition grid, 2^20-symbol tracking, jitter sweeps
 and mask) were not repeated after the trained error with reference feedback,
 the second filter set's start point and the DD_NOW fix, so their rows are
-from the RTL before those changes; the CI forms of the lane tests ran on the
+from the RTL before those changes. The CI forms of the lane tests ran on the
 final RTL.
 
 ## Folders
