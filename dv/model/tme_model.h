@@ -34,6 +34,10 @@ int tme_model_irq(long long cycle);
 void tme_model_stats(long long from_symbol, double *mse, long long *symbol_errors,
                      long long *count);
 double tme_model_wiener(double *coef, double *tap);
+/* The Wiener solution with its coefficients held inside the COEF_W range, and its MSE. */
+double tme_model_wiener_limited(double *coef, double *tap);
+/* Ideal-feedback MSE of the given coefficients and DFE tap over the record so far. */
+double tme_model_wiener_mse(const int *coef, int tap);
 /* Bit error ratio of the Wiener equalizer with ideal feedback, -1 when nothing was
    accumulated. thresholds[3] in y units. */
 double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_errors, long long *bits);

@@ -148,13 +148,12 @@ static void solve(int size, double matrix[MAX_TAPS + 1][MAX_TAPS + 1], const dou
 /* Normal equations of the taps around the cursor and the ideal-feedback tap. theta[NACT]
    multiplies the level of the previous transmitted symbol. Returns 0 when nothing was
    accumulated. */
-static int wiener_solve(double *theta, int *index, int *nact, int *level, double *mmse)
+static int normal_equations(double matrix[MAX_TAPS + 1][MAX_TAPS + 1], double *rhs, int *index, int *nact,
+                            int *level, double *target_power)
 {
     int cursor;
     int w = wn.window;
-    double matrix[MAX_TAPS + 1][MAX_TAPS + 1];
-    double rhs[MAX_TAPS + 1];
-    double target_power = 0.0, feedback_target = 0.0, feedback_power = 0.0;
+    double feedback_target = 0.0, feedback_power = 0.0;
     double n;
 
     tme_model_wiener_config(nact, &cursor, level);
@@ -167,12 +166,14 @@ static int wiener_solve(double *theta, int *index, int *nact, int *level, double
     for (int j = 0; j < *nact; j++)
         index[j] = cursor - j + (wn.ntaps - 1);
 
+    *target_power = 0.0;
     for (int i = 0; i < 4; i++) {
         feedback_power += (double)level[i] * level[i] * moment(w + i, w + i);
-        target_power += (double)level[i] * level[i] * moment(w + 4 + i, w + 4 + i);
+        *target_power += (double)level[i] * level[i] * moment(w + 4 + i, w + 4 + i);
         for (int k = 0; k < 4; k++)
             feedback_target += (double)level[i] * level[k] * moment(w + i, w + 4 + k);
     }
+    *target_power /= n;
     for (int j = 0; j < *nact; j++) {
         double feedback = 0.0, target = 0.0;
         for (int k = 0; k < *nact; k++)
@@ -187,15 +188,44 @@ static int wiener_solve(double *theta, int *index, int *nact, int *level, double
     }
     matrix[*nact][*nact] = feedback_power / n;
     rhs[*nact] = feedback_target / n;
+    return 1;
+}
 
+/* Mean-square error of theta against the normal equations. */
+static double quadratic(int size, double matrix[MAX_TAPS + 1][MAX_TAPS + 1], const double *rhs,
+                        const double *theta, double target_power)
+{
+    double mse = target_power;
+    for (int i = 0; i < size; i++) {
+        mse -= 2.0 * theta[i] * rhs[i];
+        for (int k = 0; k < size; k++)
+            mse += theta[i] * matrix[i][k] * theta[k];
+    }
+    return mse < 0.0 ? 0.0 : mse;
+}
+
+static int wiener_solve(double *theta, int *index, int *nact, int *level, double *mmse)
+{
+    double matrix[MAX_TAPS + 1][MAX_TAPS + 1];
+    double rhs[MAX_TAPS + 1];
+    double target_power;
+
+    if (!normal_equations(matrix, rhs, index, nact, level, &target_power))
+        return 0;
     solve(*nact + 1, matrix, rhs, theta);
 
-    *mmse = target_power / n;
+    *mmse = target_power;
     for (int i = 0; i <= *nact; i++)
         *mmse -= theta[i] * rhs[i];
     if (*mmse < 0.0)
         *mmse = 0.0;
     return 1;
+}
+
+/* y = 4 * sum(c * u) in y units and x = y - b * L(previous) */
+static double coef_scale(void)
+{
+    return (double)(1 << (wn.coef_w - 2)) / 4.0;
 }
 
 double tme_model_wiener(double *coef, double *tap)
@@ -211,11 +241,93 @@ double tme_model_wiener(double *coef, double *tap)
     if (!wiener_solve(theta, index, &nact, level, &mmse))
         return 0.0;
 
-    /* y = 4 * sum(c * u) in y units and x = y - b * L(previous) */
     for (int j = 0; j < nact; j++)
-        coef[j] = theta[j] / 4.0 * (double)(1 << (wn.coef_w - 2));
+        coef[j] = theta[j] * coef_scale();
     *tap = -theta[nact] * (double)(1 << BF);
     return mmse;
+}
+
+/* The same solution with every coefficient inside the signed COEF_W range. A coefficient
+   beyond the range is held at its limit and the others are solved again, one at a time,
+   the largest excess first. Returns the MSE of the limited solution. */
+double tme_model_wiener_limited(double *coef, double *tap)
+{
+    int nact, level[4];
+    int index[MAX_TAPS];
+    int held[MAX_TAPS + 1];
+    double matrix[MAX_TAPS + 1][MAX_TAPS + 1];
+    double rhs[MAX_TAPS + 1];
+    double theta[MAX_TAPS + 1];
+    double target_power;
+    double high = ((double)(1 << (wn.coef_w - 1)) - 1.0) / coef_scale();
+    double low = -(double)(1 << (wn.coef_w - 1)) / coef_scale();
+
+    for (int j = 0; j < wn.ntaps; j++)
+        coef[j] = 0.0;
+    *tap = 0.0;
+    if (!normal_equations(matrix, rhs, index, &nact, level, &target_power))
+        return 0.0;
+    memset(held, 0, sizeof held);
+    memset(theta, 0, sizeof theta);
+
+    for (int round = 0; round <= nact; round++) {
+        double reduced[MAX_TAPS + 1][MAX_TAPS + 1];
+        double reduced_rhs[MAX_TAPS + 1];
+        double result[MAX_TAPS + 1];
+        int map[MAX_TAPS + 1];
+        int size = 0, worst = -1;
+        double excess = 0.0;
+
+        for (int i = 0; i <= nact; i++)
+            if (!held[i])
+                map[size++] = i;
+        for (int a = 0; a < size; a++) {
+            reduced_rhs[a] = rhs[map[a]];
+            for (int i = 0; i <= nact; i++)
+                if (held[i])
+                    reduced_rhs[a] -= matrix[map[a]][i] * theta[i];
+            for (int b = 0; b < size; b++)
+                reduced[a][b] = matrix[map[a]][map[b]];
+        }
+        solve(size, reduced, reduced_rhs, result);
+        for (int a = 0; a < size; a++)
+            theta[map[a]] = result[a];
+
+        for (int j = 0; j < nact; j++) {
+            double over = held[j] ? 0.0 : (theta[j] > high ? theta[j] - high : theta[j] < low ? low - theta[j] : 0.0);
+            if (over > excess) {
+                excess = over;
+                worst = j;
+            }
+        }
+        if (worst < 0)
+            break;
+        held[worst] = 1;
+        theta[worst] = theta[worst] > high ? high : low;
+    }
+
+    for (int j = 0; j < nact; j++)
+        coef[j] = theta[j] * coef_scale();
+    *tap = -theta[nact] * (double)(1 << BF);
+    return quadratic(nact + 1, matrix, rhs, theta, target_power);
+}
+
+/* Ideal-feedback MSE of integer coefficients and DFE tap, at the record's own moments. */
+double tme_model_wiener_mse(const int *coef, int tap)
+{
+    int nact, level[4];
+    int index[MAX_TAPS];
+    double matrix[MAX_TAPS + 1][MAX_TAPS + 1];
+    double rhs[MAX_TAPS + 1];
+    double theta[MAX_TAPS + 1];
+    double target_power;
+
+    if (!normal_equations(matrix, rhs, index, &nact, level, &target_power))
+        return 0.0;
+    for (int j = 0; j < nact; j++)
+        theta[j] = coef[j] / coef_scale();
+    theta[nact] = -(double)tap / (double)(1 << BF);
+    return quadratic(nact + 1, matrix, rhs, theta, target_power);
 }
 
 /* BIT ERROR RATIO */

@@ -29,6 +29,8 @@ package tme_tb_pkg;
   import "DPI-C" function void tme_model_stats(input longint from_symbol, output real mse,
                                                output longint symbol_errors, output longint count);
   import "DPI-C" function real tme_model_wiener(output real coef[31], output real tap);
+  import "DPI-C" function real tme_model_wiener_limited(output real coef[31], output real tap);
+  import "DPI-C" function real tme_model_wiener_mse(input int coef[31], input int tap);
   import "DPI-C" function void tme_model_state(output int coef[31], output int tap,
                                                output int levels[4], output int thresholds[3]);
   import "DPI-C" function void tme_model_ideal_thresholds(input longint from_symbol,
@@ -1338,6 +1340,20 @@ package tme_tb_pkg;
 
     function real wiener(output real coef[31], output real tap);
       return tme_model_wiener(coef, tap);
+    endfunction
+
+    function real wiener_limited(output real coef[31], output real tap);
+      return tme_model_wiener_limited(coef, tap);
+    endfunction
+
+    // Ideal-feedback MSE of the model's adaptive state now
+    function real wiener_state_mse();
+      int coef[31];
+      int tap;
+      int levels[4];
+      int thresholds[3];
+      tme_model_state(coef, tap, levels, thresholds);
+      return tme_model_wiener_mse(coef, tap);
     endfunction
 
     function void ideal_thresholds(longint from_symbol, output int thresholds[3]);

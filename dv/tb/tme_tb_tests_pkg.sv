@@ -79,6 +79,7 @@ package tme_tb_tests_pkg;
         "train_counter_loads": train_counter_loads();
         "train_regs": train_regs();
         "converge_train": converge_train();
+        "converge_optimum": converge_optimum();
         "search_last_point": search_last_point();
         "search_none": search_none();
         "search_short_hold": search_short_hold();
@@ -2558,7 +2559,73 @@ package tme_tb_tests_pkg;
                (gap_db < 0.0) ? -gap_db : gap_db, (gap_db < 0.0) ? "below" : "above");
       $display("%s: symbol error ratio last quarter %.3e (%0d of %0d)", name, real'(symbol_errors) / count,
                symbol_errors, count);
+      $display("%s: the final coefficients and DFE tap with ideal feedback are %.2f dB above the Wiener MMSE", name,
+               10.0 * $log10(env.wiener_state_mse() / mmse));
       if (train_locks == 0) sb.fail("the PRBS checker never locked");
+      if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
+    endtask
+
+    // From the Wiener point. A first pass of the record gives the Wiener solution
+    // with every coefficient inside the coefficient range. rst_n then restarts the
+    // record, which plays again from that point with decision-directed adaptation
+    // at the reset steps, and the last quarter must stay within 1 dB of the MMSE.
+    task converge_optimum();
+      longint total_words;
+      longint total;
+      longint count;
+      longint symbol_errors;
+      real coef[31];
+      real tap;
+      real limited_mse;
+      real start_mmse;
+      real mse_last;
+      real mmse;
+      real gap_db;
+      int tap_init;
+      use_source("pam4");
+      total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
+      total = total_words * prm.p;
+      play_words(total_words);
+      env.drain();
+      start_mmse = env.wiener(coef, tap);
+      limited_mse = env.wiener_limited(coef, tap);
+      if (start_mmse <= 0.0 || limited_mse <= 0.0) begin
+        sb.fail($sformatf("first pass gave no Wiener solution (MMSE %g, limited %g)", start_mmse, limited_mse));
+        return;
+      end
+      $display("%s: first pass, Wiener MMSE %g, within the coefficient range %g (%.2f dB above)", name, start_mmse,
+               limited_mse, 10.0 * $log10(limited_mse / start_mmse));
+
+      // second pass from the limited Wiener point
+      env.datapath_reset(2);
+      env.words.source.use_record(env.words.source.path);
+      sb.count_errors = 1'b1;
+      for (int j = 0; j < prm.ntaps; j++) begin
+        int value = $rtoi(coef[j] + ((coef[j] < 0.0) ? -0.5 : 0.5));
+        env.write_ok(REG_COEF_INIT + 4 * j, pair_value(value, 0));
+      end
+      tap_init = $rtoi(tap + ((tap < 0.0) ? -0.5 : 0.5));
+      env.write_ok(REG_TAP_INIT, pair_value(tap_init, 0));
+      $display("%s: start point written, centre taps %0d %0d %0d %0d %0d, DFE tap %0d", name,
+               $rtoi(coef[prm.ntaps / 2 - 2]), $rtoi(coef[prm.ntaps / 2 - 1]), $rtoi(coef[prm.ntaps / 2]),
+               $rtoi(coef[prm.ntaps / 2 + 1]), $rtoi(coef[prm.ntaps / 2 + 2]), tap_init);
+      commit_with_traffic(COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL, total_words);
+      env.drain();
+
+      env.model_stats(total * 3 / 4, mse_last, symbol_errors, count);
+      mmse = env.wiener(coef, tap);
+      print_decisions();
+      if (count <= 0 || mmse <= 0.0 || mse_last <= 0.0) begin
+        sb.fail($sformatf("model gave no MSE (count %0d, MSE %g, MMSE %g)", count, mse_last, mmse));
+        return;
+      end
+      gap_db = 10.0 * $log10(mse_last / mmse);
+      $display("%s: MSE last quarter %g over %0d symbols, Wiener MMSE %g, %.2f dB above (limit 1 dB)", name,
+               mse_last, count, mmse, gap_db);
+      $display("%s: symbol error ratio last quarter %.3e (%0d of %0d)", name, real'(symbol_errors) / count,
+               symbol_errors, count);
+      $display("%s: the final coefficients and DFE tap with ideal feedback are %.2f dB above the Wiener MMSE", name,
+               10.0 * $log10(env.wiener_state_mse() / mmse));
       if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
     endtask
 
