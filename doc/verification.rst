@@ -84,10 +84,12 @@ Tests
        ``converge_op_d1``, ``converge_op_d1_b``, ``converge_op_d1_fast``,
        ``converge_op_d1_b_fast``, ``converge_op_rc_d05``,
        ``converge_op_rc_d075``, ``converge_op_rc_d1`` to
-       ``converge_op_rc_d1_d``, ``converge_op_d1_split``
+       ``converge_op_rc_d1_d``, ``converge_op_d1_split``,
+       ``converge_optimum_*``
      - MSE falls toward the Wiener MMSE for every algorithm, the convergence
-       acceptance on the operating-point records of both filter sets, and the
-       34 dB stress records (long suite)
+       acceptance on the operating-point records of both filter sets, the
+       34 dB stress records (long suite), and the adaptation held at the
+       Wiener point on the one-symbol records
    * - reconfiguration
      - ``reconfig``, ``reconfig_seed2``, ``commit_cases``, ``matrix_*``
      - commits changing modulation, algorithm, step, tap count and cursor at
@@ -453,8 +455,10 @@ DFE tap steps of 2^-8.
 
 Each test prints the Wiener bit error ratio of the run it made and fails when
 it lies outside 1e-4 to 5e-4, so the record rule is checked on every run. It
-also prints the MSE against the Wiener MMSE (dB above or below) and the symbol
-error ratio over the last quarter.
+also prints the MSE against the Wiener MMSE (dB above or below), the symbol
+error ratio over the last quarter and the MSE that the final FFE and DFE taps
+would have with ideal feedback (``tme_model_wiener_mse``), which tells an
+unfinished convergence from the cost of decided feedback.
 
 The records at 34 dB (``pmd_g05_d0`` to ``pmd_g05_d1_b``) are kept as stress
 cases. At one symbol of delay their link is far below its operating point, so
@@ -516,9 +520,8 @@ The tests use the bring-up of the operating-point records unchanged
 ``converge_op_d1_split``, long suite). They were run by ``make test
 ONLY="converge_op_rc_d05 converge_op_rc_d075 converge_op_rc_d1
 converge_op_rc_d1_b converge_op_rc_d1_c converge_op_rc_d1_d
-converge_op_d1_split" TEST_JOBS=2`` with entry 1 of the reset table fitted on
-the second filter set and the trained error taken with the reference
-feedback (see below):
+converge_op_d1_split"``. The last column is the ideal-feedback MSE of the
+final FFE and DFE taps, which ``converge_train`` prints after the MSE:
 
 .. list-table::
    :header-rows: 1
@@ -529,113 +532,137 @@ feedback (see below):
      - lock losses
      - MSE above the Wiener MMSE
      - symbol error ratio, last quarter
+     - final taps, ideal feedback
    * - ``converge_op_rc_d05``
      - 41,100
      - 2
      - 0
      - 0.03 dB
      - 5.5e-4
+     - 0.04 dB
    * - ``converge_op_rc_d075``
      - 42,300
      - 3
      - 0
      - 0.03 dB
      - 7.8e-4
+     - 0.02 dB
    * - ``converge_op_rc_d1``
      - 53,700
      - 1
      - 0
      - 3.93 dB
      - 2.4e-2
+     - 1.82 dB
    * - ``converge_op_rc_d1_b``
      - 52,900
      - 1
      - 0
      - 3.95 dB
      - 2.5e-2
+     - 1.80 dB
    * - ``converge_op_rc_d1_c``
      - 53,300
      - 1
      - 0
      - 3.77 dB
      - 2.2e-2
+     - 1.77 dB
    * - ``converge_op_rc_d1_d``
      - 53,900
      - 1
      - 0
      - 4.06 dB
      - 2.6e-2
+     - 1.83 dB
    * - ``converge_op_d1_split``
      - 55,200
      - 1
      - 7
      - 13.18 dB
      - 0.46
+     - 11.81 dB
 
-When every point of the table came from the first filter set, the search
-made 98 loads in 2^18 symbols at one symbol and no point locked the checker,
-so adaptation stayed held and the MSE ended 14.02 to 14.17 dB above on the
-four records of the second filter set and 13.60 dB above on
-``op_g05_d1_split``. ``tme_start_points.py --check CASE`` shows why. Over the
-noiseless record, with decided feedback and the slicer at the reset levels,
-every point of that table made 51 to 58% symbol errors on ``op_rc_g05_d1``
-and 47 to 55% on ``op_g05_d1_split``, while the least-squares point of the
-five taps and the DFE tap makes 5.9% and 3.2%. On ``op_g05_d1`` point 5 makes
-none. The table therefore suited only the early-edge sampling of the older
-records, and the least-squares point of ``op_g05_d1_split`` needs a centre tap
-of 2099, beyond the signed 12-bit coefficient range.
+On the four one-symbol records of the second filter set the checker locks
+at point 1 and keeps the lock, but the MSE ends 3.77 to 4.06 dB above the
+Wiener MMSE, so the four tests are known issues. On ``op_g05_d1_split``
+point 1 locks but does not fit the project's channel, and the lock is lost
+seven times. ``tme_start_points.py --check CASE`` gives the symbol error
+ratio of each point of the reset table over the noiseless record, and
+``tme_start_points.py --span RECORD`` fits the FFE and the DFE tap with ideal
+feedback over shorter spans. The five taps around the cursor are 4.30 dB
+worse than all 31 on ``op_rc_g05_d1`` and 0.42 dB worse on ``op_g05_d1``,
+because at the centre of the split the fit needs an alternating tail on both
+sides of the cursor.
 
-Entry 1 of the reset table is now the one-symbol point of the second filter
-set. The 0.5-symbol point it replaces never locked first in any test, because
-the 0.625-symbol point serves the half-symbol records. On the four one-symbol
-records of the second filter set the checker now locks at point 1 and keeps
-the lock, but the MSE still ends 3.77 to 4.06 dB above the Wiener MMSE, so the
-four tests stay known issues. ``tme_start_points.py --span RECORD`` fits the
-FFE and the DFE tap with ideal feedback on a record over shorter spans and
-shows what adaptation has to reach. On ``op_rc_g05_d1`` the 31-tap fit has
-one tap of 2243, beyond the coefficient range, the taps from c-6 to c+4 are
-0.41 dB worse and the five taps around the cursor 4.30 dB worse, because the
-fit puts an alternating tail on the precursor taps. On ``op_g05_d1`` the five
-taps are only 0.42 dB worse. From the five taps of a start point the LMS does
-not build that tail in the 1,500 trained words and the decision-directed
-words after them, and the decision errors that remain propagate through the
-DFE tap of about 0.93. On ``op_g05_d1_split`` point 1
-locks but does not fit the project's channel, and the lock is lost seven
-times.
+From the Wiener point
+~~~~~~~~~~~~~~~~~~~~~
 
-With the table fitted on the second filter set (``tme_start_points.py
---channel op_rc_g05_d1 --plusargs``) and written by the host through
-``+pointQ`` plusargs of ``converge_train``, the checker locks at point 5 by
-symbol 47,500 to 48,200 on the four one-symbol records. The MSE then ends
-4.32 to 4.59 dB above the ideal-feedback Wiener MMSE with a symbol error ratio
-of 2.6e-2 to 2.9e-2, and one record loses the lock three times. These runs
-were made before the trained error took the reference feedback and are not in
-the test list.
+``converge_optimum`` separates the end point of the adaptation from the way
+there. It plays a record once, takes the Wiener solution with every
+coefficient held inside the signed ``COEF_W`` range (``tme_wiener.c`` holds
+the largest excess at its limit and solves the rest again until none is
+left), then restarts the record after ``rst_n`` with that solution in
+``COEF_INIT`` and ``TAP_INIT``, reloaded by the commit, and adapts
+decision-directed at the reset steps. The limit is the same 1 dB over the
+last quarter. ``make test ONLY="converge_optimum_rc_d1 converge_optimum_rc_d1_b
+converge_optimum_rc_d1_c converge_optimum_rc_d1_d converge_optimum_d1_split"``
+gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - held taps cost, ideal feedback
+     - MSE above the Wiener MMSE
+     - symbol error ratio, last quarter
+     - final taps, ideal feedback
+   * - ``converge_optimum_rc_d1``
+     - 0.05 dB
+     - 0.84 dB
+     - 4.4e-3
+     - 0.07 dB
+   * - ``converge_optimum_rc_d1_b``
+     - 0.05 dB
+     - 0.75 dB
+     - 4.5e-3
+     - 0.06 dB
+   * - ``converge_optimum_rc_d1_c``
+     - 0.05 dB
+     - 0.84 dB
+     - 4.7e-3
+     - 0.06 dB
+   * - ``converge_optimum_rc_d1_d``
+     - 0.05 dB
+     - 0.63 dB
+     - 3.4e-3
+     - 0.06 dB
+   * - ``converge_optimum_d1_split``
+     - none held
+     - 0.83 dB
+     - 4.9e-3
+     - 0.02 dB
+
+So the adaptation holds the optimum, and what remains of the limit at the
+optimum is the cost of decided feedback through a DFE tap of about 0.9. From
+the bring-up the final taps stay 1.77 to 1.83 dB above under ideal feedback.
+What is left lies near half the baud rate, where the received spectrum of
+these records has its null and an LMS update moves in proportion to the
+input power. The adaptation loop is 24 words long, which bounds the step,
+and at the steps of the documented schedule those components do not settle
+within 2^18 symbols.
 
 Trained error with reference feedback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At one symbol the DFE tap settles near 0.9, so one decision error moves the
-next slicer input by about a level spacing and starts a burst. The trained
-error used to be formed from the slicer input with the decided feedback, so
-each burst pushed errors of a level spacing into the trained taps, the taps
-moved away from the channel, the bursts grew and the relock window threw the
-lock away. The search then loaded the start point again and discarded the
-trained taps. The DFE build now takes a trained word's error with the
-reference symbol before each symbol in the feedback (see training in
-``doc/interface.rst``). The decisions, the bits and the checker still use
-the decided feedback. The one-symbol records of the second filter set lock
-once and keep the lock in the runs above.
-
-The change moves the other convergence figures a little. ``converge_op_d1``
-and ``converge_op_d1_b`` end 0.67 and 0.84 dB above (0.66 and 0.80 before),
-``converge_op_d1_fast`` and ``converge_op_d1_b_fast`` 1.06 and 1.20 dB
-(1.08 and 1.21), and the stress cases ``converge_d1_train`` and
-``converge_d1_train_b`` 7.21 and 5.66 dB (6.74 and 7.35). The operating-point
-records at 0, 0.5 and 0.75 symbol keep their MSE figures. The new figures come
-from ``make test`` with the tests named, on the RTL with both changes. The
-symbol error ratios of the records at 0, 0.5 and 0.75 symbol moved by at
-most 0.3e-4.
+next slicer input by about a level spacing and starts a burst. A trained
+error formed with the decided feedback would push errors of a level spacing
+into the taps with every burst, move the taps away from the channel and let
+the relock window throw the lock away. The DFE build therefore takes a
+trained word's error with the reference symbol before each symbol in the
+feedback (see training in ``doc/interface.rst``). The decisions, the bits
+and the checker use the decided feedback.
 
 Waveform records
 ----------------

@@ -276,8 +276,9 @@ each runs.
 | first PRBS lock of the start-point search on the five operating-point records | as early as the hold allows | symbols 50,800 / 41,600 / 41,400 / 47,900 / 47,700 at `HOLD` 27, against 45,200 / 41,700 / 53,400 / 72,400 / 72,300 at the reset hold of 64 | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1 converge_op_d1_b"` |
 | same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.28 below, 0.19 below, 0.07 above; 7.21 and 5.66 above with training, 7.9 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
 | same, second filter set (raised-cosine transmitter, no optical filter, third-order Bessel receiver, sampled at the centre of the delay split), DGD 0.5 / 0.75 symbol | within 1 dB | 0.03 / 0.03 dB above, first lock by symbol 41,100 and 42,300 | `make test-long` (`converge_op_rc_d05`, `converge_op_rc_d075`) |
-| same, second filter set, DGD 1 symbol, four records | within 1 dB | 3.93 / 3.95 / 3.77 / 4.06 dB above, one lock at point 1 by symbol 53,900, no loss (known issue) | `make test-long` (`converge_op_rc_d1`, `_b`, `_c`, `_d`) |
+| same, second filter set, DGD 1 symbol, four records | within 1 dB | 3.93 / 3.95 / 3.77 / 4.06 dB above, one lock at point 1 by symbol 53,900, no loss; final taps 1.77 to 1.83 dB above under ideal feedback (known issue) | `make test-long` (`converge_op_rc_d1`, `_b`, `_c`, `_d`) |
 | same, the project's channel at DGD 1 symbol sampled at the centre of the delay split | within 1 dB | 13.18 dB above, 7 locks (known issue) | `make test-long` (`converge_op_d1_split`) |
+| the same five records from the Wiener point within the coefficient range, decision-directed at the reset steps | within 1 dB | 0.84 / 0.75 / 0.84 / 0.63 dB and 0.83 dB above, final taps at most 0.07 dB above under ideal feedback | `make test` (`converge_optimum_rc_d1`), `make test-long` (`converge_optimum_*`) |
 | thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
 | `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
@@ -443,18 +444,24 @@ not figures from a floor plan of the top.
   where the channel is about [1/4, 1/2, 1/4], misses the 1 dB limit. On the
   second filter set (`converge_op_rc_d1` to `_d`) the search locks at point 1
   and keeps the lock, but the MSE ends 3.77 to 4.06 dB above the Wiener MMSE
-  with symbol error ratios of 2.2e-2 to 2.6e-2. The least-squares 31-tap FFE there
-  needs a tap of 2,243, beyond the 12-bit coefficient range, and its five
-  taps around the cursor are 4.30 dB worse than all 31, against 0.42 dB on
-  `op_g05_d1` (`dv/scripts/tme_start_points.py --span`), so adaptation from
-  a five-tap start point does not reach the optimum within 2^18 symbols. The
-  project's own channel sampled the same way (`converge_op_d1_split`) locks
-  only at point 1, loses the lock seven times and ends 13.18 dB above. Its
-  least-squares centre tap is 2,099. The records of the project's channel
-  that pass at one symbol are sampled at the peak of the received pulse,
-  near the early edge of its flat top. Before the trained error took the
-  reference symbol in the feedback, the second filter set never locked from
-  the reset table and ended about 14 dB above.
+  with symbol error ratios of 2.2e-2 to 2.6e-2. The project's own channel
+  sampled the same way (`converge_op_d1_split`) loses every lock within a
+  relock window (7 locks) and ends 13.18 dB above. The adapted end point is
+  not the fault. Started from the Wiener point within the coefficient range
+  (`converge_optimum_*`), the same adaptation stays 0.63 to 0.84 dB above,
+  with its taps within 0.07 dB of the MMSE under ideal feedback, and holding
+  the largest tap inside the 12-bit range costs 0.05 dB. From the bring-up
+  the taps do not get there in 2^18 symbols and end 1.77 to 1.83 dB above
+  under ideal feedback. What is left of the optimum lies near half the baud
+  rate, where the received spectrum of these records has its null, and the
+  LMS moves there in proportion to the input power, while the 24-word
+  latency of the adaptation loop bounds the step. Meeting the limit needs an
+  update whose speed does not depend on the input spectrum (a whitened or
+  otherwise preconditioned gradient) or a much shorter loop, and neither is
+  in this release. Even at the optimum, decided feedback through the DFE tap
+  of about 0.9 takes 0.6 to 0.8 dB of the limit. The records of the
+  project's channel that pass at one symbol are sampled at the peak of the
+  received pulse, near the early edge of its flat top.
 - `atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c` and `atc_asym_short`:
   without a label, the mirrored estimate ends 3 to 6 bins from the ideal
   threshold. An inner level's far side is seen only out to the next
