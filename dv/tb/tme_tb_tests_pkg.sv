@@ -2562,6 +2562,10 @@ package tme_tb_tests_pkg;
       $display("%s: the final coefficients and DFE tap with ideal feedback are %.2f dB above the Wiener MMSE", name,
                10.0 * $log10(env.wiener_state_mse() / mmse));
       if (train_locks == 0) sb.fail("the PRBS checker never locked");
+      // At the operating point a lost lock is a dropped link.
+      if (operating_point != 0 && train_losses > 0) begin
+        sb.fail($sformatf("the PRBS checker lost the lock after it first locked (%0d losses)", train_losses));
+      end
       if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
     endtask
 
