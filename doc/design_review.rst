@@ -665,3 +665,53 @@ widths of the new sum through it. The one fault found was in the tests.
      - ``train_burst_tap``, ``train_burst_tap_nrz``,
        ``train_burst_tap_sps2``, ``train_relock_tap``, ``train_dd_now_tap``,
        ``train_restart_tap``
+
+Tap step review
+---------------
+
+With continuous words from the first cycle after ``rst_n``, the search locked
+``op_g05_d05`` at point 0, and during the first stage of the step schedule
+(exponent 6) the DFE tap and the FFE tap after the cursor swung in antiphase
+with a period of about 90 words and a growing amplitude until the PRBS
+checker lost the lock, four times in one run. Both taps cancel the same
+post-cursor, so their joint mode moved at the sum of their steps and was
+faster than any mode of the FFE alone. The tap now takes half the FFE step
+at the same exponent. A reviewer who had no part in the change worked every
+``ADC_W``, the tap widths and saturation, ``STEP.TAP`` from 4 to 20 with the
+gear offset, ``TAP_INIT`` at its ends, NRZ, training, freeze, reloads and the
+MLSE build through it, and computed the rate of every mode of the loop on the
+records against the limit of a loop with the 24-word latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TS-1
+     - The deliberate test bugs M14 and M16 are found by their line numbers,
+       and a comment of two lines above the shift moved both, so the mutant
+       stage failed.
+     - high
+     - The comment went to the end of the line.
+     - ``make mutants``
+   * - TS-2
+     - The half step leaves little margin at exponent 6. The modes of the FFE
+       alone come within about 15% of the limit, so 12.5% more amplitude at
+       the adaptation input makes the loop oscillate and lose the lock again.
+       NRZ, whose symbol power is 1.8 times that of PAM4, is above the limit
+       at exponent 6 by the same analysis.
+     - medium
+     - None in this release. The step does not follow the input power, and
+       the documented schedule is for PAM4 at the records' scaling. Listed in
+       the known issues.
+     - ``converge_op_d05_gain72``, ``converge_op_d1_gain72`` (known issues)
+   * - TS-3
+     - Every convergence figure in the documents was measured with the full
+       tap step.
+     - low
+     - Measured again on the new RTL.
+     - ``make test``, ``make test-long``

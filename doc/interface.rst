@@ -380,8 +380,13 @@ Because the tap enters the slicer input with a minus sign, its update is::
 
     wb = wb - (((sum e_p * L(d_(p-1))) << BSH) >>> STEP.TAP)
 
-with ``BSH = BF + AF - 2*ADC_W - 2``. The decision before position 0 is the
-word's ``d_(-1)``.
+with ``BSH = BF + AF - 2*ADC_W - 3``. The decision before position 0 is the
+word's ``d_(-1)``. The tap and the FFE taps beside the cursor cancel the same
+post-cursor, so their joint correction moves at the sum of their steps. The
+tap therefore takes half the step that the FFE takes at the same exponent.
+With a full step that joint mode was faster than any mode of the FFE alone
+and oscillated through the 24-word adaptation loop at exponent 6, the start
+of the documented step schedule.
 
 The inner levels ``L_1`` and ``L_2`` have accumulators ``wl`` of ``Y_W + AF``
 bits, ``L = wl >>> AF``, and for each level l::

@@ -37,7 +37,7 @@ module tme_adapt_level #(
   localparam int SUM_W = Y_W + $clog2(TREE);
   localparam int PRODUCT_W = Y_W + SUM_W;
   localparam int TERM_W = PRODUCT_W + 2;
-  localparam int BSH = tme_pkg::BF + AF - 2 * ADC_W - 2;
+  localparam int BSH = tme_pkg::BF + AF - 2 * ADC_W - 3;  // half the FFE step, see the tap update
   localparam int LEVEL_ACC_W = Y_W + AF;
   localparam int LEVEL_DELTA_W = SUM_W + AF;
   localparam int LEVEL_SUM_W = LEVEL_DELTA_W + 2;

@@ -1837,7 +1837,7 @@ static void adapt(const struct config *cfg, const int *regressor, const int64_t 
                   int previous)
 {
     int gsh = m.coef_w + 18 - 2 * m.adc_w;
-    int bsh = BF + AF - 2 * m.adc_w - 2;
+    int bsh = BF + AF - 2 * m.adc_w - 3;
     int align = m.ds - cfg->cursor;
     int64_t level[4];
     int64_t gradient[MAX_TAPS];

@@ -2490,6 +2490,7 @@ package tme_tb_tests_pkg;
       int points = 6;
       int gear_start = 0;
       int gear_words = 0;
+      int gain = 64;
       int unsigned status;
       longint lock_symbol = -1;
       longint symbol_errors;
@@ -2505,6 +2506,7 @@ package tme_tb_tests_pkg;
       void'($value$plusargs("points=%d", points));
       void'($value$plusargs("gear_start=%d", gear_start));
       void'($value$plusargs("gear_words=%d", gear_words));
+      void'($value$plusargs("gain=%d", gain));
       use_source("pam4");
       total_words = words_or(((1 << 18) + prm.p - 1) / prm.p);
       total = total_words * prm.p;
@@ -2526,9 +2528,10 @@ package tme_tb_tests_pkg;
       end
       env.write_ok(REG_STEP, step_value(step_ffe, step_tap, step_lvl, 0));
       if (gear_words > 0) env.write_ok(REG_GEAR, gear_value(1, gear_start, gear_words));
-      $display("%s: TRAIN_WORDS %0d, RELOCK %0d words %0d bits, SEARCH %0d POINTS %0d HOLD %0d, STEP %0d %0d %0d, GEAR %0s start %0d words %0d",
+      if (gain != 64) env.write_ok(REG_GAIN, gain);
+      $display("%s: TRAIN_WORDS %0d, RELOCK %0d words %0d bits, SEARCH %0d POINTS %0d HOLD %0d, STEP %0d %0d %0d, GEAR %0s start %0d words %0d, GAIN %0d",
                name, train_words, relock_win, relock_limit, search, points, hold, step_ffe, step_tap, step_lvl,
-               (gear_words > 0) ? "on" : "off", gear_start, gear_words);
+               (gear_words > 0) ? "on" : "off", gear_start, gear_words, gain);
       env.write_ok(REG_COMMIT, COMMIT_GO);
       fork
         play_words(total_words);
