@@ -390,7 +390,10 @@ We chose the values as follows:
   the table. At 27 the whole table takes 162 words, and point 5 comes up again
   soon after the 512 cycles.
 - ``START`` 4 is the largest start that stays stable. A start of 5 (2^-5)
-  diverged on both one-symbol records.
+  diverged on both one-symbol records, and at 4 the adaptation loop is close
+  to its stability limit, so 12.5% more amplitude at the adaptation input
+  makes it oscillate (``converge_op_d05_gain72``, ``converge_op_d1_gain72``,
+  known issues).
 - ``WORDS`` 350 ends the schedule before the measured quarter on every record,
   so the quarter is measured at the steps of ``STEP``.
 - ``TRAIN_WORDS`` stays at 1500. Training for the whole run made no material
@@ -404,12 +407,11 @@ above. Only the runs of the table below count as results.
 
 The five records with this bring-up were run by ``make test
 ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1
-converge_op_d1_b" TEST_JOBS=2``, and the long suite (``make test-long``)
-holds the same tests. The first lock at the reset hold of 64 comes from the same tests
-with the bring-up of release 1.0, on the RTL before the trained error took the
-reference feedback, with the schedule off. The other columns are from the RTL
-with that change and with entry 1 of the table fitted on the second filter
-set:
+converge_op_d1_b"``, and the long suite (``make test-long``)
+holds the same tests. The first lock at the reset hold of 64 comes from the
+same tests with the bring-up of release 1.0 and the schedule off, on an
+earlier RTL whose search and checker were those of today. The other columns
+are from the present RTL:
 
 .. list-table::
    :header-rows: 1
@@ -423,30 +425,41 @@ set:
      - 45,200, then 50,800
      - 0
      - 0.01 dB
-     - 7.0e-4
+     - 7.5e-4
    * - ``converge_op_d05``
      - 41,700, then 41,600
      - 2
-     - 0.06 dB
-     - 6.1e-4
+     - 0.07 dB
+     - 6.0e-4
    * - ``converge_op_d075``
      - 53,400, then 41,400
      - 2
-     - 0.09 dB
+     - 0.10 dB
      - 9.3e-4
    * - ``converge_op_d1``
      - 72,400, then 47,900
      - 5
-     - 0.67 dB
-     - 3.1e-3
+     - 0.64 dB
+     - 2.9e-3
    * - ``converge_op_d1_b``
      - 72,300, then 47,700
      - 5
-     - 0.84 dB
-     - 4.2e-3
+     - 0.81 dB
+     - 4.0e-3
 
 Every run's Wiener bit error ratio lay inside the record window (2.3e-4 to
 2.4e-4).
+
+The tests above play the records with random gaps in ``adc_valid``. The
+``*_continuous`` tests run the same bring-up with a word in every cycle from
+the first cycle after ``rst_n``, which changes where the search stands when
+the checker may first lock (point 0 on ``op_g05_d05``, where the gapped run
+locks at point 2). At the operating point ``converge_train`` also fails when
+the checker loses the lock after its first lock, because a lost lock is a
+dropped link. ``make test-long`` gave 0.01, 0.12, 0.11, 0.69 and 0.80 dB on
+the five records above and 0.03 and 0.03 dB on ``op_rc_g05_d05`` and
+``op_rc_g05_d075``, one lock each, and 3.91 dB on ``op_rc_g05_d1`` (known
+issue).
 
 ``converge_op_d1_fast`` and ``converge_op_d1_b_fast`` keep the bring-up of
 release 1.0 at one symbol without the schedule: the reset hold of 64,
@@ -537,57 +550,57 @@ final FFE and DFE taps, which ``converge_train`` prints after the MSE:
      - 41,100
      - 2
      - 0
-     - 0.03 dB
-     - 5.5e-4
      - 0.04 dB
+     - 5.5e-4
+     - 0.06 dB
    * - ``converge_op_rc_d075``
      - 42,300
      - 3
      - 0
      - 0.03 dB
-     - 7.8e-4
-     - 0.02 dB
+     - 7.5e-4
+     - 0.01 dB
    * - ``converge_op_rc_d1``
      - 53,700
      - 1
      - 0
-     - 3.93 dB
+     - 3.92 dB
      - 2.4e-2
      - 1.82 dB
    * - ``converge_op_rc_d1_b``
      - 52,900
      - 1
      - 0
-     - 3.95 dB
+     - 3.96 dB
      - 2.5e-2
-     - 1.80 dB
+     - 1.79 dB
    * - ``converge_op_rc_d1_c``
      - 53,300
      - 1
      - 0
-     - 3.77 dB
-     - 2.2e-2
-     - 1.77 dB
+     - 3.83 dB
+     - 2.3e-2
+     - 1.76 dB
    * - ``converge_op_rc_d1_d``
      - 53,900
      - 1
      - 0
-     - 4.06 dB
+     - 4.07 dB
      - 2.6e-2
-     - 1.83 dB
+     - 1.81 dB
    * - ``converge_op_d1_split``
      - 55,200
      - 1
-     - 7
-     - 13.18 dB
-     - 0.46
+     - 11
+     - 12.74 dB
+     - 0.41
      - 11.81 dB
 
 On the four one-symbol records of the second filter set the checker locks
-at point 1 and keeps the lock, but the MSE ends 3.77 to 4.06 dB above the
+at point 1 and keeps the lock, but the MSE ends 3.83 to 4.07 dB above the
 Wiener MMSE, so the four tests are known issues. On ``op_g05_d1_split``
 point 1 locks but does not fit the project's channel, and the lock is lost
-seven times. ``tme_start_points.py --check CASE`` gives the symbol error
+eleven times. ``tme_start_points.py --check CASE`` gives the symbol error
 ratio of each point of the reset table over the noiseless record, and
 ``tme_start_points.py --span RECORD`` fits the FFE and the DFE tap with ideal
 feedback over shorter spans. The five taps around the cursor are 4.30 dB
@@ -629,8 +642,8 @@ gave:
      - 0.06 dB
    * - ``converge_optimum_rc_d1_c``
      - 0.05 dB
-     - 0.84 dB
-     - 4.7e-3
+     - 0.82 dB
+     - 4.5e-3
      - 0.06 dB
    * - ``converge_optimum_rc_d1_d``
      - 0.05 dB
@@ -645,7 +658,7 @@ gave:
 
 So the adaptation holds the optimum, and what remains of the limit at the
 optimum is the cost of decided feedback through a DFE tap of about 0.9. From
-the bring-up the final taps stay 1.77 to 1.83 dB above under ideal feedback.
+the bring-up the final taps stay 1.76 to 1.82 dB above under ideal feedback.
 What is left lies near half the baud rate, where the received spectrum of
 these records has its null and an LMS update moves in proportion to the
 input power. The adaptation loop is 24 words long, which bounds the step,

@@ -270,15 +270,17 @@ each runs.
 | decisions and coefficients against the model | all match | all match in every passing test, both builds | `make test` |
 | MLSE decisions agreeing with the untruncated Viterbi | at least 99.99% | 131,300 of 131,300 (100%) | `make test` (`mlse_accept`) |
 | MLSE blocks equal to the untruncated Viterbi where survivors merge | all | 2,594 checked, none differ | `make test` (`mlse_accept`) |
-| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, one bring-up with the step schedule, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.06 / 0.09 dB above | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075"` (long suite, `make test-long`) |
-| same, DGD 1 symbol, two records | within 1 dB | 0.67 and 0.84 dB above | `make test ONLY="converge_op_d1 converge_op_d1_b"` (long suite) |
-| same, DGD 1 symbol, the release 1.0 bring-up without the schedule | within 1 dB | 1.06 and 1.20 dB above (known issues) | `make test-long` (`converge_op_d1_fast`, `converge_op_d1_b_fast`) |
+| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, one bring-up with the step schedule, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.07 / 0.10 dB above | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075"` (long suite, `make test-long`) |
+| same, DGD 1 symbol, two records | within 1 dB | 0.64 and 0.81 dB above | `make test ONLY="converge_op_d1 converge_op_d1_b"` (long suite) |
+| same, DGD 1 symbol, the release 1.0 bring-up without the schedule | within 1 dB | 1.08 and 1.24 dB above (known issues) | `make test-long` (`converge_op_d1_fast`, `converge_op_d1_b_fast`) |
 | first PRBS lock of the start-point search on the five operating-point records | as early as the hold allows | symbols 50,800 / 41,600 / 41,400 / 47,900 / 47,700 at `HOLD` 27, against 45,200 / 41,700 / 53,400 / 72,400 / 72,300 at the reset hold of 64 | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1 converge_op_d1_b"` |
-| same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.28 below, 0.19 below, 0.07 above; 7.21 and 5.66 above with training, 7.9 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
-| same, second filter set (raised-cosine transmitter, no optical filter, third-order Bessel receiver, sampled at the centre of the delay split), DGD 0.5 / 0.75 symbol | within 1 dB | 0.03 / 0.03 dB above, first lock by symbol 41,100 and 42,300 | `make test-long` (`converge_op_rc_d05`, `converge_op_rc_d075`) |
-| same, second filter set, DGD 1 symbol, four records | within 1 dB | 3.93 / 3.95 / 3.77 / 4.06 dB above, one lock at point 1 by symbol 53,900, no loss; final taps 1.77 to 1.83 dB above under ideal feedback (known issue) | `make test-long` (`converge_op_rc_d1`, `_b`, `_c`, `_d`) |
-| same, the project's channel at DGD 1 symbol sampled at the centre of the delay split | within 1 dB | 13.18 dB above, 7 locks (known issue) | `make test-long` (`converge_op_d1_split`) |
-| the same five records from the Wiener point within the coefficient range, decision-directed at the reset steps | within 1 dB | 0.84 / 0.75 / 0.84 / 0.63 dB and 0.83 dB above, final taps at most 0.07 dB above under ideal feedback | `make test` (`converge_optimum_rc_d1`), `make test-long` (`converge_optimum_*`) |
+| same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.29 below, 0.18 below, 0.09 above; 7.21 and 5.66 above with training, 7.96 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
+| same, second filter set (raised-cosine transmitter, no optical filter, third-order Bessel receiver, sampled at the centre of the delay split), DGD 0.5 / 0.75 symbol | within 1 dB | 0.04 / 0.03 dB above, first lock by symbol 41,100 and 42,300 | `make test-long` (`converge_op_rc_d05`, `converge_op_rc_d075`) |
+| same, second filter set, DGD 1 symbol, four records | within 1 dB | 3.92 / 3.96 / 3.83 / 4.07 dB above, one lock at point 1 by symbol 53,900, no loss; final taps 1.76 to 1.82 dB above under ideal feedback (known issue) | `make test-long` (`converge_op_rc_d1`, `_b`, `_c`, `_d`) |
+| same, the project's channel at DGD 1 symbol sampled at the centre of the delay split | within 1 dB | 12.74 dB above, 11 locks (known issue) | `make test-long` (`converge_op_d1_split`) |
+| the same five records from the Wiener point within the coefficient range, decision-directed at the reset steps | within 1 dB | 0.84 / 0.75 / 0.82 / 0.63 dB and 0.83 dB above, final taps at most 0.07 dB above under ideal feedback | `make test` (`converge_optimum_rc_d1`), `make test-long` (`converge_optimum_*`) |
+| the operating-point bring-up with continuous words from the first cycle after `rst_n`, DGD 0 / 0.5 / 0.75 / 1 / 1 symbol and the second filter set at 0.5 / 0.75 symbol | within 1 dB, the lock kept | 0.01 / 0.12 / 0.11 / 0.69 / 0.80 / 0.03 / 0.03 dB above, one lock each; the second filter set at one symbol 3.91 dB (known issue) | `make test-long` (`converge_op_*_continuous`) |
+| same with the ingress gain 12.5% above unity, DGD 0.5 and 1 symbol | within 1 dB, the lock kept | the lock lost 5 and 6 times, 6.04 and 8.13 dB above (known issues) | `make test-long` (`converge_op_d05_gain72`, `converge_op_d1_gain72`) |
 | thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
 | `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
@@ -422,7 +424,7 @@ not figures from a floor plan of the top.
 
 - `converge_op_d1_fast` and `converge_op_d1_b_fast` keep the bring-up of
   release 1.0 without the step schedule (the reset hold of 64, training
-  throughout and steps of 2^-8) and end 1.08 and 1.21 dB above the Wiener
+  throughout and steps of 2^-8) and end 1.08 and 1.24 dB above the Wiener
   MMSE. The bring-up in `doc/verification.rst` meets the limit on the same
   records.
 - The start-point search cannot lock in the 512 cycles after a restart, so
@@ -431,27 +433,27 @@ not figures from a floor plan of the top.
   50,800, because point 0 is passed over just before the 512 cycles end.
 - Without `SEARCH.EN` a relock after a lost lock does not start the step
   schedule again, because only the search loads arm it between commits.
-- The one-symbol records pass with 0.33 and 0.16 dB to spare, and their
+- The one-symbol records pass with 0.36 and 0.19 dB to spare, and their
   symbol error ratios in the last quarter stay near 3e-3 and 4e-3, far above
   the 5e-4 of the ideal-feedback receiver, because the DFE tap of about 0.9
   carries each decision error into the next slicer input.
 - `converge_d1_train`, `converge_d1_train_b` and `converge_d1` are stress
   cases at 34 dB OSNR, where the Wiener bit error ratio at one symbol is about
-  3e-2, far below the operating point. They end 7.21, 5.66 and 7.9 dB above.
+  3e-2, far below the operating point. They end 7.21, 5.66 and 7.96 dB above.
   The older records start their PRBS from all ones, whose long runs near bit
   2^18 the DC loop follows, which raises their Wiener figure.
 - One symbol of DGD on records sampled at the centre of the delay split,
   where the channel is about [1/4, 1/2, 1/4], misses the 1 dB limit. On the
   second filter set (`converge_op_rc_d1` to `_d`) the search locks at point 1
-  and keeps the lock, but the MSE ends 3.77 to 4.06 dB above the Wiener MMSE
-  with symbol error ratios of 2.2e-2 to 2.6e-2. The project's own channel
+  and keeps the lock, but the MSE ends 3.83 to 4.07 dB above the Wiener MMSE
+  with symbol error ratios of 2.3e-2 to 2.6e-2. The project's own channel
   sampled the same way (`converge_op_d1_split`) loses every lock within a
-  relock window (7 locks) and ends 13.18 dB above. The adapted end point is
+  relock window (11 locks) and ends 12.74 dB above. The adapted end point is
   not the fault. Started from the Wiener point within the coefficient range
   (`converge_optimum_*`), the same adaptation stays 0.63 to 0.84 dB above,
   with its taps within 0.07 dB of the MMSE under ideal feedback, and holding
   the largest tap inside the 12-bit range costs 0.05 dB. From the bring-up
-  the taps do not get there in 2^18 symbols and end 1.77 to 1.83 dB above
+  the taps do not get there in 2^18 symbols and end 1.76 to 1.82 dB above
   under ideal feedback. What is left of the optimum lies near half the baud
   rate, where the received spectrum of these records has its null, and the
   LMS moves there in proportion to the input power, while the 24-word
@@ -462,6 +464,14 @@ not figures from a floor plan of the top.
   of about 0.9 takes 0.6 to 0.8 dB of the limit. The records of the
   project's channel that pass at one symbol are sampled at the peak of the
   received pulse, near the early edge of its flat top.
+- The first stage of the documented step schedule (exponent 6) runs the
+  adaptation loop close to the limit that its 24-word latency sets. With the
+  ingress gain 12.5% above unity the loop oscillates and the PRBS lock is
+  lost 5 and 6 times (`converge_op_d05_gain72`, `converge_op_d1_gain72`). The
+  step does not follow the input power, so the schedule holds only at the
+  records' scaling (outer levels at 96 codes). NRZ, whose symbol power is 1.8
+  times that of PAM4, lies above the limit at exponent 6 by the same mode
+  analysis, and no NRZ test runs the schedule.
 - `atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c` and `atc_asym_short`:
   without a label, the mirrored estimate ends 3 to 6 bins from the ideal
   threshold. An inner level's far side is seen only out to the next
