@@ -61,9 +61,10 @@ and the top parameter `BUILD` selects the decision unit.
   the FFE converges.
 - Adaptation at 1 to 8 programmable positions per word with LMS, LMF
   (saturated cube), sign-sign or error-threshold LMS, steps of 2^-4 to 2^-20,
-  leakage, freeze and saturating accumulators. It also adapts the DFE tap and
-  the inner levels, or the MLSE table with the current-symbol swing held as
-  the gain reference.
+  leakage, freeze and saturating accumulators. It also adapts the DFE tap,
+  at half the FFE step because both cancel the same post-cursor, and the
+  inner levels, or the MLSE table with the current-symbol swing held as the
+  gain reference.
 - A step schedule that starts adaptation up to 16 exponents above the
   programmed steps, at the PRBS lock or at the commit, and halves the steps
   every programmed number of words down to the programmed ones.
@@ -311,7 +312,7 @@ each runs.
 | freeze, LOS and a 64-cycle observation gap at ±200 ppm | no slip, lock kept | no slip, no new acquisition | `make test` (`lane_track`) |
 | MSE in lock against the record sampled at its best fixed phase | within 0.5 dB | +0.07 dB | `make test` (`lane_mse`) |
 | jitter transfer at the product gains against the linear loop model, PAM4 and NRZ, with a modulation change | within 1 dB, peaking at most 2 dB | CI form within 0.91 dB; long sweep within 0.47 dB in PAM4 with 0.65 dB of peaking, and within 0.6 dB in NRZ but 1.05 dB at 10 f_b after the change to PAM4 (known issue) | `make test` (`lane_jitter_transfer`), `make test-lane-long` |
-| jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 5.9e-5, 5.0e-4 and 7.1e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
+| jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 6.1e-5, 5.5e-4 and 6.9e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
 | bring-up with training after lock, each reset alone with an access right after it, random start, P = 8 and 16 | no slip, models match | pass | `make test` (`lane_bring_up`, `lane_random_init_p8`, `lane_track_p8`, `lane_track_p16`) |
 | decoder: throughput at P = 8, 16, 100 and 128, with and without gaps | 2P input bits every cycle, no loss, no stall | every input bit delivered, every output word equal to the model | `make test` (`rsfec_throughput_*`) |
 | decoder: first output word after the cycle of the codeword's last input bit | at most 64 cycles, the same for every codeword | 62 cycles for every codeword, measured by the testbench from its own stream at P = 8, 100 and 128 | `make test` (`rsfec_latency_*`) |
@@ -326,8 +327,8 @@ each runs.
 | decoder: `rst_n` low in the cycle after the result that loses lock | no loss counted, no interrupt | `LOCK_LOST` 0 and no interrupt, and with `rst_n` low in R + 2 the loss is counted | `make test` (`rsfec_loss_reset_r0`, `_r1`, `_r2`) |
 | `DD_NOW` reaching the slicer with the flagged word of a training restart, and one cycle before and after, both builds, P = 100, 16 and 8 | training ends with the restart word, `STATUS` bit 7 clear from `t_c + 3` | as specified in all three cases, every later word decision-directed | `make test` (`train_dd_now_restart`, `train_dd_now_restart_p16`, `mlse_train_dd_now_restart`, `mlse_train_dd_now_restart_p8`) |
 | start-point search with the clamp on equal or crossed inner levels, P = 100 and 16 | the clamp rule, no assertion | first publish (99, 99, 256) and (150, 99, 256) as the rule gives, checker quiet | `make test` (`search_clamp_equal`, `search_clamp_crossed`, `_p16`) |
-| synthesis, DFE build, P = 100, 31 taps, observation ports and resets timed | 1882 ps | met, 59 ps to spare by the layout estimate, 1,419,272 cells | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps, observation ports and resets timed | 1882 ps | met, 48 ps to spare by the layout estimate, 366,052 cells | `make synth-p8` |
+| synthesis, DFE build, P = 100, 31 taps, observation ports and resets timed | 1882 ps | met, 7 ps to spare by the layout estimate, 1,417,204 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps, observation ports and resets timed | 1882 ps | met, 81 ps to spare by the layout estimate, 367,458 cells | `make synth-p8` |
 | synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16, observation ports and resets timed | 1882 ps | met, 40 ps to spare by the layout estimate, 2,221,664 cells | `make synth-mlse-p100` |
 | synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16, observation ports and resets timed | 1882 ps | met, 55 ps to spare by the layout estimate, 664,334 cells | `make synth-mlse-p8` |
 | synthesis, clock-recovery block, P = 100, resets timed | 1882 ps | met, 12 ps to spare by the layout estimate, 46,177 cells | `make synth-cdr-p100` |
@@ -361,7 +362,11 @@ better than the fixed nominal levels the Wiener path assumes. The threshold
 acceptance uses bins of 4 y units and a step limit of 8.
 
 The synthesis, layout, netlist, coverage and CI figures were measured on the
-final RTL, with the resets timed in synthesis.
+final RTL, with the resets timed in synthesis. After the DFE tap took half
+the FFE step, both equalizer builds were synthesized again, `tme_adapt` (the
+only unit whose RTL changed) was laid out and proved again, and every netlist
+test ran again. The clock-recovery and decoder rows come from the same RTL
+of those blocks.
 
 Cells per unit (`make synth`, units kept as modules):
 
@@ -384,7 +389,8 @@ NRZ branch metric, and the MLSE column at P = 100 on the release RTL.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
 (BC) corners (`make pnr`, slack in ps, area in um²), on the final RTL of all
-three blocks. An equalizer unit past 40,000 cells at full size is laid out
+three blocks (`tme_adapt` by `make pnr-tme_adapt pnr-equiv-tme_adapt` after
+the tap step change, the other units unchanged since their layout). An equalizer unit past 40,000 cells at full size is laid out
 with its own size parameters reduced. The decoder's solver and Chien search
 have no size parameter and are laid out at their one size:
 
@@ -395,7 +401,7 @@ have no size parameter and are laid out at their one size:
 | tme_dfe | P = 8, full size | 11,960 | 1,767 | 226.1 / 41.0 | 884.6 / 13.4 | 0 | 12,902 of 12,902 | proved |
 | tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 44,578 | 6,063 | 517.1 / 48.8 | 1032.9 / 18.5 | 0 | 48,892 of 48,892 | proved |
 | tme_slicer | P = 8, 6-bit samples | 155,067 | 21,691 | 25.6 / 37.0 | 734.5 / 10.5 | 0 | 167,270 of 167,270 | proved |
-| tme_adapt | P = 8, 15 taps, 2 gradient positions | 44,626 | 5,754 | 65.2 / 44.9 | 818.1 / 16.6 | 0 | 49,144 of 49,144 | proved |
+| tme_adapt | P = 8, 15 taps, 2 gradient positions | 44,658 | 5,779 | 66.1 / 43.3 | 843.2 / 15.8 | 0 | 49,178 of 49,178 | proved |
 | tme_mon_csr | P = 8, full size | 30,740 | 3,915 | 149.8 / 46.5 | 693.6 / 14.9 | 0 | 32,518 of 32,518 | proved |
 | tme_cdr | P = 8, whole block | 7,700 | 1,023 | 149.6 / 32.5 | 866.9 / 17.9 | 0 | 8,611 of 8,611 | proved |
 | tme_rsfec_align | P = 8 | 6,075 | 758 | 258.8 / 58.4 | 690.9 / 31.7 | 0 | 6,135 of 6,135 | proved |
@@ -540,7 +546,7 @@ not figures from a floor plan of the top.
   (`lane_acquire_grid_p100`, `_p200`, `_m200`, `_mlse_m200`), measured on
   the final RTL with the specified lock settings.
 - Clock recovery, jitter tolerance: 0.2 UI at f_b gives a bit error ratio of
-  5.0e-4 over 2^18 symbols against 2.4e-4 (`lane_jitter_tolerance_long`).
+  5.5e-4 over 2^18 symbols against 2.4e-4 (`lane_jitter_tolerance_long`).
   Tracking gains of KP 10, KI 7 and KP 11, KI 8 were worse.
 - Clock recovery, jitter transfer: after a change from NRZ to PAM4 under
   traffic, |H| at 10 f_b is 1.05 dB above the loop model, where the code
@@ -630,10 +636,7 @@ simulation with timing, the MLSE netlist in the closed lane, the decoder's
 netlist in the closed lane, and `make ci` on two cores. The layout rows of
 all three blocks are from the final RTL. The long lane runs of
 `make test-lane-long` (acquisition grid, 2^20-symbol tracking, jitter sweeps
-and mask) were not repeated after the trained error with reference feedback,
-the second filter set's start point and the DD_NOW fix, so their rows are
-from the RTL before those changes. The CI forms of the lane tests ran on the
-final RTL.
+and mask) ran on the final RTL, as did the CI forms of the lane tests.
 
 ## Folders
 
