@@ -715,3 +715,11 @@ records against the limit of a loop with the 24-word latency.
      - low
      - Measured again on the new RTL.
      - ``make test``, ``make test-long``
+   * - TS-4
+     - After the change ``atc_asym_c`` ends with ``t_0`` 3 bins from the
+       exhaustive error-count optimum. Its thresholds move exactly as before,
+       but the optimum over the record moved from -280 to -269 y units with
+       the slicer inputs.
+     - medium
+     - None in this release, listed in the known issues.
+     - ``atc_asym_c`` (known issue)

@@ -1249,11 +1249,11 @@ partners, MLSE run, in y units):
    * - ``cd_mlse_pam4_op``
      - 323.7
      - 322.6
-     - 62 against 88 (63 against 86)
+     - 62 against 93 (63 against 86)
    * - ``cd_strong_pam4``
      - 181.8
      - 134.3
-     - 32,139 against 32,845 (31,543 against 32,431)
+     - 32,139 against 32,937 (31,543 against 32,431)
    * - ``cd_mlse_nrz``
      - 335.5
      - 352.4
@@ -1261,7 +1261,7 @@ partners, MLSE run, in y units):
    * - ``cd_mlse_nrz_op``
      - 307.7
      - 305.8
-     - 69 against 17 (66 against 17)
+     - 13 against 16 (66 against 17)
    * - ``cd_long_nrz``
      - 192.5
      - 198.1
@@ -1269,7 +1269,7 @@ partners, MLSE run, in y units):
    * - ``cd_long_nrz_op``
      - 196.2
      - 169.5
-     - 99 against 911 (109 against 2,117)
+     - 57 against 1,630 (109 against 2,117)
 
 Where the noisy or dispersed samples cross zero the mean magnitude rises, so
 ``A`` lies 16% above the label estimate on ``cd_long_nrz_op`` and 35% above on
@@ -1843,7 +1843,7 @@ Lock times are in symbols from the end of the lane reset.
        (``lane_holdover_long_m200``)
    * - MSE in lock against the best phase, same training length, DFE build
      - within 0.5 dB
-     - +0.07 dB after 600 words (980.0 against 965.3), +0.00 dB after 2,622
+     - +0.07 dB after 600 words (982.0 against 965.9), +0.00 dB after 2,622
        words (970.7 against 970.4)
      - ``make test`` (``lane_mse``), ``make test-lane-long`` (``lane_mse_long``)
    * - same, MLSE build, 2,622 words

@@ -282,14 +282,14 @@ each runs.
 | the same five records from the Wiener point within the coefficient range, decision-directed at the reset steps | within 1 dB | 0.84 / 0.75 / 0.82 / 0.63 dB and 0.83 dB above, final taps at most 0.07 dB above under ideal feedback | `make test` (`converge_optimum_rc_d1`), `make test-long` (`converge_optimum_*`) |
 | the operating-point bring-up with continuous words from the first cycle after `rst_n`, DGD 0 / 0.5 / 0.75 / 1 / 1 symbol and the second filter set at 0.5 / 0.75 symbol | within 1 dB, the lock kept | 0.01 / 0.12 / 0.11 / 0.69 / 0.80 / 0.03 / 0.03 dB above, one lock each; the second filter set at one symbol 3.91 dB (known issue) | `make test-long` (`converge_op_*_continuous`) |
 | same with the ingress gain 12.5% above unity, DGD 0.5 and 1 symbol | within 1 dB, the lock kept | the lock lost 5 and 6 times, 6.04 and 8.13 dB above (known issues) | `make test-long` (`converge_op_d05_gain72`, `converge_op_d1_gain72`) |
-| thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on three records (worst 2 bins) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
+| thresholds against the ideal error-count search after 8 windows of 2^16, labelled | within 2 bins | every threshold within 2 bins on two records (worst 2 bins); on the third `t_0` ends 3 bins off (known issue) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
 | `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
 | decision errors over symbols 65,536 to 130,969 after the specified bring-up with the level from `LEVEL_MON`, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 1 | `make test` (`mlse_vs_dfe`) |
-| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 62 against 88 | `make test` (`mlse_vs_dfe_op`) |
-| same, `cd_mlse_nrz_op` (26.9 dB) | same | 13 against 17 | `make test` (`mlse_vs_dfe_nrz_op`) |
-| same, `cd_long_nrz_op` (27.4 dB) | same | 57 against 911, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
-| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 32,139 against 32,845; 0 against 0; 0 against 0 (known issues), measured before the NRZ branch metric was halved | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
+| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 62 against 93 | `make test` (`mlse_vs_dfe_op`) |
+| same, `cd_mlse_nrz_op` (26.9 dB) | same | 13 against 16 | `make test` (`mlse_vs_dfe_nrz_op`) |
+| same, `cd_long_nrz_op` (27.4 dB) | same | 57 against 1,630, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
+| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 32,139 against 32,937; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
 | MLSE agreement with the untruncated Viterbi on the comparison records | at least 99.99% | 100% in all seven runs | `make test` (`mlse_vs_dfe*`) |
 | `HIST_CTRL.HELD` after a hold request, P = 100, windows of 2^12 | within the specified bound, 65 cycles | 3 to 48 cycles | `make test` (`atc_win12`) |
 | `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
@@ -299,7 +299,7 @@ each runs.
 | clock recovery: codes, lock, irq and registers against its model, open loop and in the closed lane | all match | all match in every cycle of every `cdr_*` and `lane_*` run | `make test` |
 | clock recovery: latency from an observation word to the code | at most 6 cycles | 6 cycles, compared cycle by cycle with the model | `make test` (`cdr_*`) |
 | clock recovery: code change per cycle outside reset | at most `MAX_STEP` steps modulo 128 | never exceeded in any checked cycle; proved for the loop unbounded and for the block at P = 8 to depth 24 | `make test` (`lane_*`), `make formal` |
-| sign of the loop from a small static offset | as the interpolator model asks | +5 steps from 0.052 UI late, -8 steps from 0.068 UI early | `make test` (`lane_sign`) |
+| sign of the loop from a small static offset | as the interpolator model asks | +5 steps from 0.052 UI late, -7 steps from 0.068 UI early | `make test` (`lane_sign`) |
 | acquisition at ±200 ppm, P = 100, OSNR 1 dB above the operating point | lock within 2^18 symbols at the eye centre (mean offset within ±0.05 UI, no word beyond ±0.2 UI) | DFE build 4 of 4 by 128,800 symbols, MLSE build 1 of 1 by 77,600 | `make test` (`lane_acquire`, `lane_acquire_mlse`) |
 | acquisition grid, 16 phases at 0, ±100 and ±200 ppm, both builds | same | every start locked by 128,800 symbols and none at a false point; 73 of 80 (DFE) and 78 of 80 (MLSE) within ±0.05 UI, misses 0.055 to 0.092 UI (known issue) | `make test-lane-long` (`lane_acquire_grid_*`) |
 | tracking ±200 ppm over 2^20 symbols, both builds | no cycle slip | no slip, bit error ratio 4.6e-5 to 1.6e-4 | `make test-lane-long` (`lane_track_long_*`) |
@@ -321,7 +321,7 @@ each runs.
 | decoder: lock from the worst offset at a bit error ratio of 2.4e-4, P = 100 | within 2^19 cycles, at the true offset | 148,241 cycles, at the true offset | `make test` (`rsfec_rf1_hunt_worst_p100`) |
 | same, P = 8 | within 2^22 cycles, at the true offset | 1,851,698 cycles, at the true offset; in CI from a nearer offset, 53,109 cycles | `make test-long` (`rsfec_hunt_worst_p8`), `make test` (`rsfec_rf2_hunt_near_p8`) |
 | decoder: false lock on clean and noisy all-zero streams and on random bits | never, over at least 20,000 codewords | never, over 20,000 codewords each (2,000 each in CI) | `make test-long` (`rsfec_no_lock_*_long`), `make test` (`rsfec_no_lock_*`, `rsfec_rf4_zero_noisy_p128`) |
-| decoder behind the DFE build and the clock recovery, P = 100 and 8, codewords after training | every codeword corrected, monitor counts equal to the errors found on `rx_bits` | every delivered codeword corrected (66 and 74), lock at the true offset, `SYMBOLS` and `BITS` 110 / 110 and 130 / 130 as counted, histogram equal | `make test` (`fec_lane_p100`, `fec_lane_p8`) |
+| decoder behind the DFE build and the clock recovery, P = 100 and 8, codewords after training | every codeword corrected, monitor counts equal to the errors found on `rx_bits` | every delivered codeword corrected (66 and 74), lock at the true offset, `SYMBOLS` and `BITS` 108 / 108 and 132 / 132 as counted, histogram equal | `make test` (`fec_lane_p100`, `fec_lane_p8`) |
 | decoder: ports, status, lock, degraded, irq and registers against its model | all match | all match in every cycle of the 50 CI tests and 4 long tests | `make test`, `make test-long` |
 | decoder: `RESTART` written in W with `presetn` low in W + 1, W + 2 or later, from LOCKED and from CONFIRM | lock low from W + 2, HUNT | lock low from W + 2 and HUNT in every case | `make test` (`rsfec_restart_presetn`, `rsfec_restart_presetn_p8`) |
 | decoder: `rst_n` low in the cycle after the result that loses lock | no loss counted, no interrupt | `LOCK_LOST` 0 and no interrupt, and with `rst_n` low in R + 2 the loss is counted | `make test` (`rsfec_loss_reset_r0`, `_r1`, `_r2`) |
@@ -349,7 +349,7 @@ each runs.
 | RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.5% (3,593 of 3,647), branches 97.7% (3,483 of 3,565), 104 of 104 cover points hit | `make coverage` |
 | same, clock-recovery block alone | 90% | lines 99.7% (384 of 385), branches 98.7% (153 of 155) | `make coverage` |
 | same, decoder alone, with cover points for every histogram bin, lock transition, word of an error, return distance, solver, error list and a snapshot meeting a codeword's count | 90% | lines 98.1% (656 of 669), branches 98.0% (445 of 454), no exclusion, 53 of 53 decoder cover points hit | `make coverage` |
-| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 113 of 115 killed or proved equivalent, 2 waived as before. The 5 rows drawn over the new slicer lines are all killed or proved equivalent, 3 of them by the tests that reach their lines (a sixth did not build) | `make mutants` |
+| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 114 of 116 killed or proved equivalent, 2 waived as before. The row that puts the full DFE tap step back (M119) is killed by `reconfig` | `make mutants` |
 | decoder proofs at small sizes: no bit lost or duplicated through the gearbox and the buffer, every result from the offset of its 17 words, output in codeword order, no correction of an uncorrectable codeword | proved, each also as concurrent assertions in the simulator | 5 proofs by k-induction at depth 4 at P = 8 and 64 with 4 covers, all pass; the 5 simulator benches pass | `make formal` |
 | CI on a clean clone with an empty HOME, 8 cores | half an hour | 1717 s (29 minutes), 6 of 6 stages passed, 302 tests passed and 0 failed, 13 known issues failing as listed, 206 minutes of user time | `.ci/run` (`make ci`) |
 
@@ -482,10 +482,16 @@ not figures from a floor plan of the top.
   without a label, the mirrored estimate ends 3 to 6 bins from the ideal
   threshold. An inner level's far side is seen only out to the next
   threshold, so its mirrored tail is cut short. Labelled windows meet the
-  limit.
+  limit on two of the three records.
+- `atc_asym_c`: with labels, `t_0` ends 3 bins from the exhaustive
+  error-count optimum (-280 against -269 y units). The thresholds move
+  window by window exactly as they did before the DFE tap took half the FFE
+  step, when the optimum over the same record was -280 and the test passed.
+  The tap change moved the slicer inputs and with them the optimum, by 11 y
+  units, while the threshold estimate stayed where it was.
 - The MLSE build beats the DFE build only after the bring-up in the
   specification. From the reset settings it loses on `cd_mlse_pam4` (5,152
-  against 3,401 decision errors over the record, `mlse_accept` and
+  against 3,912 decision errors over the record, `mlse_accept` and
   `play_cd_mlse_pam4`), because the reset table has no post-cursor and the
   FFE takes the channel memory first.
 - The comparison runs measure the level on a first pass of the record and
@@ -494,7 +500,7 @@ not figures from a floor plan of the top.
   build was still converging in the counted half, and `mlse_vs_dfe_op` lost
   172 against 154. That run was made once and is not kept as a test.
 - `mlse_vs_dfe_nrz_long_op`: the DFE build, with its levels scaled to the
-  received level, is above 1% symbol errors (911 of 65,434), so the pair
+  received level, is above 1% symbol errors (1,630 of 65,434), so the pair
   cannot pass.
 - `mlse_vs_dfe_strong` and `mlse_vs_dfe_strong_op`: neither build acquires
   `cd_strong_pam4`, and the ideal-feedback Wiener receiver does not reach
