@@ -351,7 +351,7 @@ each runs.
 | same, decoder alone, with cover points for every histogram bin, lock transition, word of an error, return distance, solver, error list and a snapshot meeting a codeword's count | 90% | lines 98.1% (656 of 669), branches 98.0% (445 of 454), no exclusion, 53 of 53 decoder cover points hit | `make coverage` |
 | deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 114 of 116 killed or proved equivalent, 2 waived as before. The row that puts the full DFE tap step back (M119) is killed by `reconfig` | `make mutants` |
 | decoder proofs at small sizes: no bit lost or duplicated through the gearbox and the buffer, every result from the offset of its 17 words, output in codeword order, no correction of an uncorrectable codeword | proved, each also as concurrent assertions in the simulator | 5 proofs by k-induction at depth 4 at P = 8 and 64 with 4 covers, all pass; the 5 simulator benches pass | `make formal` |
-| CI on a clean clone with an empty HOME, 8 cores | half an hour | 1717 s (29 minutes), 6 of 6 stages passed, 302 tests passed and 0 failed, 13 known issues failing as listed, 206 minutes of user time | `.ci/run` (`make ci`) |
+| CI on a clean clone with an empty HOME, 8 cores | half an hour | 1724 s (29 minutes), 6 of 6 stages passed, 302 tests passed and 0 failed, 14 known issues failing as listed, 207 minutes of user time | `.ci/run` (`make ci`) |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. The OSNR of each operating-point record is chosen by the rule in
