@@ -357,7 +357,7 @@ per-word sum ``G_j`` and step ``MU = STEP.FFE``:
      - ``G_j``
      - added to ``w_j``
    * - LMS
-     - ``sum e_p * r_j``
+     - ``sum e2_p * f_j``
      - ``(G_j << GSH) >>> MU``
    * - LMF
      - ``sum e3_p * r_j``
@@ -370,7 +370,9 @@ per-word sum ``G_j`` and step ``MU = STEP.FFE``:
      - ``(G_j << (CF + AF - ADC_W + 1)) >>> MU``
 
 Here ``e3 = sat_Y_W((e*e*e) >>> (2*ADC_W + 2))`` is the saturated cube in
-y units. Leakage applies to the FFE accumulators only. Before the step is
+y units. The LMS row takes the preconditioned regressor ``f_j`` of symbol
+``m - 2`` and its error ``e2_p = e_(m-2)`` (see Preconditioner below), and the
+other rows take ``r_j`` and ``e_p`` of symbol m. Leakage applies to the FFE accumulators only. Before the step is
 added, it subtracts ``w_j >>> LEAK`` when ``LEAK`` is not zero. Accumulators
 of taps ``j >= NACT`` are held at zero.
 The sign is that of the lead paper, ``e`` being target minus slicer input.
@@ -383,10 +385,9 @@ Because the tap enters the slicer input with a minus sign, its update is::
 with ``BSH = BF + AF - 2*ADC_W - 3``. The decision before position 0 is the
 word's ``d_(-1)``. The tap and the FFE taps beside the cursor cancel the same
 post-cursor, so their joint correction moves at the sum of their steps. The
-tap therefore takes half the step that the FFE takes at the same exponent.
-With a full step that joint mode was faster than any mode of the FFE alone
-and oscillated through the 24-word adaptation loop at exponent 6, the start
-of the documented step schedule.
+tap therefore takes half the step that the FFE takes at the same exponent,
+which keeps that joint mode inside the stable range of the 24-word
+adaptation loop at exponent 6.
 
 The inner levels ``L_1`` and ``L_2`` have accumulators ``wl`` of ``Y_W + AF``
 bits, ``L = wl >>> AF``, and for each level l::
@@ -409,6 +410,75 @@ such word exists, it uses the state it held at the start of its epoch, which
 is the state of the block before the flagged word f as changed by the commit
 (see commits below). A publish of the old epoch made up to ``t_f + 2`` is not
 taken.
+
+Preconditioner
+^^^^^^^^^^^^^^
+
+The LMS gradient of a plain regressor approaches each eigenmode of the input
+correlation at a speed proportional to its eigenvalue. Records with a deep
+spectral null (one symbol of DGD sampled at the centre of the delay split,
+where the channel is about [1/4, 1/2, 1/4]) have modes 100 to 1000 times
+below the largest, and the 24-word loop bounds the step, so the LMS would not
+converge in 2^18 symbols. The LMS row therefore correlates the error with a
+regressor filtered by ``c * A'A / sigma^2``, where ``A`` is the second-order
+linear predictor of the received samples, ``sigma^2`` its prediction error
+power and ``c`` a reference power. This matrix approximates the inverse of
+the input correlation, so every mode converges at about the same speed,
+whatever the input spectrum and level. The other algorithms are not
+preconditioned.
+
+The filtered stream is, for every sample index i::
+
+    f(i) = sat_(ADC_W+4)((h0*u(i) + h1*(u(i-SPS) + u(i+SPS))
+                          + h2*(u(i-2*SPS) + u(i+2*SPS)) + 2**7) >>> 8)
+
+with samples before the first word after ``rst_n`` taken as zero. The
+coefficients ``h0``, ``h1`` and ``h2`` are signed 14-bit values with 8
+fraction bits. The LMS regressor of position p is ``f_j = f(SPS*(m-2) - j -
+A)``, the filtered stream at the samples of symbol ``m - 2``, so that every
+sample it needs has arrived with word n. Its error ``e2_p`` is ``e_(m-2)``, the
+slicer error of symbol ``m - 2``, which for ``p < 2`` is an error of the
+previous valid word (zero after ``rst_n``). Sample ``f(i)`` is computed with
+the coefficients in effect for the word that holds ``u(i + 2*SPS)``, the
+newest sample it needs, and keeps that value in the regressors of later
+words.
+
+Estimation. The valid words after ``rst_n`` form windows of 256 consecutive
+valid words, counted whatever their freeze tag, flag or configuration. For
+every valid word n and each of the symbols ``k = n*P + p``, p from 0 to 7,
+the on-time samples ``q_l = u(SPS*(k - l))`` (l = 0, 1, 2, reaching into the
+previous word where ``k - l`` lies before it) add to three sums::
+
+    S_l = sum of q_0 * q_l
+
+over the 2048 symbols of a window. The coefficients computed from the sums
+of window w are in effect for the words of window w + 2. Words of windows 0
+and 1 use ``h0 = 256``, ``h1 = h2 = 0``, which makes ``f = u``.
+
+Computation. With ``div(a, b)`` the quotient of a by b rounded toward zero
+and ``sat_W`` the signed clamp, the coefficients are:
+
+1. When ``S_0 <= 0`` the coefficients are ``256, 0, 0``. Otherwise
+   ``s = max(0, msb(S_0) - 14)``, where ``msb`` is the index of the leading
+   one, and ``r_l = S_l >>> s``.
+2. ``D = r_0*r_0 - r_1*r_1``. When ``D <= 0`` the coefficients are
+   ``256, 0, 0``.
+3. ``a1 = sat_16(div(-4096*r_1*(r_0 - r_2), D))`` and
+   ``a2 = sat_16(div(4096*(r_1*r_1 - r_0*r_2), D))``, the predictor with 12
+   fraction bits.
+4. ``e = r_0 + ((a1*r_1 + a2*r_2) >>> 12)``, and ``e = 1`` when that is below
+   1.
+5. ``g0 = 2**24 + a1*a1 + a2*a2``, ``g1 = a1*(2**12 + a2)`` and
+   ``g2 = a2 << 12``, the entries of ``A'A`` with 24 fraction bits.
+6. With ``X = 2*ADC_W - 11 - s``, each ``hk = sat_14(div(3*gk*2**X, e))`` when
+   ``X >= 0``, and ``hk = sat_14(div(3*gk, e*2**(-X)))`` otherwise.
+
+In real terms step 6 gives ``hk = c * gk / sigma^2``, with ``gk`` read as a
+fraction, ``sigma^2 = e * 2**s / 2048`` the mean prediction error power per
+sample and the reference power ``c = 3 * 2**(2*ADC_W - 6)`` squared codes
+(3072 at ``ADC_W = 8``). A white input at that power gives ``f = u``. The
+steps of the 24-word loop therefore do not depend on the input level, and
+their stable range changes little with the input spectrum.
 
 Step schedule
 ^^^^^^^^^^^^^
