@@ -28,6 +28,7 @@ module tme_adapt #(
 
   localparam int NS = P * SPS;
   localparam int Y_W = ADC_W + 4;
+  localparam int V_W = ADC_W + 4;  // filtered regressor
   localparam int AF = tme_pkg::AF;
   localparam int ACC_W = COEF_W + AF;
   localparam int DELTA_W = ACC_W + 2;
@@ -235,22 +236,40 @@ module tme_adapt #(
   end
 
   // POSITION SELECT
-  logic [     MAX_POS-1:0][   Y_W-1:0] error_19;
-  logic [     MAX_POS-1:0][       1:0] decision_19;
-  logic [     MAX_POS-1:0][       1:0] previous_19;
-  logic [     MAX_POS-1:0]             active_19;
-  logic [     MAX_POS-1:0][BASE_W-1:0] base_19;
-  logic [POS_SPAN*Y_W-1:0]             error_ext;
-  logic [  2*POS_SPAN+1:0]             decision_ext;  // previous decision below symbol 0
+  // The LMS factor is the error of symbol m - 2, to match its regressor, so the
+  // last two errors of the previous valid word stay below symbol 0.
+  logic [         MAX_POS-1:0][   Y_W-1:0] error_19;
+  logic [         MAX_POS-1:0][   Y_W-1:0] error_ffe_19;
+  logic [                 1:0][   Y_W-1:0] error_before;
+  logic [(POS_SPAN+2)*Y_W-1:0]             error_lagged;
+  logic                                    lms_18;
+  logic [         MAX_POS-1:0][       1:0] decision_19;
+  logic [         MAX_POS-1:0][       1:0] previous_19;
+  logic [         MAX_POS-1:0]             active_19;
+  logic [         MAX_POS-1:0][BASE_W-1:0] base_19;
+  logic [    POS_SPAN*Y_W-1:0]             error_ext;
+  logic [      2*POS_SPAN+1:0]             decision_ext;  // previous decision below symbol 0
 
   // Lanes are padded to every position code, so a position at or above P reads
   // zero instead of an undefined value.
   assign error_ext = (POS_SPAN * Y_W)'(err.error);
   assign decision_ext = (2 * POS_SPAN + 2)'({err.decision, err.previous});
+  assign error_lagged = ((POS_SPAN + 2) * Y_W)'({err.error, error_before});
+  assign lms_18 = (take_18 ? cfg.active.alg : setting[19].alg) == tme_pkg::ALG_LMS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_before <= '0;
+    end else if (err.valid) begin
+      error_before <= err.error[(P-2)*Y_W+:2*Y_W];
+    end
+  end
 
   for (genvar i = 0; i < MAX_POS; i++) begin : g_position
     always_ff @(posedge clk) begin
       error_19[i] <= error_ext[int'(pos_18[i])*Y_W+:Y_W];
+      error_ffe_19[i] <= lms_18 ? error_lagged[int'(pos_18[i])*Y_W+:Y_W]
+                                : error_ext[int'(pos_18[i])*Y_W+:Y_W];
       decision_19[i] <= decision_ext[int'(pos_18[i])*2+2+:2];
       previous_19[i] <= decision_ext[int'(pos_18[i])*2+:2];
       active_19[i] <= 4'(i) < npos_18;
@@ -258,27 +277,64 @@ module tme_adapt #(
     end
   end
 
+  // PRECONDITIONER
+  logic              filtered_valid_7;
+  logic [NS*V_W-1:0] filtered_7;
+
+  tme_adapt_precond #(
+      .P    (P),
+      .ADC_W(ADC_W),
+      .SPS  (SPS)
+  ) u_precond (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid_3   (samples.valid),
+      .word_3    (samples.data),
+      .valid_7   (filtered_valid_7),
+      .filtered_7(filtered_7)
+  );
+
   // REGRESSOR FIFO
   // Words are written in order at t_n + 3 and read in order when their errors
   // arrive, at t_n + 18 in the DFE build (16 words held) and at s_n + 1 in the
-  // MLSE build. The depth keeps a write off the entry being read.
+  // MLSE build. The depth keeps a write off the entry being read. The filtered
+  // words are written four cycles later and read with the raw ones.
   logic [FIFO_ADDR_W-1:0] write_pointer;
+  logic [FIFO_ADDR_W-1:0] filtered_pointer;
   logic [FIFO_ADDR_W-1:0] read_pointer;
-  logic [NS*ADC_W-1:0]    word_19;
+  logic [   NS*ADC_W-1:0] word_19;
+  logic [     NS*V_W-1:0] filtered_19;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_pointer <= '0;
-      read_pointer  <= '0;
+      write_pointer    <= '0;
+      filtered_pointer <= '0;
+      read_pointer     <= '0;
     end else begin
       if (samples.valid) begin
         write_pointer <= write_pointer + 1'b1;
+      end
+      if (filtered_valid_7) begin
+        filtered_pointer <= filtered_pointer + 1'b1;
       end
       if (err.valid) begin
         read_pointer <= read_pointer + 1'b1;
       end
     end
   end
+
+  tme_ram_1r1w #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(NS * V_W)
+  ) u_filtered_fifo (
+      .clk    (clk),
+      .wr_en  (filtered_valid_7),
+      .wr_addr(filtered_pointer),
+      .wr_data(filtered_7),
+      .rd_en  (err.valid),
+      .rd_addr(read_pointer),
+      .rd_data(filtered_19)
+  );
 
   tme_ram_1r1w #(
       .DEPTH(FIFO_DEPTH),
@@ -310,7 +366,7 @@ module tme_adapt #(
   assign obs_pam4 = setting[19].pam4;
 
   // REGRESSORS
-  logic [MAX_POS-1:0][NTAPS-1:0][ADC_W-1:0] regressor_21;
+  logic [MAX_POS-1:0][NTAPS-1:0][V_W-1:0] regressor_21;
 
   tme_adapt_regressor #(
       .P      (P),
@@ -323,9 +379,11 @@ module tme_adapt #(
       .rst_n       (rst_n),
       .valid_19    (valid_q[19]),
       .word_19     (word_19),
+      .filtered_19 (filtered_19),
       .base_19     (base_19),
       .valid_20    (valid_q[20]),
       .sign_only_20(setting[20].alg == tme_pkg::ALG_SIGN_SIGN),
+      .filter_20   (setting[20].alg == tme_pkg::ALG_LMS),
       .regressor_21(regressor_21)
   );
 
@@ -337,7 +395,7 @@ module tme_adapt #(
       .MAX_POS(MAX_POS)
   ) u_error (
       .clk         (clk),
-      .error_19    (error_19),
+      .error_19    (error_ffe_19),
       .active_19   (active_19),
       .threshold_19(setting[19].eth),
       .alg_20      (setting[20].alg),

@@ -8,7 +8,7 @@ module tme_adapt_gradient #(
 ) (
     input  logic                                                clk,
     input  logic          [MAX_POS-1:0][  ADC_W+3:0]            factor_21,
-    input  logic          [MAX_POS-1:0][  NTAPS-1:0][ADC_W-1:0] regressor_21,
+    input  logic          [MAX_POS-1:0][  NTAPS-1:0][ADC_W+3:0] regressor_21,
     input  tme_pkg::alg_e                                       alg_24,
     input  logic          [        4:0]                         step_24,
     output logic          [  NTAPS-1:0][DELTA_W-1:0]            delta_25
@@ -16,7 +16,8 @@ module tme_adapt_gradient #(
 
   localparam int Y_W = ADC_W + 4;
   localparam int TREE = tme_pkg::MAX_POS_BUILT;
-  localparam int PRODUCT_W = Y_W + ADC_W;
+  localparam int V_W = ADC_W + 4;
+  localparam int PRODUCT_W = Y_W + V_W;
   localparam int SUM_W = PRODUCT_W + $clog2(TREE);
   localparam int CF = COEF_W - 2;
 

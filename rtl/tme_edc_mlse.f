@@ -34,6 +34,9 @@ tme_slicer_train.sv
 tme_slicer_pseudo.sv
 tme_slicer_start.sv
 tme_slicer.sv
+tme_adapt_precond_divide.sv
+tme_adapt_precond_solve.sv
+tme_adapt_precond.sv
 tme_adapt_error.sv
 tme_adapt_regressor.sv
 tme_adapt_gradient.sv
