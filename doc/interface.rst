@@ -460,7 +460,7 @@ and ``sat_W`` the signed clamp, the coefficients are:
 
 1. When ``S_0 <= 0`` the coefficients are ``256, 0, 0``. Otherwise
    ``s = max(0, msb(S_0) - 14)``, where ``msb`` is the index of the leading
-   one, and ``r_l = S_l >>> s``.
+   one, and ``r_l = sat_18(S_l >>> s)``.
 2. ``D = r_0*r_0 - r_1*r_1``. When ``D <= 0`` the coefficients are
    ``256, 0, 0``.
 3. ``a1 = sat_16(div(-4096*r_1*(r_0 - r_2), D))`` and
