@@ -36,6 +36,9 @@
 #define AT_DD_NOW 2         /* slicer cycle of a DD_NOW write after its completion */
 #define DD_NOW_LAG (AT_SLICER - AT_DD_NOW + 1)
 #define REGRESSOR_BACK 64   /* samples before a word that its gradient may read */
+#define PRECOND_WINDOW 256  /* valid words per estimation window */
+#define PRECOND_SYMBOLS 8   /* estimation symbols per word */
+#define PRECOND_UNITY 256
 #define DEFERRED_MAX 512  /* the MLSE build defers a word from t_n + 11 to its slicer cycle */
 #define RUN_CAP 0xFFFFu
 
@@ -319,6 +322,7 @@ struct pending_word {
     int64_t error[MAX_P];
     int64_t ref_error[MAX_P];
     int regressor[REGRESSOR_BACK + MAX_NS];
+    int filtered[REGRESSOR_BACK + MAX_NS];
 };
 
 struct visible {
@@ -437,6 +441,13 @@ static struct {
     struct block popped;  /* latest block taken by tme_model_pop_block */
     int block_open;       /* an NRZ word at the slicer waits for the second word of its block */
 
+    /* preconditioner */
+    int f[HISTORY];               /* filtered stream by sample index */
+    int precond_h[3];             /* in effect for the latest word */
+    int precond_closed[2][3];     /* from the last two windows, by window parity */
+    int64_t precond_sum[3];
+    int64_t last_error[MAX_P];    /* error word of the previous word at adaptation */
+
     /* threshold control */
     int atc_open, atc_open_before, atc_kind, atc_opened_labelled;
     int64_t atc_symbols;
@@ -545,6 +556,7 @@ struct word_record {
     int has_symbols;
     int symbols[MAX_P];
     int regressor[REGRESSOR_BACK + MAX_NS];
+    int filtered[REGRESSOR_BACK + MAX_NS];
 };
 
 static void build_reset_image(void);
@@ -1042,6 +1054,95 @@ static void search_reset(void)
     m.prev_point = 0;
 }
 
+/* PRECONDITIONER */
+static __int128 floor_shift_wide(__int128 value, int shift)
+{
+    if (value >= 0)
+        return value >> shift;
+    return -((-value + (((__int128)1 << shift) - 1)) >> shift);
+}
+
+static int msb_index(int64_t value)
+{
+    int index = -1;
+    while (value) {
+        index++;
+        value >>= 1;
+    }
+    return index;
+}
+
+static int clamp_int(__int128 value, int width)
+{
+    __int128 high = ((__int128)1 << (width - 1)) - 1;
+    if (value > high)
+        return (int)high;
+    if (value < -high - 1)
+        return (int)(-high - 1);
+    return (int)value;
+}
+
+void tme_model_precond_coefficients(long long s0, long long s1, long long s2, int adc_w, int *h)
+{
+    int shift, x;
+    __int128 r0, r1, r2, d, a1, a2, e, g[3];
+
+    h[0] = PRECOND_UNITY;
+    h[1] = 0;
+    h[2] = 0;
+    if (s0 <= 0)
+        return;
+
+    /* normalize */
+    shift = msb_index(s0) - 14;
+    if (shift < 0)
+        shift = 0;
+    r0 = saturate(floor_shift(s0, shift), 18);
+    r1 = saturate(floor_shift(s1, shift), 18);
+    r2 = saturate(floor_shift(s2, shift), 18);
+
+    /* predictor */
+    d = r0 * r0 - r1 * r1;
+    if (d <= 0)
+        return;
+    a1 = clamp_int(-4096 * r1 * (r0 - r2) / d, 16);
+    a2 = clamp_int(4096 * (r1 * r1 - r0 * r2) / d, 16);
+
+    /* prediction error */
+    e = r0 + floor_shift_wide(a1 * r1 + a2 * r2, 12);
+    if (e < 1)
+        e = 1;
+
+    /* A'A over the error power */
+    g[0] = ((__int128)1 << 24) + a1 * a1 + a2 * a2;
+    g[1] = a1 * (4096 + a2);
+    g[2] = a2 * 4096;
+    x = 2 * adc_w - 11 - shift;
+    for (int k = 0; k < 3; k++) {
+        if (x >= 0)
+            h[k] = clamp_int(3 * g[k] * ((__int128)1 << x) / e, 14);
+        else
+            h[k] = clamp_int(3 * g[k] / (e * ((__int128)1 << -x)), 14);
+    }
+}
+
+void tme_model_precond_state(int *h_active)
+{
+    memcpy(h_active, m.precond_h, sizeof m.precond_h);
+}
+
+static void precond_reset(void)
+{
+    static const int unity[3] = {PRECOND_UNITY, 0, 0};
+
+    memset(m.f, 0, sizeof m.f);
+    memcpy(m.precond_h, unity, sizeof unity);
+    memcpy(m.precond_closed[0], unity, sizeof unity);
+    memcpy(m.precond_closed[1], unity, sizeof unity);
+    memset(m.precond_sum, 0, sizeof m.precond_sum);
+    memset(m.last_error, 0, sizeof m.last_error);
+}
+
 /* DATAPATH RESET */
 static void datapath_reset(void)
 {
@@ -1059,6 +1160,7 @@ static void datapath_reset(void)
     m.los_words = 0;
     m.carry = 0;
     memset(m.u, 0, sizeof m.u);
+    precond_reset();
     load_ffe(&m.cfg);
     load_levels(&m.cfg);
     initial_state(&m.cfg, &m.consumer);
@@ -1766,6 +1868,47 @@ static int sample_at(long long index)
     return m.u[index & (HISTORY - 1)];
 }
 
+static int filtered_at(long long index)
+{
+    if (index < 0)
+        return 0;
+    return m.f[index & (HISTORY - 1)];
+}
+
+/* Coefficients in effect, filtered samples that word n completes and the
+   estimation sums, once the word's ingress output is in the history. */
+static void precond_word(long long n)
+{
+    long long window = n / PRECOND_WINDOW;
+    long long first = n * m.ns - 2 * m.sps;
+    int sps = m.sps;
+
+    if (n % PRECOND_WINDOW == 0 && window >= 2)
+        memcpy(m.precond_h, m.precond_closed[window & 1], sizeof m.precond_h);
+
+    /* filter */
+    for (long long i = first; i < first + m.ns; i++) {
+        int64_t acc = (int64_t)m.precond_h[0] * sample_at(i) +
+            (int64_t)m.precond_h[1] * (sample_at(i - sps) + sample_at(i + sps)) +
+            (int64_t)m.precond_h[2] * (sample_at(i - 2 * sps) + sample_at(i + 2 * sps));
+        if (i >= 0)
+            m.f[i & (HISTORY - 1)] = (int)saturate(floor_shift(acc + (1 << 7), 8), m.adc_w + 4);
+    }
+
+    /* estimation */
+    for (int p = 0; p < PRECOND_SYMBOLS; p++) {
+        long long k = n * m.p + p;
+        int64_t q0 = sample_at(sps * k);
+        for (int l = 0; l < 3; l++)
+            m.precond_sum[l] += q0 * sample_at(sps * (k - l));
+    }
+    if (n % PRECOND_WINDOW == PRECOND_WINDOW - 1) {
+        tme_model_precond_coefficients(m.precond_sum[0], m.precond_sum[1], m.precond_sum[2], m.adc_w,
+            m.precond_closed[window & 1]);
+        memset(m.precond_sum, 0, sizeof m.precond_sum);
+    }
+}
+
 static void take_commit(long long t, int *reload_ffe, int *reload_lvl, int *mod_change, int *train_restart,
                         int *gear_arm)
 {
@@ -1832,9 +1975,9 @@ static void owner_epoch_start(const struct config *cfg, int reload_ffe, int relo
     m.wl[3] = shift_left(cfg->level[3], AF);
 }
 
-/* regressor[REGRESSOR_BACK] is the first sample of the word. */
-static void adapt(const struct config *cfg, const int *regressor, const int64_t *error, const int *decision,
-                  int previous)
+/* regressor[REGRESSOR_BACK] and filtered[REGRESSOR_BACK] are the first sample of the word. */
+static void adapt(const struct config *cfg, const int *regressor, const int *filtered, const int64_t *error,
+                  const int *decision, int previous)
 {
     int gsh = m.coef_w + 18 - 2 * m.adc_w;
     int bsh = BF + AF - 2 * m.adc_w - 3;
@@ -1854,12 +1997,13 @@ static void adapt(const struct config *cfg, const int *regressor, const int64_t 
         int before = p == 0 ? previous : decision[p - 1];
         int base = REGRESSOR_BACK + m.sps * p - align;
         int64_t cube = saturate(floor_shift(e * e * e, 2 * m.adc_w + 2), m.y_w);
+        int64_t delayed = p >= 2 ? error[p - 2] : m.last_error[m.p + p - 2];
 
         for (int j = 0; j < cfg->nact; j++) {
             int64_t r = regressor[base - j];
             switch (cfg->alg) {
             case TME_EDC_ALG_LMS:
-                gradient[j] += e * r;
+                gradient[j] += delayed * filtered[base - 2 * m.sps - j];
                 break;
             case TME_EDC_ALG_LMF:
                 gradient[j] += cube * r;
@@ -2215,9 +2359,11 @@ static void resolve_words(long long now)
         }
         monitor_error_word(w->cycle, w->flagged, cfg, error, decision);
         if (!freeze)
-            adapt(geared(cfg, w->flagged && w->gear_arm, load >= 0, freeze), w->regressor, error, decision, previous);
+            adapt(geared(cfg, w->flagged && w->gear_arm, load >= 0, freeze), w->regressor, w->filtered, error,
+                decision, previous);
         else
             geared(cfg, w->flagged && w->gear_arm, load >= 0, freeze);
+        memcpy(m.last_error, error, sizeof error[0] * m.p);
         {
             struct search_change *change = vector_push(&m.gear_queue);
             change->cycle = w->cycle + AT_PUBLISH;
@@ -2467,6 +2613,7 @@ static void slicer_word_at(struct word_record *w, long long t)
     memcpy(pending->decision, decision, sizeof decision[0] * m.p);
     memcpy(pending->error, error, sizeof error[0] * m.p);
     memcpy(pending->regressor, w->regressor, sizeof pending->regressor);
+    memcpy(pending->filtered, w->filtered, sizeof pending->filtered);
     resolve_words(ml.enabled ? m.now : t);
 }
 
@@ -2593,8 +2740,13 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     w->has_symbols = symbols != NULL;
     if (symbols)
         memcpy(w->symbols, symbols, sizeof w->symbols[0] * m.p);
+    precond_word(n);
     for (int i = 0; i < REGRESSOR_BACK + m.ns; i++)
         w->regressor[i] = sample_at(n * m.ns - REGRESSOR_BACK + i);
+
+    /* The last 2*SPS filtered samples wait for the next word and are never read. */
+    for (int i = 0; i < REGRESSOR_BACK + m.ns - 2 * m.sps; i++)
+        w->filtered[i] = filtered_at(n * m.ns - REGRESSOR_BACK + i);
 
     /* FFE */
     align = m.ds - cfg->cursor;

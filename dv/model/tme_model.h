@@ -44,6 +44,10 @@ double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_e
 void tme_model_ideal_thresholds(long long from_symbol, int *thresholds);
 void tme_model_atc_times(long long *closed, long long *taken, int *open);
 void tme_model_state(int *coef, int *tap, int *levels, int *thresholds);
+/* Preconditioner coefficients h0, h1, h2 from the window sums S_0, S_1, S_2,
+   and those in effect for the latest word. */
+void tme_model_precond_coefficients(long long s0, long long s1, long long s2, int adc_w, int *h);
+void tme_model_precond_state(int *h_active);
 /* Checker lock and training now, lock and loss events and trained words since
    tme_model_init, and unsaturated totals of the PRBS counters. */
 void tme_model_train_state(int *locked, int *training, long long *locks, long long *losses, long long *trained_words,

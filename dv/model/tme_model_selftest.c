@@ -1251,6 +1251,159 @@ static void test_step_schedule(void)
     check(status == 0, "schedule: ended after two halvings of 100 words");
 }
 
+/* PRECONDITIONER */
+struct precond_case {
+    long long s[3];
+    int adc_w;
+    int h[3];
+    const char *name;
+};
+
+/* Expected values worked out by hand from the integer steps */
+static const struct precond_case precond_exact[] = {
+    {{0, 0, 0}, 8, {256, 0, 0}, "precond: S0 = 0 gives unity"},
+    {{-5, 3, 1}, 8, {256, 0, 0}, "precond: negative S0 gives unity"},
+    {{6291456, 6291456, 0}, 8, {256, 0, 0}, "precond: D = 0 gives unity"},
+    {{6291456, -6291456, 0}, 8, {256, 0, 0}, "precond: D = 0 at negative S1 gives unity"},
+    {{1000, 2000, 0}, 8, {256, 0, 0}, "precond: D below zero gives unity"},
+    {{33554432, 33554432, 33554432}, 8, {256, 0, 0}, "precond: full-scale constant input gives unity"},
+    {{6291456, 0, 0}, 8, {256, 0, 0}, "precond: white at the reference power gives unity"},
+    {{1572864, 0, 0}, 8, {1024, 0, 0}, "precond: white at a quarter of the power gives 4"},
+    {{25165824, 0, 0}, 8, {64, 0, 0}, "precond: white at four times the power gives 1/4"},
+    {{393216, 0, 0}, 6, {256, 0, 0}, "precond: white at the reference power of ADC_W 6 gives unity"},
+    {{6291456, 3145728, 0}, 8, {597, -341, 127}, "precond: S1 = S0/2 gives 597, -341, 127"},
+    {{16384, 0, 1048576}, 8, {8191, 0, -8192}, "precond: clamped r2 saturates h"},
+};
+
+/* The real-valued coefficients c * A'A / sigma^2 with 8 fraction bits. */
+static void precond_reference(double s0, double s1, double s2, int adc_w, double *h, double *a)
+{
+    double d = s0 * s0 - s1 * s1;
+    double a1 = -s1 * (s0 - s2) / d;
+    double a2 = (s1 * s1 - s0 * s2) / d;
+    double sigma2 = (s0 + a1 * s1 + a2 * s2) / 2048.0;
+    double c = 3.0 * ldexp(1.0, 2 * adc_w - 6);
+
+    h[0] = 256.0 * c * (1.0 + a1 * a1 + a2 * a2) / sigma2;
+    h[1] = 256.0 * c * a1 * (1.0 + a2) / sigma2;
+    h[2] = 256.0 * c * a2 / sigma2;
+    a[0] = a1;
+    a[1] = a2;
+}
+
+/* Rounding of the sums to 15 bits, of the predictor to 12 fraction bits and of
+   each step's quotient stays inside two LSBs and one percent. */
+static int precond_close(const int *h, const double *reference)
+{
+    for (int k = 0; k < 3; k++)
+        if (fabs(h[k] - reference[k]) > 2.0 + 0.01 * fabs(reference[k]))
+            return 0;
+    return 1;
+}
+
+static void test_precond_coefficients(void)
+{
+    const int count = (int)(sizeof precond_exact / sizeof precond_exact[0]);
+    int h[3], wrong = 0, tried = 0;
+    double reference[3], a[2];
+
+    for (int i = 0; i < count; i++) {
+        const struct precond_case *c = &precond_exact[i];
+        tme_model_precond_coefficients(c->s[0], c->s[1], c->s[2], c->adc_w, h);
+        check(h[0] == c->h[0] && h[1] == c->h[1] && h[2] == c->h[2], c->name);
+    }
+
+    /* [1/4, 1/2, 1/4] channel, mean products 1958, 1293, 319 per sample */
+    tme_model_precond_coefficients(2048LL * 1958, 2048LL * 1293, 2048LL * 319, 8, h);
+    precond_reference(2048.0 * 1958, 2048.0 * 1293, 2048.0 * 319, 8, reference, a);
+    printf("precond: deep null h %d %d %d, real %.1f %.1f %.1f, a1 %.3f a2 %.3f\n", h[0], h[1], h[2],
+           reference[0], reference[1], reference[2], a[0], a[1]);
+    check(precond_close(h, reference), "precond: deep null within rounding of the real coefficients");
+    /* exact values from a separate implementation of the integer steps */
+    check(h[0] == 2043 && h[1] == -1354 && h[2] == 450, "precond: deep null gives 2043, -1354, 450");
+
+    /* random three-tap channels with noise at random power */
+    for (int i = 0; i < 2000; i++) {
+        double b1 = 1.6 * (next_random() / 16777216.0) - 0.8;
+        double b2 = (next_random() / 16777216.0) - 0.5;
+        double noise = 0.05 + 0.95 * (next_random() / 16777216.0);
+        double power = 300.0 + 11700.0 * (next_random() / 16777216.0);
+        double r[3] = {1.0 + b1 * b1 + b2 * b2 + noise, b1 * (1.0 + b2), b2};
+        long long sums[3];
+        for (int l = 0; l < 3; l++)
+            sums[l] = llround(2048.0 * power * r[l] / r[0]);
+        precond_reference((double)sums[0], (double)sums[1], (double)sums[2], ADC_W, reference, a);
+        if (fabs(reference[0]) > 8000.0 || fabs(reference[1]) > 8000.0 || fabs(reference[2]) > 8000.0)
+            continue;
+        tme_model_precond_coefficients(sums[0], sums[1], sums[2], ADC_W, h);
+        tried++;
+        if (!precond_close(h, reference)) {
+            if (wrong < 5)
+                printf("precond: sums %lld %lld %lld give %d %d %d, real %.2f %.2f %.2f\n", sums[0], sums[1],
+                       sums[2], h[0], h[1], h[2], reference[0], reference[1], reference[2]);
+            wrong++;
+        }
+    }
+    check(tried > 1000 && wrong == 0, "precond: random channels within rounding of the real coefficients");
+}
+
+/* Windows of 256 words: the sums of window w set the coefficients of window w + 2. */
+static void test_precond_windows(void)
+{
+    int samples[256] = {0}, symbols[128] = {0};
+    long long sums[4][3];
+    int expected[4][3], h[3];
+    int history[2] = {0, 0};  /* the last two samples of the previous word */
+    int late = 0;
+    static const double post[4] = {0.5, 0.0, -0.5, 0.25};
+
+    start();
+    random_state = 4242u;
+    check(write_reg(TME_EDC_DC_OFFSET, PLACE(12, TME_EDC_DC_SHIFT), 0xF) == 0, "precond windows: DC off");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "precond windows: commit");
+    memset(sums, 0, sizeof sums);
+
+    for (int n = 0; n < 4 * 256; n++) {
+        int window = n / 256;
+        int previous_symbol = symbols[P - 1];
+        for (int k = 0; k < P; k++) {
+            int before = k > 0 ? symbols[k - 1] : previous_symbol;
+            symbols[k] = (int)(next_random() & 3u);
+            samples[k] = (int)lround(0.8 * code_level[symbols[k]] + 0.8 * post[window] * code_level[before]) +
+                (int)(next_random() % 9u) - 4;
+        }
+
+        /* sums of on-time samples 0 to 7, the sample itself unchanged by ingress */
+        for (int k = 0; k < 8; k++) {
+            int q1 = k >= 1 ? samples[k - 1] : history[1];
+            int q2 = k >= 2 ? samples[k - 2] : history[k];
+            sums[window][0] += (long long)samples[k] * samples[k];
+            sums[window][1] += (long long)samples[k] * q1;
+            sums[window][2] += (long long)samples[k] * q2;
+        }
+        history[0] = samples[P - 2];
+        history[1] = samples[P - 1];
+
+        send_word(samples, symbols);
+        tme_model_precond_state(h);
+        if (window < 2) {
+            if (h[0] != 256 || h[1] != 0 || h[2] != 0)
+                late++;
+        } else if (memcmp(h, expected[window - 2], sizeof h) != 0) {
+            late++;
+        }
+        if (n % 256 == 255)
+            tme_model_precond_coefficients(sums[window][0], sums[window][1], sums[window][2], ADC_W,
+                expected[window]);
+    }
+    printf("precond windows: h %d %d %d, then %d %d %d\n", expected[0][0], expected[0][1], expected[0][2],
+           expected[1][0], expected[1][1], expected[1][2]);
+    check(late == 0, "precond windows: unity in windows 0 and 1, then the sums of two windows back");
+    check(memcmp(expected[0], expected[1], sizeof expected[0]) != 0 && expected[0][1] != 0,
+          "precond windows: the windows differ and the first is not white");
+    idle(40);
+}
+
 int main(void)
 {
     test_pam4_decode();
@@ -1274,6 +1427,8 @@ int main(void)
     test_monitors();
     test_mlse_isi();
     test_mlse_commit_wait();
+    test_precond_coefficients();
+    test_precond_windows();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
