@@ -438,22 +438,31 @@ fraction bits. The LMS regressor of position p is ``f_j = f(SPS*(m-2) - j -
 A)``, the filtered stream at the samples of symbol ``m - 2``, so that every
 sample it needs has arrived with word n. Its error ``e2_p`` is ``e_(m-2)``, the
 slicer error of symbol ``m - 2``, which for ``p < 2`` is an error of the
-previous valid word (zero after ``rst_n``). Sample ``f(i)`` is computed with
+previous valid word (zero for the first word after ``rst_n`` and for a
+flagged word, so an error of one configuration never meets a regressor of
+another). Sample ``f(i)`` is computed with
 the coefficients in effect for the word that holds ``u(i + 2*SPS)``, the
 newest sample it needs, and keeps that value in the regressors of later
 words.
 
-Estimation. The valid words after ``rst_n`` form windows of 256 consecutive
-valid words, counted whatever their freeze tag, flag or configuration. For
-every valid word n and each of the symbols ``k = n*P + p``, p from 0 to 7,
-the on-time samples ``q_l = u(SPS*(k - l))`` (l = 0, 1, 2, reaching into the
-previous word where ``k - l`` lies before it) add to three sums::
+Estimation. The valid words form windows of 256 consecutive valid words.
+For each of the first eight samples of a word, ``i = n*NS + t`` with t from 0
+to 7, the samples ``q_l = u(i - SPS*l)`` (l = 0, 1, 2, reaching into the
+previous word where ``i - SPS*l`` lies before it) add to three sums::
 
     S_l = sum of q_0 * q_l
 
-over the 2048 symbols of a window. The coefficients computed from the sums
-of window w are in effect for the words of window w + 2. Words of windows 0
-and 1 use ``h0 = 256``, ``h1 = h2 = 0``, which makes ``f = u``.
+over the 2048 samples of a window, so both sample phases count at two samples
+per symbol. The coefficients computed from the sums of window w are in effect
+for the words of window w + 2. Words of windows 0 and 1 use ``h0 = 256``,
+``h1 = h2 = 0``, which makes ``f = u``.
+
+A word with its freeze tag set (LOS or ``CTRL.FREEZE``) or a flagged word
+restarts the estimation. It uses ``256, 0, 0``, its samples are not counted,
+the sums and any computation in progress are dropped, and the next valid word
+starts window 0 again. ``rst_n`` does the same for the first word after it.
+So a level or configuration change never meets coefficients estimated before
+it, because an estimate lags the input by two windows.
 
 Computation. With ``div(a, b)`` the quotient of a by b rounded toward zero
 and ``sat_W`` the signed clamp, the coefficients are:
@@ -466,12 +475,17 @@ and ``sat_W`` the signed clamp, the coefficients are:
 3. ``a1 = sat_16(div(-4096*r_1*(r_0 - r_2), D))`` and
    ``a2 = sat_16(div(4096*(r_1*r_1 - r_0*r_2), D))``, the predictor with 12
    fraction bits.
-4. ``e = r_0 + ((a1*r_1 + a2*r_2) >>> 12)``, and ``e = 1`` when that is below
-   1.
+4. ``e = r_0 + ((a1*r_1 + a2*r_2) >>> 12)``, raised to ``max(1, r_0 >>> 10)``
+   when below it. The floor limits the gain of the filter to about 1000 times
+   that of a white input, for inputs that the predictor nearly cancels.
 5. ``g0 = 2**24 + a1*a1 + a2*a2``, ``g1 = a1*(2**12 + a2)`` and
    ``g2 = a2 << 12``, the entries of ``A'A`` with 24 fraction bits.
-6. With ``X = 2*ADC_W - 11 - s``, each ``hk = sat_14(div(3*gk*2**X, e))`` when
-   ``X >= 0``, and ``hk = sat_14(div(3*gk, e*2**(-X)))`` otherwise.
+6. With ``X = 2*ADC_W - 11 - s``, ``qk = div(3*gk*2**X, e)`` when ``X >= 0``
+   and ``qk = div(3*gk, e*2**(-X))`` otherwise. When ``q0 <= 8191`` each
+   ``hk = sat_14(qk)``. Otherwise ``h0 = 8191`` and ``hk = div(8191*gk, g0)``
+   for k = 1, 2, which scales the three together, because a coefficient
+   clamped alone can turn the filter negative at some frequency and the LMS
+   would then move away from the optimum.
 
 In real terms step 6 gives ``hk = c * gk / sigma^2``, with ``gk`` read as a
 fraction, ``sigma^2 = e * 2**s / 2048`` the mean prediction error power per

@@ -254,7 +254,8 @@ module tme_adapt #(
   // zero instead of an undefined value.
   assign error_ext = (POS_SPAN * Y_W)'(err.error);
   assign decision_ext = (2 * POS_SPAN + 2)'({err.decision, err.previous});
-  assign error_lagged = ((POS_SPAN + 2) * Y_W)'({err.error, error_before});
+  // A flagged word pairs no error of the previous configuration.
+  assign error_lagged = ((POS_SPAN + 2) * Y_W)'({err.error, err.tag.flag ? '0 : error_before});
   assign lms_18 = (take_18 ? cfg.active.alg : setting[19].alg) == tme_pkg::ALG_LMS;
 
   always_ff @(posedge clk) begin
@@ -289,6 +290,7 @@ module tme_adapt #(
       .clk       (clk),
       .rst_n     (rst_n),
       .valid_3   (samples.valid),
+      .restart_3 (samples.tag.freeze || samples.tag.flag),
       .word_3    (samples.data),
       .valid_7   (filtered_valid_7),
       .filtered_7(filtered_7)

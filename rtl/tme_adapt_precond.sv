@@ -9,6 +9,7 @@ module tme_adapt_precond #(
     input logic clk,
     input logic rst_n,
     input logic valid_3,
+    input logic restart_3,  // frozen or flagged word
     input logic [NS*ADC_W-1:0] word_3,
     output logic valid_7,
     output logic [NS*V_W-1:0] filtered_7  // f(i) for i = n*NS - 2*SPS .. n*NS + NS - 1 - 2*SPS
@@ -19,7 +20,7 @@ module tme_adapt_precond #(
   localparam int LAG = tme_pkg::PRECOND_LAG * SPS;  // samples
   localparam int TAIL = 2 * LAG;  // samples of the previous word
   localparam int SPAN = NS + TAIL;
-  localparam int COUNTED = tme_pkg::PRECOND_SYMBOLS;
+  localparam int COUNTED = tme_pkg::PRECOND_SAMPLES;
   localparam int COUNT_W = $clog2(tme_pkg::PRECOND_WINDOW);
   localparam int PAIR_W = ADC_W + 1;
   localparam int PRODUCT_W = H_W + PAIR_W;
@@ -35,7 +36,12 @@ module tme_adapt_precond #(
   // WINDOW COUNT
   // The coefficients of window w reach the words of window w + 2: the last word
   // of window w + 1 moves the solver's result to pending, and the first word
-  // of window w + 2 makes pending active.
+  // of window w + 2 makes pending active. A restart word returns all three to
+  // unity here, and its sums and any solve in progress are dropped when it
+  // reaches stage 7, after the words ahead of it have been summed.
+  logic                        restart_5;
+  logic                        restart_6;
+  logic                        restart_7;
   logic [COUNT_W-1:0]          count;
   logic                        first_3;
   logic                        last_3;
@@ -55,7 +61,11 @@ module tme_adapt_precond #(
       pending      <= UNITY;
       coefficients <= UNITY;
     end else begin
-      if (valid_3) begin
+      if (valid_3 && restart_3) begin
+        count        <= '0;
+        pending      <= UNITY;
+        coefficients <= UNITY;
+      end else if (valid_3) begin
         count <= count + 1'b1;
         if (last_3) begin
           pending <= computed;
@@ -64,7 +74,9 @@ module tme_adapt_precond #(
           coefficients <= pending;
         end
       end
-      if (solve_done) begin
+      if (valid_7 && restart_7) begin
+        computed <= UNITY;
+      end else if (solve_done) begin
         computed <= solve_coefficients;
       end
     end
@@ -76,6 +88,7 @@ module tme_adapt_precond #(
   logic [SPAN*ADC_W-1:0]          span_4;
   logic                           valid_4;
   logic                           last_4;
+  logic                           restart_4;
   logic [           2:0][H_W-1:0] coefficients_4;
 
   always_ff @(posedge clk) begin
@@ -92,10 +105,15 @@ module tme_adapt_precond #(
 
   always_ff @(posedge clk) begin
     if (valid_3) begin
-      span_4 <= {word_3, tail};
-      last_4 <= last_3;
+      span_4    <= {word_3, tail};
+      last_4    <= last_3 && !restart_3;
+      restart_4 <= restart_3;
     end
-    coefficients_4 <= (valid_3 && first_3) ? pending : coefficients;
+    if (valid_3 && restart_3) begin
+      coefficients_4 <= UNITY;
+    end else begin
+      coefficients_4 <= (valid_3 && first_3) ? pending : coefficients;
+    end
   end
 
   function automatic logic signed [ADC_W-1:0] span_sample(input int x);
@@ -161,7 +179,7 @@ module tme_adapt_precond #(
   end
 
   // CORRELATION SUMS
-  // Symbol k of the word has its on-time sample at span sample TAIL + SPS*k.
+  // Sample t of the word is span sample TAIL + t.
   logic signed [  SQUARE_W-1:0]            square_5    [COUNTED] [3];
   logic signed [WORD_SUM_W-1:0]            half_6      [      2] [3];
   logic signed [WORD_SUM_W-1:0]            word_sum_7  [      3];
@@ -176,10 +194,13 @@ module tme_adapt_precond #(
     last_5 <= last_4;
     last_6 <= last_5;
     last_7 <= last_6;
+    restart_5 <= restart_4;
+    restart_6 <= restart_5;
+    restart_7 <= restart_6;
     for (int k = 0; k < COUNTED; k++) begin
       for (int l = 0; l < 3; l++) begin
-        square_5[k][l] <= SQUARE_W'(span_sample(TAIL + SPS * k)) *
-            SQUARE_W'(span_sample(TAIL + SPS * (k - l)));
+        square_5[k][l] <= SQUARE_W'(span_sample(TAIL + k)) *
+            SQUARE_W'(span_sample(TAIL + k - SPS * l));
       end
     end
     for (int h = 0; h < 2; h++) begin
@@ -201,7 +222,11 @@ module tme_adapt_precond #(
       solve_start <= 1'b0;
     end else begin
       solve_start <= 1'b0;
-      if (valid_7) begin
+      if (valid_7 && restart_7) begin
+        for (int l = 0; l < 3; l++) begin
+          sum[l] <= '0;
+        end
+      end else if (valid_7) begin
         for (int l = 0; l < 3; l++) begin
           if (last_7) begin
             sum[l] <= '0;
@@ -221,6 +246,7 @@ module tme_adapt_precond #(
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (solve_start),
+      .cancel      (valid_7 && restart_7),
       .sums        (solve_sums),
       .done        (solve_done),
       .coefficients(solve_coefficients)

@@ -7,6 +7,7 @@ module tme_adapt_precond_divide #(
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    start,
+    input  logic                    cancel,
     input  logic signed [NUM_W-1:0] numerator,
     input  logic        [DEN_W-1:0] denominator,  // positive
     output logic                    done,
@@ -43,7 +44,7 @@ module tme_adapt_precond_divide #(
   // The first step tries the bit above the quotient range, so a quotient that
   // does not fit saturates without further steps.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cancel) begin
       state <= IDLE;
       done  <= 1'b0;
     end else begin

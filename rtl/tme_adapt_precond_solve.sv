@@ -7,6 +7,7 @@ module tme_adapt_precond_solve #(
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  start,
+    input  logic                  cancel,       // drops a solve in progress
     input  logic [2:0][SUM_W-1:0] sums,
     output logic                  done,
     output logic [2:0][  H_W-1:0] coefficients
@@ -68,6 +69,9 @@ module tme_adapt_precond_solve #(
   logic signed [      G_W-1:0] gain               [3];
   logic signed [      G_W+1:0] gain_3             [3];
   logic signed [      E_W-1:0] error_raw;
+  logic signed [      E_W-1:0] error_floor;
+  logic signed [    NUM_W-1:0] joint              [3];
+  logic                        joint_scale;
   logic signed [    NUM_W-1:0] scaled             [3];
   logic        [    DEN_W-1:0] error_scaled;
   logic        [          1:0] coefficient_index;
@@ -117,6 +121,11 @@ module tme_adapt_precond_solve #(
       coefficients      <= UNITY;
       coefficient_index <= '0;
       divide_start      <= 1'b0;
+      joint_scale       <= 1'b0;
+    end else if (cancel) begin
+      state        <= IDLE;
+      done         <= 1'b0;
+      divide_start <= 1'b0;
     end else begin
       done         <= 1'b0;
       divide_start <= 1'b0;
@@ -156,10 +165,17 @@ module tme_adapt_precond_solve #(
           state             <= DIVIDE_H;
           divide_start      <= 1'b1;
           coefficient_index <= '0;
+          joint_scale       <= 1'b0;
         end
         DIVIDE_H: begin
           if (divide_done) begin
-            coefficients[coefficient_index] <= clamp_h(divide_quotient);
+            // h0 past its range scales the other two by g_k / g_0 instead
+            if (coefficient_index == 2'd0 && divide_quotient > A_W'(H_MAX)) begin
+              coefficients[0] <= H_MAX;
+              joint_scale     <= 1'b1;
+            end else begin
+              coefficients[coefficient_index] <= clamp_h(divide_quotient);
+            end
             if (coefficient_index == 2'd2) begin
               state <= FINISH;
             end else begin
@@ -235,7 +251,8 @@ module tme_adapt_precond_solve #(
         gain[2]     <= G_W'(a2) <<< 12;
       end
       ERROR: begin
-        error_raw <= E_W'(r[0]) + E_W'(predict_sum >>> 12);
+        error_raw   <= E_W'(r[0]) + E_W'(predict_sum >>> 12);
+        error_floor <= (r[0] >>> 10) > 1 ? E_W'(r[0] >>> 10) : E_W'(1);
         for (int k = 0; k < 3; k++) begin
           gain_3[k] <= (G_W + 2)'(gain[k]) + ((G_W + 2)'(gain[k]) <<< 1);
         end
@@ -249,10 +266,14 @@ module tme_adapt_precond_solve #(
             scaled[k] <= NUM_W'(gain_3[k]);
           end
         end
+        for (int k = 0; k < 3; k++) begin
+          joint[k] <= (NUM_W'(gain[k]) <<< 13) - NUM_W'(gain[k]);
+        end
         if (int'(shift) <= X_TOP) begin
-          error_scaled <= (error_raw < 1) ? DEN_W'(1) : DEN_W'(error_raw);
+          error_scaled <= (error_raw < error_floor) ? DEN_W'(error_floor) : DEN_W'(error_raw);
         end else begin
-          error_scaled <= ((error_raw < 1) ? DEN_W'(1) : DEN_W'(error_raw)) << (int'(shift) - X_TOP);
+          error_scaled <= ((error_raw < error_floor) ? DEN_W'(error_floor) : DEN_W'(error_raw))
+              << (int'(shift) - X_TOP);
         end
       end
       default: ;
@@ -275,10 +296,10 @@ module tme_adapt_precond_solve #(
       default: begin
         unique case (coefficient_index)
           2'd0: divide_numerator = scaled[0];
-          2'd1: divide_numerator = scaled[1];
-          default: divide_numerator = scaled[2];
+          2'd1: divide_numerator = joint_scale ? joint[1] : scaled[1];
+          default: divide_numerator = joint_scale ? joint[2] : scaled[2];
         endcase
-        divide_denominator = error_scaled;
+        divide_denominator = joint_scale ? DEN_W'(gain[0]) : error_scaled;
       end
     endcase
   end
@@ -290,6 +311,7 @@ module tme_adapt_precond_solve #(
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (divide_start),
+      .cancel     (cancel),
       .numerator  (divide_numerator),
       .denominator(divide_denominator),
       .done       (divide_done),

@@ -17,7 +17,7 @@ package tme_pkg;
   localparam int PRECOND_FRAC = 8;
   localparam int PRECOND_ONE = 1 << PRECOND_FRAC;
   localparam int PRECOND_WINDOW = 256;  // words
-  localparam int PRECOND_SYMBOLS = 8;  // symbols of each word counted
+  localparam int PRECOND_SAMPLES = 8;  // samples of each word counted
   localparam int PRECOND_LAG = 2;  // symbols between a word's last sample and its newest filtered sample
   localparam int HIST_BINS = 64;
   localparam int HIST_W = 21;

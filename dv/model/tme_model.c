@@ -37,7 +37,8 @@
 #define DD_NOW_LAG (AT_SLICER - AT_DD_NOW + 1)
 #define REGRESSOR_BACK 64   /* samples before a word that its gradient may read */
 #define PRECOND_WINDOW 256  /* valid words per estimation window */
-#define PRECOND_SYMBOLS 8   /* estimation symbols per word */
+#define PRECOND_SAMPLES 8   /* estimation samples per word */
+#define PRECOND_MAX 8191
 #define PRECOND_UNITY 256
 #define DEFERRED_MAX 512  /* the MLSE build defers a word from t_n + 11 to its slicer cycle */
 #define RUN_CAP 0xFFFFu
@@ -446,6 +447,7 @@ static struct {
     int precond_h[3];             /* in effect for the latest word */
     int precond_closed[2][3];     /* from the last two windows, by window parity */
     int64_t precond_sum[3];
+    long long precond_count;      /* valid words since the estimation restarted, less one */
     int64_t last_error[MAX_P];    /* error word of the previous word at adaptation */
 
     /* threshold control */
@@ -1085,7 +1087,7 @@ static int clamp_int(__int128 value, int width)
 void tme_model_precond_coefficients(long long s0, long long s1, long long s2, int adc_w, int *h)
 {
     int shift, x;
-    __int128 r0, r1, r2, d, a1, a2, e, g[3];
+    __int128 r0, r1, r2, d, a1, a2, e, g[3], q[3];
 
     h[0] = PRECOND_UNITY;
     h[1] = 0;
@@ -1110,8 +1112,8 @@ void tme_model_precond_coefficients(long long s0, long long s1, long long s2, in
 
     /* prediction error */
     e = r0 + floor_shift_wide(a1 * r1 + a2 * r2, 12);
-    if (e < 1)
-        e = 1;
+    if (e < 1 || e < (r0 >> 10))
+        e = (r0 >> 10) > 1 ? (r0 >> 10) : 1;
 
     /* A'A over the error power */
     g[0] = ((__int128)1 << 24) + a1 * a1 + a2 * a2;
@@ -1120,9 +1122,18 @@ void tme_model_precond_coefficients(long long s0, long long s1, long long s2, in
     x = 2 * adc_w - 11 - shift;
     for (int k = 0; k < 3; k++) {
         if (x >= 0)
-            h[k] = clamp_int(3 * g[k] * ((__int128)1 << x) / e, 14);
+            q[k] = 3 * g[k] * ((__int128)1 << x) / e;
         else
-            h[k] = clamp_int(3 * g[k] / (e * ((__int128)1 << -x)), 14);
+            q[k] = 3 * g[k] / (e * ((__int128)1 << -x));
+    }
+    if (q[0] <= PRECOND_MAX) {
+        for (int k = 0; k < 3; k++)
+            h[k] = clamp_int(q[k], 14);
+    } else {
+        /* scaled together, so the filter keeps its shape */
+        h[0] = PRECOND_MAX;
+        h[1] = (int)(PRECOND_MAX * g[1] / g[0]);
+        h[2] = (int)(PRECOND_MAX * g[2] / g[0]);
     }
 }
 
@@ -1140,6 +1151,7 @@ static void precond_reset(void)
     memcpy(m.precond_closed[0], unity, sizeof unity);
     memcpy(m.precond_closed[1], unity, sizeof unity);
     memset(m.precond_sum, 0, sizeof m.precond_sum);
+    m.precond_count = -1;
     memset(m.last_error, 0, sizeof m.last_error);
 }
 
@@ -1876,15 +1888,28 @@ static int filtered_at(long long index)
 }
 
 /* Coefficients in effect, filtered samples that word n completes and the
-   estimation sums, once the word's ingress output is in the history. */
-static void precond_word(long long n)
+   estimation sums, once the word's ingress output is in the history. A frozen
+   or flagged word restarts the estimation and the next word starts window 0. */
+static void precond_word(long long n, int restart)
 {
-    long long window = n / PRECOND_WINDOW;
+    static const int unity[3] = {PRECOND_UNITY, 0, 0};
     long long first = n * m.ns - 2 * m.sps;
+    long long count = 0;
+    long long window = 0;
     int sps = m.sps;
 
-    if (n % PRECOND_WINDOW == 0 && window >= 2)
-        memcpy(m.precond_h, m.precond_closed[window & 1], sizeof m.precond_h);
+    if (restart) {
+        memcpy(m.precond_h, unity, sizeof unity);
+        memcpy(m.precond_closed[0], unity, sizeof unity);
+        memcpy(m.precond_closed[1], unity, sizeof unity);
+        memset(m.precond_sum, 0, sizeof m.precond_sum);
+        m.precond_count = -1;
+    } else {
+        count = ++m.precond_count;
+        window = count / PRECOND_WINDOW;
+        if (count % PRECOND_WINDOW == 0 && window >= 2)
+            memcpy(m.precond_h, m.precond_closed[window & 1], sizeof m.precond_h);
+    }
 
     /* filter */
     for (long long i = first; i < first + m.ns; i++) {
@@ -1894,15 +1919,17 @@ static void precond_word(long long n)
         if (i >= 0)
             m.f[i & (HISTORY - 1)] = (int)saturate(floor_shift(acc + (1 << 7), 8), m.adc_w + 4);
     }
+    if (restart)
+        return;
 
-    /* estimation */
-    for (int p = 0; p < PRECOND_SYMBOLS; p++) {
-        long long k = n * m.p + p;
-        int64_t q0 = sample_at(sps * k);
+    /* estimation over the first eight samples */
+    for (int t = 0; t < PRECOND_SAMPLES; t++) {
+        long long i = n * m.ns + t;
+        int64_t q0 = sample_at(i);
         for (int l = 0; l < 3; l++)
-            m.precond_sum[l] += q0 * sample_at(sps * (k - l));
+            m.precond_sum[l] += q0 * sample_at(i - sps * l);
     }
-    if (n % PRECOND_WINDOW == PRECOND_WINDOW - 1) {
+    if (count % PRECOND_WINDOW == PRECOND_WINDOW - 1) {
         tme_model_precond_coefficients(m.precond_sum[0], m.precond_sum[1], m.precond_sum[2], m.adc_w,
             m.precond_closed[window & 1]);
         memset(m.precond_sum, 0, sizeof m.precond_sum);
@@ -2358,6 +2385,9 @@ static void resolve_words(long long now)
                 out->decisions[p] = (int8_t)decision[p];
         }
         monitor_error_word(w->cycle, w->flagged, cfg, error, decision);
+        /* a flagged word pairs no error of the previous configuration */
+        if (w->flagged)
+            memset(m.last_error, 0, sizeof m.last_error);
         if (!freeze)
             adapt(geared(cfg, w->flagged && w->gear_arm, load >= 0, freeze), w->regressor, w->filtered, error,
                 decision, previous);
@@ -2740,7 +2770,7 @@ void tme_model_word(long long cycle, const int *samples, const int *symbols)
     w->has_symbols = symbols != NULL;
     if (symbols)
         memcpy(w->symbols, symbols, sizeof w->symbols[0] * m.p);
-    precond_word(n);
+    precond_word(n, freeze || flagged);
     for (int i = 0; i < REGRESSOR_BACK + m.ns; i++)
         w->regressor[i] = sample_at(n * m.ns - REGRESSOR_BACK + i);
 

@@ -1272,7 +1272,7 @@ static const struct precond_case precond_exact[] = {
     {{25165824, 0, 0}, 8, {64, 0, 0}, "precond: white at four times the power gives 1/4"},
     {{393216, 0, 0}, 6, {256, 0, 0}, "precond: white at the reference power of ADC_W 6 gives unity"},
     {{6291456, 3145728, 0}, 8, {597, -341, 127}, "precond: S1 = S0/2 gives 597, -341, 127"},
-    {{16384, 0, 1048576}, 8, {8191, 0, -8192}, "precond: clamped r2 saturates h"},
+    {{16384, 0, 1048576}, 8, {8191, 0, -1008}, "precond: h0 past its range scales h1 and h2 with it"},
 };
 
 /* The real-valued coefficients c * A'A / sigma^2 with 8 fraction bits. */
@@ -1363,6 +1363,8 @@ static void test_precond_windows(void)
     check(write_reg(TME_EDC_COMMIT_OFFSET, TME_EDC_COMMIT_GO_MASK, 0xF) == 0, "precond windows: commit");
     memset(sums, 0, sizeof sums);
 
+    /* the flagged word of the commit restarts the windows and is not counted */
+    send_word(samples, symbols);
     for (int n = 0; n < 4 * 256; n++) {
         int window = n / 256;
         int previous_symbol = symbols[P - 1];
