@@ -6,6 +6,7 @@ module tme_adapt_precond_checker (
     input logic last_3,
     input logic solve_start,
     input logic solve_done,
+    input logic cancel,  // a restart word drops the solve in progress
     input logic divide_start,
     input logic divide_done
 );
@@ -19,7 +20,7 @@ module tme_adapt_precond_checker (
       busy <= 1'b0;
     end else if (solve_start) begin
       busy <= 1'b1;
-    end else if (solve_done) begin
+    end else if (solve_done || cancel) begin
       busy <= 1'b0;
     end
   end
@@ -32,7 +33,8 @@ module tme_adapt_precond_checker (
   assert property (@(posedge clk) disable iff (!rst_n) solve_start |-> !busy);
 
   divide_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) divide_start |-> ##[1:DIVIDE_CYCLES] divide_done);
+  assert property (@(posedge clk) disable iff (!rst_n || cancel)
+    divide_start |-> ##[1:DIVIDE_CYCLES] divide_done);
 
 endmodule
 
@@ -43,6 +45,7 @@ bind tme_adapt_precond tme_adapt_precond_checker u_checker (
     .last_3      (last_3),
     .solve_start (solve_start),
     .solve_done  (solve_done),
+    .cancel      (valid_7 && restart_7),
     .divide_start(u_solve.divide_start),
     .divide_done (u_solve.divide_done)
 );
