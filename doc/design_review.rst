@@ -705,10 +705,9 @@ records against the limit of a loop with the 24-word latency.
        NRZ, whose symbol power is 1.8 times that of PAM4, is above the limit
        at exponent 6 by the same analysis.
      - medium
-     - None in this release. The step does not follow the input power, and
-       the documented schedule is for PAM4 at the records' scaling. Listed in
-       the known issues.
-     - ``converge_op_d05_gain72``, ``converge_op_d1_gain72`` (known issues)
+     - The preconditioned LMS (preconditioner review below) normalizes the
+       FFE step by the input power, and both runs now keep the lock.
+     - ``converge_op_d05_gain72``, ``converge_op_d1_gain72``
    * - TS-3
      - Every convergence figure in the documents was measured with the full
        tap step.
@@ -723,3 +722,76 @@ records against the limit of a loop with the 24-word latency.
      - medium
      - None in this release, listed in the known issues.
      - ``atc_asym_c`` (known issue)
+
+Preconditioner review
+---------------------
+
+On records sampled at the centre of the delay split at one symbol of DGD the
+LMS did not reach the optimum in 2^18 symbols, because the received spectrum
+has a null near half the baud rate and the 24-word loop bounds the step. The
+LMS regressor is now filtered by an inverse of the input correlation taken
+from a second-order predictor, estimated over windows of 256 words (see
+Preconditioner in ``doc/interface.rst``). A reviewer who had no part in the
+change got the requirements and the adaptation section of the specification.
+They worked the integer steps of the coefficient computation, the window
+sequence, the pairing of the filtered regressor with the error of symbol
+m - 2, the stability of the loop at exponents 4 and 6, and two samples per
+symbol through it with short Python models, and reported five faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PC-1
+     - Each coefficient was clamped to 14 bits alone, which can turn the filter
+       negative at some frequency. The channel [0.2, 0.6, 0.2] at about 12
+       codes RMS gave h = (8191, -8192, 2810), negative at DC, and the LMS at
+       the reset step diverged. Full-scale alternating input gave
+       (8191, 0, -8192), and an NRZ 1100 pattern drove the prediction error
+       below 1.
+     - high
+     - The prediction error is floored at ``r_0 >>> 10``, and when ``h0``
+       would pass its range the other two are scaled with it by
+       ``gk / g0``, which keeps the filter non-negative.
+     - ``precond_edges``, ``precond_edges_p16_sps2`` (low-level record
+       reaches the scaled branch and the response is checked at three
+       frequencies), model self-test
+   * - PC-2
+     - The coefficients lag their input by two windows, and the windows
+       counted frozen words. An estimate taken on noise during LOS and used
+       after the signal returned diverged at exponent 10, and a commit that
+       raises ``GAIN`` raises the loop gain with the power for up to 767 words.
+     - high
+     - A frozen or flagged word restarts the estimation: it and the next two
+       windows use unity, so an estimate never spans a level or
+       configuration change.
+     - ``precond_restart``, ``precond_restart_p8``
+   * - PC-3
+     - At two samples per symbol the estimate used only the even samples, so a
+       pulse whose even samples fall on the transitions got a filter fitted
+       to the weaker phase, and the loop diverged at exponents 6 and 8.
+     - high
+     - The estimate takes the first eight samples of each word, both phases.
+     - ``precond_edges_p16_sps2``, ``converge_op_d05_p16_sps2`` (long suite).
+       ``converge_op_rc_d1_p16_sps2`` ends 1.01 dB above (known issue)
+   * - PC-4
+     - At exponent 4 and eight gradient positions the loop gain exceeds the
+       limit of the 24-word loop for every input level, where low-level
+       inputs used to be safe.
+     - medium
+     - None. The plain LMS also diverged at exponent 4 on the reviewer's
+       record, and the documented schedule starts at exponent 6. Listed in
+       the known issues.
+     - ``converge_op_d0_step4`` (known issue, 19 lock losses)
+   * - PC-5
+     - At a flagged word, positions 0 and 1 paired an error of the previous
+       configuration with a regressor of the new one.
+     - low
+     - The errors of the previous word count as zero for a flagged word.
+     - ``gear_commit``, ``reconfig_mix`` (model comparison in every word)
+
