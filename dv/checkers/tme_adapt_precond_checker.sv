@@ -32,9 +32,10 @@ module tme_adapt_precond_checker (
   solve_not_restarted :
   assert property (@(posedge clk) disable iff (!rst_n) solve_start |-> !busy);
 
+  // A restart word may cancel the division in any cycle, its first included.
   divide_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || cancel)
-    divide_start |-> ##[1:DIVIDE_CYCLES] divide_done);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    divide_start && !cancel |-> ##[1:DIVIDE_CYCLES] (divide_done || cancel));
 
 endmodule
 

@@ -31,6 +31,7 @@ package tme_tb_pkg;
   import "DPI-C" function real tme_model_wiener(output real coef[31], output real tap);
   import "DPI-C" function real tme_model_wiener_limited(output real coef[31], output real tap);
   import "DPI-C" function real tme_model_wiener_mse(input int coef[31], input int tap);
+  import "DPI-C" function void tme_model_precond_state(output int h[3]);
   import "DPI-C" function void tme_model_state(output int coef[31], output int tap,
                                                output int levels[4], output int thresholds[3]);
   import "DPI-C" function void tme_model_ideal_thresholds(input longint from_symbol,
@@ -157,7 +158,7 @@ package tme_tb_pkg;
   class tme_word_source;
     tme_tb_params prm;
     tme_rng rng;
-    string kind = "pam4";  // record, zero, fullscale, random, pam4, nrz, flat, spread, prbs
+    string kind = "pam4";  // record, zero, fullscale, random, pam4, nrz, flat, spread, prbs, constant
     string path;
     int fd;
     bit record_pam4;
@@ -291,6 +292,9 @@ package tme_tb_pkg;
             if (prm.sps == 2) samples[k * prm.sps + 1] = second;
           end
           "zero": ;
+          "constant": begin
+            for (int s = 0; s < prm.sps; s++) samples[k * prm.sps + s] = prm.code_max() / 2;
+          end
           "fullscale": begin
             for (int s = 0; s < prm.sps; s++) begin
               case (fullscale_style)

@@ -114,6 +114,8 @@ package tme_tb_tests_pkg;
         "mlse_vs_dfe": mlse_vs_dfe();
         "obs_ports": obs_ports();
         "level_monitor": level_monitor();
+        "precond_edges": precond_edges();
+        "precond_restart": precond_restart();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.finish(name);
@@ -2570,6 +2572,124 @@ package tme_tb_tests_pkg;
         sb.fail($sformatf("the PRBS checker lost the lock after it first locked (%0d losses)", train_losses));
       end
       if (gap_db > 1.0) sb.fail($sformatf("MSE is %.2f dB above the Wiener MMSE, limit 1 dB", gap_db));
+    endtask
+
+    // PRECONDITIONER
+    // Each segment starts with a commit, whose flagged word restarts the
+    // estimation, and runs three windows of LMS so that the coefficients of its
+    // own input are in effect for its last window. The scoreboard compares every
+    // word with the model, and the readback after each segment compares the
+    // adaptive state. The checks below confirm that each segment reached the
+    // branch of the coefficient computation it is meant for.
+    int precond_h[3];
+
+    task precond_segment(string label, int gain, bit dc, longint count);
+      int unsigned values[$];
+      env.write_ok(REG_GAIN, gain);
+      env.write_ok(REG_DC, dc_value(dc, 12));
+      commit_with_traffic(COMMIT_GO, count);
+      env.drain();
+      tme_model_precond_state(precond_h);
+      $display("%s: %s, coefficients %0d %0d %0d", name, label, precond_h[0], precond_h[1], precond_h[2]);
+      checkpoint(values);
+    endtask
+
+    // Frequency response of the filter at 0, a quarter and a half of the sample
+    // rate of its lag, which must never be negative.
+    function void precond_check_shape(string label);
+      int at_zero = precond_h[0] + 2 * precond_h[1] + 2 * precond_h[2];
+      int at_quarter = precond_h[0] - 2 * precond_h[2];
+      int at_half = precond_h[0] - 2 * precond_h[1] + 2 * precond_h[2];
+      if (at_zero < 0 || at_quarter < 0 || at_half < 0) begin
+        sb.fail($sformatf("%s: the filter is negative (%0d, %0d, %0d at 0, 1/4, 1/2)", label, at_zero, at_quarter,
+                          at_half));
+      end
+    endfunction
+
+    task precond_edges();
+      longint segment = words_or(800);
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 0));
+      env.words.source.use_pattern("zero");
+      precond_segment("all-zero input", 64, 1'b1, segment);
+      if (precond_h[0] != 256 || precond_h[1] != 0 || precond_h[2] != 0) sb.fail("all-zero input: not unity");
+
+      env.words.source.use_pattern("constant");
+      precond_segment("constant input, DC removal off", 64, 1'b0, segment);
+      if (precond_h[0] != 256 || precond_h[1] != 0 || precond_h[2] != 0) sb.fail("constant input: not unity");
+
+      env.words.source.use_pattern("pam4");
+      precond_segment("white PAM4", 64, 1'b1, segment);
+      if (precond_h[0] < 64 || precond_h[0] > 512 || precond_h[1] < -32 || precond_h[1] > 32) begin
+        sb.fail("white PAM4: coefficients far from a scaled identity");
+      end
+      precond_check_shape("white PAM4");
+
+      if (record == "") begin
+        sb.fail("precond_edges needs a record with a spectral null");
+        return;
+      end
+      env.words.source.use_record(record);
+      precond_segment("record at an eighth of the gain", 8, 1'b1, segment);
+      if (precond_h[0] != 8191) sb.fail("record at an eighth of the gain: h0 did not reach its range");
+      precond_check_shape("record at an eighth of the gain");
+
+      env.words.source.use_record(record);
+      precond_segment("record at unity gain", 64, 1'b1, segment);
+      if (precond_h[0] <= 512 || precond_h[0] >= 8191 || precond_h[1] >= 0) begin
+        sb.fail("record at unity gain: no boost of the null");
+      end
+      precond_check_shape("record at unity gain");
+    endtask
+
+    // A level step after the estimate: freeze, then a commit that raises the
+    // gain. Both restart the estimation, so the words after them use unity until
+    // two windows of the new level have been seen, and the loop stays stable.
+    task precond_restart();
+      longint lead_words = words_or(1500);
+      int unsigned values[$];
+      longint mse_count;
+      longint errors;
+      real mse_before;
+      real mse;
+      env.words.source.use_pattern("spread");
+      env.write_ok(REG_GAIN, 48);
+      env.write_ok(REG_STEP, step_value(8, 8, 8, 0));
+      commit_with_traffic(COMMIT_GO, lead_words);
+      env.drain();
+      env.model_stats(sb.words * prm.p - 300 * prm.p, mse_before, errors, mse_count);
+      $display("%s: before the step, MSE %g, %0d symbol errors in %0d", name, mse_before, errors, mse_count);
+      if (errors != 0) sb.fail("the loop had not settled before the step");
+      tme_model_precond_state(precond_h);
+      $display("%s: before the step, coefficients %0d %0d %0d", name, precond_h[0], precond_h[1], precond_h[2]);
+      if (precond_h[0] == 256 && precond_h[1] == 0) sb.fail("no estimate was in effect before the step");
+
+      env.write_ok(REG_CTRL, CTRL_FREEZE);
+      play_words(20);
+      env.drain();
+      tme_model_precond_state(precond_h);
+      if (precond_h[0] != 256 || precond_h[1] != 0 || precond_h[2] != 0) sb.fail("a frozen word did not restart");
+      env.write_ok(REG_CTRL, 0);
+
+      env.write_ok(REG_GAIN, 64);
+      commit_with_traffic(COMMIT_GO, 300);
+      env.drain();
+      tme_model_precond_state(precond_h);
+      if (precond_h[0] != 256 || precond_h[1] != 0 || precond_h[2] != 0) begin
+        sb.fail("the gain commit did not restart the estimation");
+      end
+      play_words(1000);
+      env.drain();
+      tme_model_precond_state(precond_h);
+      $display("%s: after the step, coefficients %0d %0d %0d", name, precond_h[0], precond_h[1], precond_h[2]);
+      checkpoint(values);
+      env.model_stats(sb.words * prm.p - 300 * prm.p, mse, errors, mse_count);
+      $display("%s: after the step, MSE %g, %0d symbol errors in %0d", name, mse, errors, mse_count);
+      // The FFE takes the gain step back out, so the noise at the slicer returns
+      // to its level before the step.
+      if (mse <= 0.0 || mse_before <= 0.0) sb.fail("the model gave no MSE around the step");
+      else if (mse > 1.5 * mse_before || errors != 0) begin
+        sb.fail($sformatf("MSE %g and %0d symbol errors after the step against %g before it", mse, errors, mse_before));
+      end
     endtask
 
     // From the Wiener point. A first pass of the record gives the Wiener solution
