@@ -3066,6 +3066,30 @@ void tme_model_ideal_thresholds(long long from_symbol, int *thresholds)
     free(above);
 }
 
+/* Symbols of the decided record that threshold i at value v decides against
+   their sent level, with the classes of the exhaustive search. */
+long long tme_model_threshold_errors(long long from_symbol, int i, int value)
+{
+    int lower = m.cfg.pam4 ? i : 0;
+    int upper = m.cfg.pam4 ? i + 1 : 3;
+    long long wrong = 0;
+
+    if (from_symbol < 0)
+        from_symbol = 0;
+    for (long long k = from_symbol; k < (long long)m.inputs.count; k++) {
+        long long q = k - m.dsym;
+        int8_t sent;
+        int x;
+        if (q < 0 || q >= (long long)m.transmitted.count)
+            continue;
+        sent = *(int8_t *)vector_at(&m.transmitted, (size_t)q);
+        x = *(int16_t *)vector_at(&m.inputs, (size_t)k);
+        if ((sent == lower && x >= value) || (sent == upper && x < value))
+            wrong++;
+    }
+    return wrong;
+}
+
 void tme_model_atc_times(long long *closed, long long *taken, int *open)
 {
     *closed = m.atc_result_cycle == NONE ? -1 : m.atc_result_cycle;

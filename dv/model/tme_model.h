@@ -42,6 +42,9 @@ double tme_model_wiener_mse(const int *coef, int tap);
    accumulated. thresholds[3] in y units. */
 double tme_model_wiener_ber(long long skip, double *thresholds, long long *bit_errors, long long *bits);
 void tme_model_ideal_thresholds(long long from_symbol, int *thresholds);
+/* Symbols that threshold i at value decides against their sent level, in the
+   classes of the exhaustive search. */
+long long tme_model_threshold_errors(long long from_symbol, int i, int value);
 void tme_model_atc_times(long long *closed, long long *taken, int *open);
 void tme_model_state(int *coef, int *tap, int *levels, int *thresholds);
 /* Checker lock and training now, lock and loss events and trained words since

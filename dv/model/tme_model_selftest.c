@@ -523,7 +523,8 @@ static void test_ideal_thresholds(void)
     } groups[] = {{0, -100, -80, 1}, {1, -40, -20, 1}, {1, -20, 4, 2}, {2, -4, 20, 1}, {3, 50, 60, 1}};
     int samples[256] = {0}, symbols[128] = {0};
     int pass_symbol[256], pass_code[256];
-    int count = 0, thresholds[3];
+    int count = 0, thresholds[3], fewer = 0;
+    long long lowest;
     uint32_t mode = TME_EDC_MODE_PAM4_MASK;
 
     start();
@@ -565,6 +566,15 @@ static void test_ideal_thresholds(void)
     check(thresholds[2] == 200, "ideal: t_2 at the error-free value nearest the current one");
     if (thresholds[0] != -256 || thresholds[1] != 17 || thresholds[2] != 200)
         printf("ideal thresholds %d %d %d, expected -256 17 200\n", thresholds[0], thresholds[1], thresholds[2]);
+
+    /* error counts at a value, as the exhaustive search counts them */
+    lowest = tme_model_threshold_errors(0, 1, 17);
+    for (int value = -64; value <= 64; value++)
+        fewer += tme_model_threshold_errors(0, 1, value) < lowest;
+    check(fewer == 0, "ideal: no value decides fewer t_1 symbols wrongly than the ideal");
+    check(tme_model_threshold_errors(0, 1, 16) - lowest == 10,
+          "ideal: from 17 to 16 the count gains symbol 1 at x = 16 (20) and loses symbol 2 there (10)");
+    check(tme_model_threshold_errors(0, 0, -256) == 0, "ideal: no t_0 symbol wrong inside the error-free span");
 }
 
 

@@ -35,6 +35,8 @@ package tme_tb_pkg;
                                                output int levels[4], output int thresholds[3]);
   import "DPI-C" function void tme_model_ideal_thresholds(input longint from_symbol,
                                                           output int thresholds[3]);
+  import "DPI-C" function longint tme_model_threshold_errors(input longint from_symbol, input int i,
+                                                             input int value);
   import "DPI-C" function void tme_model_atc_times(output longint closed, output longint taken,
                                                    output int open);
   import "DPI-C" function void tme_model_train_state(output int locked, output int training,
@@ -1358,6 +1360,10 @@ package tme_tb_pkg;
 
     function void ideal_thresholds(longint from_symbol, output int thresholds[3]);
       tme_model_ideal_thresholds(from_symbol, thresholds);
+    endfunction
+
+    function longint threshold_errors(longint from_symbol, int i, int value);
+      return tme_model_threshold_errors(from_symbol, i, value);
     endfunction
 
     function void train_state(output bit locked, output bit training, output longint locks,

@@ -1249,8 +1249,8 @@ package tme_tb_tests_pkg;
     endtask
 
     // Acceptance on an asymmetric record: after eight windows every threshold
-    // must be within two bins of the exhaustive error-count search over the
-    // record from the first window on. +mode=label counts only words labelled by
+    // must be within two bins of the exhaustive error-count search over every
+    // symbol of the record. +mode=label counts only words labelled by
     // the locked PRBS generator (TRAIN_EN clear, so adaptation runs on), and
     // +mode=dd only decision-directed words. +win, +bin, +step and +smooth set ATC.
     task atc_asym();
@@ -1300,8 +1300,9 @@ package tme_tb_tests_pkg;
       print_decisions();
       for (int i = 0; i < 3; i++) begin
         distance = bins_apart(thr_history[7][i], ideal[i], bin);
-        $display("%s: after 8 windows t_%0d %0d, ideal %0d, %0d bins (limit 2)", name, i,
-                 thr_history[7][i], ideal[i], distance);
+        $display("%s: after 8 windows t_%0d %0d, ideal %0d, %0d bins (limit 2), %0d against %0d symbols wrong over the record",
+                 name, i, thr_history[7][i], ideal[i], distance, env.threshold_errors(first_symbol, i, thr_history[7][i]),
+                 env.threshold_errors(first_symbol, i, ideal[i]));
         if (distance > 2) begin
           misses++;
           miss_list = {miss_list, $sformatf(" t_%0d by %0d bins (%0d y units);", i, distance, thr_history[7][i] - ideal[i])};
