@@ -717,9 +717,18 @@ records against the limit of a loop with the 24-word latency.
      - ``make test``, ``make test-long``
    * - TS-4
      - After the change ``atc_asym_c`` ends with ``t_0`` 3 bins from the
-       exhaustive error-count optimum. Its thresholds move exactly as before,
-       but the optimum over the record moved from -280 to -269 y units with
-       the slicer inputs.
+       exhaustive error-count optimum over its record (-280 against -269 y
+       units, which decide one symbol wrongly and none). Each window moves a
+       threshold toward the middle of the lowest stretch of its own estimate,
+       and a window of 2^16 leaves too few errors near the optimum for that
+       stretch to lie within two bins of the optimum over the record on every
+       record. The two lowest levels of this record do not overlap, so each
+       window's estimate is flat across the gap between them and its middle
+       follows that window's outermost symbols.
      - medium
-     - None in this release, listed in the known issues.
-     - ``atc_asym_c`` (known issue)
+     - The acceptance is given at windows of 2^18, which meet the limit on
+       all six acceptance records. The result at 2^16 is listed in the known
+       issues.
+     - ``atc_asym_w18``, ``atc_asym_w18_b``, ``atc_asym_w18_c``, and
+       ``atc_asym_rc_w18``, ``atc_asym_rc_w18_b``, ``atc_asym_rc_w18_c``
+       (long suite), ``atc_asym_c`` (known issue)

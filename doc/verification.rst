@@ -172,16 +172,20 @@ Tests
        from the point's DFE tap field, the point of a word comes with its FFE
        coefficients and the clamp takes the word's table diagonal
    * - threshold acceptance and labels
-     - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
+     - ``atc_asym_w18``, ``atc_asym_w18_b``, ``atc_asym_w18_c``,
+       ``atc_asym_rc_w18``, ``atc_asym_rc_w18_b``, ``atc_asym_rc_w18_c``,
+       ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
        ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
        ``atc_label_switch``, ``atc_label_gap``, ``atc_hist_asym``,
        ``atc_hist_dd``, ``atc_hist_label_switch``
-     - eight windows of 2^16 symbols on three asymmetric records in labelled
-       and in decision-directed mode against the exhaustive error-count
-       search, the label source lost and regained in mid-window with and
-       without decision-directed windows, and the histogram readback, where
-       every hold request must show ``HELD`` within the specified bound for
-       the test's P and window length
+     - the acceptance against the exhaustive error-count search (below):
+       eight labelled windows of 2^18 symbols on six asymmetric records (the
+       second filter set in the long suite), and eight windows of 2^16 on
+       three in labelled and in decision-directed mode, the label source
+       lost and regained in mid-window with and without decision-directed
+       windows, and the histogram readback, where every hold request must
+       show ``HELD`` within the specified bound for the test's P and window
+       length
    * - step schedule
      - ``gear_halving``, ``gear_train``, ``gear_commit``, ``gear_los``,
        ``gear_reset``, ``gear_illegal``, ``mlse_gear_train``,
@@ -676,6 +680,75 @@ the relock window throw the lock away. The DFE build therefore takes a
 trained word's error with the reference symbol before each symbol in the
 feedback (see training in ``doc/interface.rst``). The decisions, the bits
 and the checker use the decided feedback.
+
+Threshold acceptance
+--------------------
+
+The requirement puts each threshold within two bins of the exhaustive
+error-count search over the record after eight windows, at a window length
+of our choice from 2^12 to 2^20 symbols. We accept at windows of 2^18. The
+routine ``atc_asym`` runs as follows:
+
+- The record is played once from ``rst_n``, and the commit with the first
+  words sets ``MODE`` 0x0F01, so the FFE, the DFE tap and the levels adapt
+  decision-directed at the reset steps while threshold control runs.
+  ``TRAIN_EN`` stays clear, so no word is trained.
+- ``ATC`` has ``BIN`` 2 (bins of 4 y units), ``SMOOTH`` 1, ``STEP`` 8 and
+  ``WIN`` from ``+win``. In labelled mode ``LABEL_ONLY`` is set, so only words
+  labelled by the locked PRBS generator are counted and the first window
+  opens at the lock. In decision-directed mode ``NO_LABEL`` is set.
+- The thresholds are read after every window, and no move may exceed
+  ``STEP``. Those after the eighth are compared with the exhaustive search.
+- The search counts, for each threshold and each value, the symbols sent at
+  its two levels that the value decides wrongly, over every symbol of the
+  record, before the lock and after the eighth window included. Of equal
+  counts it takes the value nearest the slicer's threshold at the end of the
+  record. The test prints both counts for each threshold.
+- A threshold misses when it lies more than two bins from the search, the
+  distance rounded up to whole bins. Every miss is printed, and any miss
+  fails the test.
+
+Each window moves a threshold toward the middle of the lowest stretch of
+that window's own estimate, at most ``STEP``, and ``ATC.SMOOTH`` has no
+effect on the search. The threshold after the eighth window therefore
+follows the last one or two windows alone. A window of 2^16 leaves too few
+errors near the optimum for that stretch to lie within two bins of the
+optimum over the record on every record. Where two levels do not overlap at
+all, as the two lowest do in ``asym_pam4_long_c``, every window's estimate is
+flat across the gap between them and its middle follows the outermost
+symbols of that window.
+
+The records send PAM4 at 20 dB extinction, so the lowest level carries
+little signal-ASE beat noise. Each is played once, and a record for windows
+of 2^18 ends about 700 words after the eighth window closes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - records
+     - channel and noise
+     - symbols
+     - tests
+   * - ``asym_pam4_w18_a``, ``_b``, ``_c``
+     - the project's channel (Gaussian transmitter and fourth-order Bessel
+       receiver at 0.75 baud, second-order super-Gaussian optical filter 4
+       baud wide), OSNR 26, 26 and 27 dB
+     - 2^21 + 2^17
+     - ``atc_asym_w18``, ``_b``, ``_c``
+   * - ``asym_rc_pam4_w18_a``, ``_b``, ``_c``
+     - the filters of the second filter set, no DGD, sampled at the
+       record's own eye centre, at the OSNR where the ideal-feedback Wiener receiver has a bit
+       error ratio of 5e-4 (a symbol error ratio of about 1e-3)
+     - 2^21 + 2^17
+     - ``atc_asym_rc_w18``, ``_b``, ``_c`` (long suite)
+   * - ``asym_pam4_long_a``, ``_b``, ``_c``
+     - the project's channel, OSNR 26, 26 and 27 dB
+     - 10 * 2^16
+     - ``atc_asym``, ``_b``, ``_c`` and ``atc_asym_dd``, ``_b``, ``_c``
+
+Making one record of the second filter set takes about five minutes and
+4 GB, most of it in the OSNR search, and one of the project's channel about
+20 s and 2 GB.
 
 Waveform records
 ----------------
