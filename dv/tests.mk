@@ -5,7 +5,7 @@ TEST_BUILD ?= build/tests
 TEST_JOBS ?= $(CORES)
 TEST_RUNNER = python3 dv/scripts/run_tests.py --build $(TEST_BUILD) -j $(TEST_JOBS)
 RECORD_CASES = short_pam4 clean_pam4 clean_nrz pmd_g05_d0 pmd_g05_d05 pmd_g05_d1 asym_pam4 asym_nrz pmd_g05_d075 pmd_g05_d1_b asym_pam4_long_a asym_pam4_long_b asym_pam4_long_c \
-  asym_pam4_w18_a asym_pam4_w18_b asym_pam4_w18_c
+  asym_pam4_w18_a asym_pam4_w18_b asym_pam4_w18_c asym_pam4_w18_d
 WAVEFORM_CASES = wf_clean_pam4 wf_g05_d0 wf_g05_d05 wf_cd_pam4 wf_nrz_d0
 
 .PHONY: test test-long test-verilator records loop-model
