@@ -724,11 +724,13 @@ records against the limit of a loop with the 24-word latency.
        stretch to lie within two bins of the optimum over the record on every
        record. The two lowest levels of this record do not overlap, so each
        window's estimate is flat across the gap between them and its middle
-       follows that window's outermost symbols.
+       follows that window's outermost symbols. On the project's channel the
+       same happens at 2^18 and 2^20 on some noise seeds, where about one or
+       two symbols per window lie on the wrong side at the optimum.
      - medium
      - The acceptance is given at windows of 2^18, which meet the limit on
-       all six acceptance records. The result at 2^16 is listed in the known
-       issues.
+       six of seven records. The misses are listed in the known issues.
      - ``atc_asym_w18``, ``atc_asym_w18_b``, ``atc_asym_w18_c``, and
        ``atc_asym_rc_w18``, ``atc_asym_rc_w18_b``, ``atc_asym_rc_w18_c``
-       (long suite), ``atc_asym_c`` (known issue)
+       (long suite), ``atc_asym_c``, ``atc_asym_w18_d`` and ``atc_asym_w20``
+       (known issues)

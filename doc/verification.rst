@@ -173,19 +173,19 @@ Tests
        coefficients and the clamp takes the word's table diagonal
    * - threshold acceptance and labels
      - ``atc_asym_w18``, ``atc_asym_w18_b``, ``atc_asym_w18_c``,
-       ``atc_asym_rc_w18``, ``atc_asym_rc_w18_b``, ``atc_asym_rc_w18_c``,
-       ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
-       ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
-       ``atc_label_switch``, ``atc_label_gap``, ``atc_hist_asym``,
-       ``atc_hist_dd``, ``atc_hist_label_switch``
+       ``atc_asym_w18_d``, ``atc_asym_rc_w18``, ``atc_asym_rc_w18_b``,
+       ``atc_asym_rc_w18_c``, ``atc_asym_w20``, ``atc_asym``, ``atc_asym_b``,
+       ``atc_asym_c``, ``atc_asym_dd``, ``atc_asym_dd_b``, ``atc_asym_dd_c``,
+       ``atc_asym_short``, ``atc_label_switch``, ``atc_label_gap``,
+       ``atc_hist_asym``, ``atc_hist_dd``, ``atc_hist_label_switch``
      - the acceptance against the exhaustive error-count search (below):
-       eight labelled windows of 2^18 symbols on six asymmetric records (the
-       second filter set in the long suite), and eight windows of 2^16 on
-       three in labelled and in decision-directed mode, the label source
-       lost and regained in mid-window with and without decision-directed
-       windows, and the histogram readback, where every hold request must
-       show ``HELD`` within the specified bound for the test's P and window
-       length
+       eight labelled windows of 2^18 symbols on seven asymmetric records
+       (the second filter set in the long suite) and of 2^20 on one (long
+       suite), and eight windows of 2^16 on three in labelled and in
+       decision-directed mode, the label source lost and regained in
+       mid-window with and without decision-directed windows, and the
+       histogram readback, where every hold request must show ``HELD``
+       within the specified bound for the test's P and window length
    * - step schedule
      - ``gear_halving``, ``gear_train``, ``gear_commit``, ``gear_los``,
        ``gear_reset``, ``gear_illegal``, ``mlse_gear_train``,
@@ -686,7 +686,7 @@ Threshold acceptance
 
 The requirement puts each threshold within two bins of the exhaustive
 error-count search over the record after eight windows, at a window length
-of our choice from 2^12 to 2^20 symbols. We accept at windows of 2^18. The
+of our choice from 2^12 to 2^20 symbols. We give it at windows of 2^18. The
 routine ``atc_asym`` runs as follows:
 
 - The record is played once from ``rst_n``, and the commit with the first
@@ -716,11 +716,15 @@ errors near the optimum for that stretch to lie within two bins of the
 optimum over the record on every record. Where two levels do not overlap at
 all, as the two lowest do in ``asym_pam4_long_c``, every window's estimate is
 flat across the gap between them and its middle follows the outermost
-symbols of that window.
+symbols of that window. On the project's channel at OSNR 26 dB the optimum
+of ``t_0`` leaves only about one or two symbols per window on the wrong side,
+even at 2^18 and 2^20, so the same can happen at every window length. We
+made ``asym_pam4_w18_d`` and ``asym_pam4_w20_a`` on noise seeds where it does,
+and their tests are known issues.
 
 The records send PAM4 at 20 dB extinction, so the lowest level carries
-little signal-ASE beat noise. Each is played once, and a record for windows
-of 2^18 ends about 700 words after the eighth window closes.
+little signal-ASE beat noise. Each is played once and ends about 700 words
+after the eighth window closes.
 
 .. list-table::
    :header-rows: 1
@@ -735,10 +739,19 @@ of 2^18 ends about 700 words after the eighth window closes.
        baud wide), OSNR 26, 26 and 27 dB
      - 2^21 + 2^17
      - ``atc_asym_w18``, ``_b``, ``_c``
+   * - ``asym_pam4_w18_d``
+     - the project's channel, OSNR 26 dB, a noise seed where ``t_0`` misses
+     - 2^21 + 2^17
+     - ``atc_asym_w18_d``
+   * - ``asym_pam4_w20_a``
+     - the project's channel, OSNR 26 dB, a noise seed where ``t_0`` misses
+     - 2^23 + 2^17
+     - ``atc_asym_w20`` (long suite)
    * - ``asym_rc_pam4_w18_a``, ``_b``, ``_c``
      - the filters of the second filter set, no DGD, sampled at the
-       record's own eye centre, at the OSNR where the ideal-feedback Wiener receiver has a bit
-       error ratio of 5e-4 (a symbol error ratio of about 1e-3)
+       record's own eye centre, at the OSNR where the ideal-feedback Wiener
+       receiver has a bit error ratio of 5e-4 (a symbol error ratio of about
+       1e-3)
      - 2^21 + 2^17
      - ``atc_asym_rc_w18``, ``_b``, ``_c`` (long suite)
    * - ``asym_pam4_long_a``, ``_b``, ``_c``
@@ -747,8 +760,8 @@ of 2^18 ends about 700 words after the eighth window closes.
      - ``atc_asym``, ``_b``, ``_c`` and ``atc_asym_dd``, ``_b``, ``_c``
 
 Making one record of the second filter set takes about five minutes and
-4 GB, most of it in the OSNR search, and one of the project's channel about
-20 s and 2 GB.
+4 GB, most of it in the OSNR search. One of the project's channel takes about
+20 s and 2 GB for windows of 2^18, and 80 s and 8 GB for windows of 2^20.
 
 Waveform records
 ----------------

@@ -248,7 +248,7 @@ Other targets, outside `make ci`:
 | target | what it runs |
 |---|---|
 | `make test ONLY="smoke mlse_accept"` | chosen top-level tests |
-| `make test-long` | the 2^18-symbol convergence runs, the threshold acceptance on the second filter set, and the decoder's hunt from the worst offset at P = 8 and its false-lock runs over 20,000 codewords |
+| `make test-long` | the 2^18-symbol convergence runs, the threshold acceptance on the second filter set and at windows of 2^20, and the decoder's hunt from the worst offset at P = 8 and its false-lock runs over 20,000 codewords |
 | `make test-lane-long` | the long runs of the closed-loop lane: the acquisition grid of both builds, 2^20 symbols of tracking, the jitter-transfer sweep and the jitter mask |
 | `make test-verilator` | the tests marked for Verilator |
 | `make records` | the code and waveform records at the product's SPS and ADC_W |
@@ -282,7 +282,8 @@ each runs.
 | the same five records from the Wiener point within the coefficient range, decision-directed at the reset steps | within 1 dB | 0.84 / 0.75 / 0.82 / 0.63 dB and 0.83 dB above, final taps at most 0.07 dB above under ideal feedback | `make test` (`converge_optimum_rc_d1`), `make test-long` (`converge_optimum_*`) |
 | the operating-point bring-up with continuous words from the first cycle after `rst_n`, DGD 0 / 0.5 / 0.75 / 1 / 1 symbol and the second filter set at 0.5 / 0.75 symbol | within 1 dB, the lock kept | 0.01 / 0.12 / 0.11 / 0.69 / 0.80 / 0.03 / 0.03 dB above, one lock each; the second filter set at one symbol 3.91 dB (known issue) | `make test-long` (`converge_op_*_continuous`) |
 | same with the ingress gain 12.5% above unity, DGD 0.5 and 1 symbol | within 1 dB, the lock kept | the lock lost 5 and 6 times, 6.04 and 8.13 dB above (known issues) | `make test-long` (`converge_op_d05_gain72`, `converge_op_d1_gain72`) |
-| thresholds against the ideal error-count search after 8 windows of 2^18, labelled, three records of the project's channel and three of the second filter set | within 2 bins | every threshold within 2 bins on all six records (worst 2 bins) | `make test` (`atc_asym_w18`, `atc_asym_w18_b`, `atc_asym_w18_c`), `make test-long` (`atc_asym_rc_w18`, `atc_asym_rc_w18_b`, `atc_asym_rc_w18_c`) |
+| thresholds against the ideal error-count search after 8 windows of 2^18, labelled, three records of the second filter set and four of the project's channel | within 2 bins | every threshold within 2 bins on the second filter set and on three records of the project's channel (worst 2 bins); on the fourth, made on a noise seed where it misses, `t_0` ends 3 bins off (known issue) | `make test-long` (`atc_asym_rc_w18`, `atc_asym_rc_w18_b`, `atc_asym_rc_w18_c`), `make test` (`atc_asym_w18`, `atc_asym_w18_b`, `atc_asym_w18_c`, `atc_asym_w18_d`) |
+| same, windows of 2^20, the project's channel on a noise seed where `t_0` misses | within 2 bins | `t_0` 3 bins off (known issue) | `make test-long` (`atc_asym_w20`) |
 | same, windows of 2^16, three records of the project's channel | within 2 bins | every threshold within 2 bins on two records (worst 2 bins); on the third `t_0` ends 3 bins off (known issue) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
 | `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
@@ -485,16 +486,22 @@ not figures from a floor plan of the top.
   threshold. An inner level's far side is seen only out to the next
   threshold, so its mirrored tail is cut short. Labelled windows of 2^16
   meet the limit on two of the three records.
-- `atc_asym_c`: with labelled windows of 2^16, `t_0` ends 3 bins from the
-  exhaustive error-count optimum (-280 against -269 y units). Each window
+- `atc_asym_c`, `atc_asym_w18_d` and `atc_asym_w20`: after eight labelled
+  windows of 2^16, 2^18 and 2^20 on the project's channel, `t_0` ends 3 bins
+  from the exhaustive error-count optimum (-280 against -269, -284 against
+  -274 and -288 against -277 y units). Over each record these values decide
+  1 against 0, 18 against 8 and 39 against 19 symbols wrongly. Each window
   moves a threshold toward the middle of the lowest stretch of that window's
-  own estimate, and `ATC.SMOOTH` has no effect on the search. A window of
-  2^16 leaves too few errors near the optimum for that stretch to lie within
-  two bins of the optimum over the record on every record. On this record
-  -280 decides one symbol wrongly and -269 none, so the two lowest levels do
-  not overlap. Each window's estimate is flat across the gap between them,
-  and its middle follows the outermost symbols of that window alone. Windows
-  of 2^18 meet the limit on all six acceptance records.
+  own estimate, and `ATC.SMOOTH` has no effect on the search. The lowest
+  level carries little beat noise, so at the optimum at most about two
+  symbols per window lie on the wrong side of `t_0`, and none on
+  `atc_asym_c`. Each window's estimate is then flat across most of the gap
+  between the two lowest levels, its middle follows the outermost symbols of
+  that window alone, and on some records it ends more than two bins from the
+  optimum even at the longest window. The records of `atc_asym_w18_d` and
+  `atc_asym_w20` were made on noise seeds where `t_0` misses, so they give no
+  miss rate. Windows of 2^18 meet the limit on the other six records of that
+  length.
 - The MLSE build beats the DFE build only after the bring-up in the
   specification. From the reset settings it loses on `cd_mlse_pam4` (5,152
   against 3,912 decision errors over the record, `mlse_accept` and
