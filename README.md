@@ -65,6 +65,13 @@ and the top parameter `BUILD` selects the decision unit.
   at half the FFE step because both cancel the same post-cursor, and the
   inner levels, or the MLSE table with the current-symbol swing held as the
   gain reference.
+- A preconditioned LMS: the regressor is filtered by an approximate inverse
+  of the input correlation, taken from a second-order linear predictor of
+  the received samples over windows of 256 words by a small sequential
+  solver, so every mode converges at about the same speed whatever the
+  input spectrum and level. Records with a spectral null near half the baud
+  rate (one symbol of DGD sampled at the centre of the delay split) reach the
+  limit in 2^18 symbols.
 - A step schedule that starts adaptation up to 16 exponents above the
   programmed steps, at the PRBS lock or at the commit, and halves the steps
   every programmed number of words down to the programmed ones.
@@ -271,27 +278,28 @@ each runs.
 | decisions and coefficients against the model | all match | all match in every passing test, both builds | `make test` |
 | MLSE decisions agreeing with the untruncated Viterbi | at least 99.99% | 131,300 of 131,300 (100%) | `make test` (`mlse_accept`) |
 | MLSE blocks equal to the untruncated Viterbi where survivors merge | all | 2,594 checked, none differ | `make test` (`mlse_accept`) |
-| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, one bring-up with the step schedule, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.07 / 0.10 dB above | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075"` (long suite, `make test-long`) |
-| same, DGD 1 symbol, two records | within 1 dB | 0.64 and 0.81 dB above | `make test ONLY="converge_op_d1 converge_op_d1_b"` (long suite) |
-| same, DGD 1 symbol, the release 1.0 bring-up without the schedule | within 1 dB | 1.08 and 1.24 dB above (known issues) | `make test-long` (`converge_op_d1_fast`, `converge_op_d1_b_fast`) |
+| MSE against Wiener MMSE, 2^18 symbols, γ = 0.5, records at the KP4 operating point, one bring-up with the step schedule, DGD 0 / 0.5 / 0.75 symbol | within 1 dB | 0.01 / 0.06 / 0.10 dB above | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075"` (long suite, `make test-long`) |
+| same, DGD 1 symbol, two records | within 1 dB | 0.41 and 0.52 dB above | `make test ONLY="converge_op_d1 converge_op_d1_b"` (long suite) |
+| same, DGD 1 symbol, the release 1.0 bring-up without the schedule | within 1 dB | 0.56 and 0.59 dB above | `make test-long` (`converge_op_d1_fast`, `converge_op_d1_b_fast`) |
 | first PRBS lock of the start-point search on the five operating-point records | as early as the hold allows | symbols 50,800 / 41,600 / 41,400 / 47,900 / 47,700 at `HOLD` 27, against 45,200 / 41,700 / 53,400 / 72,400 / 72,300 at the reset hold of 64 | `make test ONLY="converge_op_d0 converge_op_d05 converge_op_d075 converge_op_d1 converge_op_d1_b"` |
-| same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.29 below, 0.18 below, 0.09 above; 7.21 and 5.66 above with training, 7.96 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
-| same, second filter set (raised-cosine transmitter, no optical filter, third-order Bessel receiver, sampled at the centre of the delay split), DGD 0.5 / 0.75 symbol | within 1 dB | 0.04 / 0.03 dB above, first lock by symbol 41,100 and 42,300 | `make test-long` (`converge_op_rc_d05`, `converge_op_rc_d075`) |
-| same, second filter set, DGD 1 symbol, four records | within 1 dB | 3.92 / 3.96 / 3.83 / 4.07 dB above, one lock at point 1 by symbol 53,900, no loss; final taps 1.76 to 1.82 dB above under ideal feedback (known issue) | `make test-long` (`converge_op_rc_d1`, `_b`, `_c`, `_d`) |
-| same, the project's channel at DGD 1 symbol sampled at the centre of the delay split | within 1 dB | 12.74 dB above, 11 locks (known issue) | `make test-long` (`converge_op_d1_split`) |
-| the same five records from the Wiener point within the coefficient range, decision-directed at the reset steps | within 1 dB | 0.84 / 0.75 / 0.82 / 0.63 dB and 0.83 dB above, final taps at most 0.07 dB above under ideal feedback | `make test` (`converge_optimum_rc_d1`), `make test-long` (`converge_optimum_*`) |
-| the operating-point bring-up with continuous words from the first cycle after `rst_n`, DGD 0 / 0.5 / 0.75 / 1 / 1 symbol and the second filter set at 0.5 / 0.75 symbol | within 1 dB, the lock kept | 0.01 / 0.12 / 0.11 / 0.69 / 0.80 / 0.03 / 0.03 dB above, one lock each; the second filter set at one symbol 3.91 dB (known issue) | `make test-long` (`converge_op_*_continuous`) |
-| same with the ingress gain 12.5% above unity, DGD 0.5 and 1 symbol | within 1 dB, the lock kept | the lock lost 5 and 6 times, 6.04 and 8.13 dB above (known issues) | `make test-long` (`converge_op_d05_gain72`, `converge_op_d1_gain72`) |
+| same, stress records at 34 dB OSNR, DGD 0 / 0.5 / 0.75 / 1 symbol | within 1 dB | 0.29 below, 0.18 below, 0.01 below; 7.18 and 5.66 above with training, 7.93 above decision-directed (known issues) | `make test-long` (`converge_d0`, `converge_d05`, `converge_d075_train`, `converge_d1_train`, `converge_d1_train_b`, `converge_d1`) |
+| same, second filter set (raised-cosine transmitter, no optical filter, third-order Bessel receiver, sampled at the centre of the delay split), DGD 0.5 / 0.75 symbol | within 1 dB | 0.05 / 0.03 dB above, first lock by symbol 41,100 and 42,300 | `make test-long` (`converge_op_rc_d05`, `converge_op_rc_d075`) |
+| same, second filter set, DGD 1 symbol, four records | within 1 dB | 0.87 / 0.79 / 0.98 / 0.63 dB above, one lock at point 1 by symbol 53,900, no loss; final taps 0.09 to 0.14 dB above under ideal feedback | `make test ONLY="converge_op_rc_d1"`, `make test-long` (`converge_op_rc_d1`, `_b`, `_c`, `_d`) |
+| same, the project's channel at DGD 1 symbol sampled at the centre of the delay split | within 1 dB, the lock kept | 0.83 dB above, but the lock is lost three times before it holds (known issue) | `make test-long` (`converge_op_d1_split`) |
+| the same five records from the Wiener point within the coefficient range, decision-directed at the reset steps | within 1 dB | 0.83 / 0.74 / 0.88 / 0.66 dB and 0.78 dB above, final taps at most 0.11 dB above under ideal feedback | `make test` (`converge_optimum_rc_d1`), `make test-long` (`converge_optimum_*`) |
+| the operating-point bring-up with continuous words from the first cycle after `rst_n`, DGD 0 / 0.5 / 0.75 / 1 / 1 symbol and the second filter set at 0.5 / 0.75 / 1 symbol | within 1 dB, the lock kept | 0.01 / 0.13 / 0.12 / 0.46 / 0.54 / 0.04 / 0.04 / 0.89 dB above, one lock each | `make test-long` (`converge_op_*_continuous`) |
+| same with the ingress gain 12.5% above unity, DGD 0.5 and 1 symbol | within 1 dB, the lock kept | 0.13 and 0.51 dB above, one lock each | `make test-long` (`converge_op_d05_gain72`, `converge_op_d1_gain72`) |
+| the operating-point bring-up at two samples per symbol, P = 16, DGD 0.5 symbol and the second filter set at one symbol | within 1 dB | 0.14 dB above; 1.01 dB above (known issue) | `make test-long` (`converge_op_d05_p16_sps2`, `converge_op_rc_d1_p16_sps2`) |
 | thresholds against the ideal error-count search after 8 windows of 2^18, labelled, three records of the second filter set and four of the project's channel | within 2 bins | every threshold within 2 bins on the second filter set and on three records of the project's channel (worst 2 bins); on the fourth, made on a noise seed where it misses, `t_0` ends 3 bins off (known issue) | `make test-long` (`atc_asym_rc_w18`, `atc_asym_rc_w18_b`, `atc_asym_rc_w18_c`), `make test` (`atc_asym_w18`, `atc_asym_w18_b`, `atc_asym_w18_c`, `atc_asym_w18_d`) |
 | same, windows of 2^20, the project's channel on a noise seed where `t_0` misses | within 2 bins | `t_0` 3 bins off (known issue) | `make test-long` (`atc_asym_w20`) |
 | same, windows of 2^16, three records of the project's channel | within 2 bins | every threshold within 2 bins on two records (worst 2 bins); on the third `t_0` ends 3 bins off (known issue) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
 | same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
 | `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
-| decision errors over symbols 65,536 to 130,969 after the specified bring-up with the level from `LEVEL_MON`, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 1 | `make test` (`mlse_vs_dfe`) |
-| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 62 against 93 | `make test` (`mlse_vs_dfe_op`) |
-| same, `cd_mlse_nrz_op` (26.9 dB) | same | 13 against 16 | `make test` (`mlse_vs_dfe_nrz_op`) |
-| same, `cd_long_nrz_op` (27.4 dB) | same | 57 against 1,630, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
-| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 32,139 against 32,937; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
+| decision errors over symbols 65,536 to 130,969 after the specified bring-up with the level from `LEVEL_MON`, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 0, neither build makes an error (known issue) | `make test` (`mlse_vs_dfe`) |
+| same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 59 against 90 | `make test` (`mlse_vs_dfe_op`) |
+| same, `cd_mlse_nrz_op` (26.9 dB) | same | 14 against 14 (known issue) | `make test` (`mlse_vs_dfe_nrz_op`) |
+| same, `cd_long_nrz_op` (27.4 dB) | same | 55 against 1,205, the DFE build above 1% (known issue) | `make test` (`mlse_vs_dfe_nrz_long_op`) |
+| same, `cd_strong_pam4`, `cd_mlse_nrz`, `cd_long_nrz` | same | 32,636 against 33,377; 0 against 0; 0 against 0 (known issues) | `make test` (`mlse_vs_dfe_strong`, `mlse_vs_dfe_nrz`, `mlse_vs_dfe_nrz_long`) |
 | MLSE agreement with the untruncated Viterbi on the comparison records | at least 99.99% | 100% in all seven runs | `make test` (`mlse_vs_dfe*`) |
 | `HIST_CTRL.HELD` after a hold request, P = 100, windows of 2^12 | within the specified bound, 65 cycles | 3 to 48 cycles | `make test` (`atc_win12`) |
 | `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
@@ -431,56 +439,45 @@ not figures from a floor plan of the top.
 
 ## Known issues
 
-- `converge_op_d1_fast` and `converge_op_d1_b_fast` keep the bring-up of
-  release 1.0 without the step schedule (the reset hold of 64, training
-  throughout and steps of 2^-8) and end 1.08 and 1.24 dB above the Wiener
-  MMSE. The bring-up in `doc/verification.rst` meets the limit on the same
-  records.
 - The start-point search cannot lock in the 512 cycles after a restart, so
   even at the least hold the first lock comes after about 41,000 to 51,000
   symbols. The least hold moved the lock on `op_g05_d0` from symbol 45,200 to
   50,800, because point 0 is passed over just before the 512 cycles end.
 - Without `SEARCH.EN` a relock after a lost lock does not start the step
   schedule again, because only the search loads arm it between commits.
-- The one-symbol records pass with 0.36 and 0.19 dB to spare, and their
-  symbol error ratios in the last quarter stay near 3e-3 and 4e-3, far above
-  the 5e-4 of the ideal-feedback receiver, because the DFE tap of about 0.9
-  carries each decision error into the next slicer input.
+- The one-symbol records pass with 0.48 and 0.59 dB to spare on the
+  project's channel and with 0.02 to 0.37 dB on the second filter set
+  (`converge_op_rc_d1_c` ends 0.98 dB above). Their symbol error ratios in
+  the last quarter stay at 2.4e-3 to 5.3e-3, far above the 5e-4 of the
+  ideal-feedback receiver, because the DFE tap of about 0.9 carries each
+  decision error into the next slicer input. Started from the Wiener point,
+  the same adaptation ends 0.66 to 0.88 dB above on the second filter set,
+  so decided feedback takes most of the limit.
 - `converge_d1_train`, `converge_d1_train_b` and `converge_d1` are stress
   cases at 34 dB OSNR, where the Wiener bit error ratio at one symbol is about
-  3e-2, far below the operating point. They end 7.21, 5.66 and 7.96 dB above.
+  3e-2, far below the operating point. They end 7.18, 5.66 and 7.93 dB above.
   The older records start their PRBS from all ones, whose long runs near bit
   2^18 the DC loop follows, which raises their Wiener figure.
-- One symbol of DGD on records sampled at the centre of the delay split,
-  where the channel is about [1/4, 1/2, 1/4], misses the 1 dB limit. On the
-  second filter set (`converge_op_rc_d1` to `_d`) the search locks at point 1
-  and keeps the lock, but the MSE ends 3.83 to 4.07 dB above the Wiener MMSE
-  with symbol error ratios of 2.3e-2 to 2.6e-2. The project's own channel
-  sampled the same way (`converge_op_d1_split`) loses every lock within a
-  relock window (11 locks) and ends 12.74 dB above. The adapted end point is
-  not the fault. Started from the Wiener point within the coefficient range
-  (`converge_optimum_*`), the same adaptation stays 0.63 to 0.84 dB above,
-  with its taps within 0.07 dB of the MMSE under ideal feedback, and holding
-  the largest tap inside the 12-bit range costs 0.05 dB. From the bring-up
-  the taps do not get there in 2^18 symbols and end 1.76 to 1.82 dB above
-  under ideal feedback. What is left of the optimum lies near half the baud
-  rate, where the received spectrum of these records has its null, and the
-  LMS moves there in proportion to the input power, while the 24-word
-  latency of the adaptation loop bounds the step. Meeting the limit needs an
-  update whose speed does not depend on the input spectrum (a whitened or
-  otherwise preconditioned gradient) or a much shorter loop, and neither is
-  in this release. Even at the optimum, decided feedback through the DFE tap
-  of about 0.9 takes 0.6 to 0.8 dB of the limit. The records of the
-  project's channel that pass at one symbol are sampled at the peak of the
-  received pulse, near the early edge of its flat top.
-- The first stage of the documented step schedule (exponent 6) runs the
-  adaptation loop close to the limit that its 24-word latency sets. With the
-  ingress gain 12.5% above unity the loop oscillates and the PRBS lock is
-  lost 5 and 6 times (`converge_op_d05_gain72`, `converge_op_d1_gain72`). The
-  step does not follow the input power, so the schedule holds only at the
-  records' scaling (outer levels at 96 codes). NRZ, whose symbol power is 1.8
-  times that of PAM4, lies above the limit at exponent 6 by the same mode
-  analysis, and no NRZ test runs the schedule.
+- `converge_op_d1_split`: the project's channel at one symbol, sampled at
+  the centre of the delay split, ends 0.83 dB above the Wiener MMSE, but the
+  PRBS checker loses the lock three times before a lock holds (4 locks).
+  Only point 1 of the reset table, fitted on the second filter set, opens
+  this eye, and it decides 25% of the symbols of the noiseless record wrongly
+  (`tme_start_points.py --check op_g05_d1_split`). A lock taken on it is
+  dropped by the relock window before the first trained update reaches the
+  datapath, 24 words after the load. The table has no point fitted on this
+  channel.
+- `converge_op_rc_d1_p16_sps2`: the second filter set at one symbol, at two
+  samples per symbol and P = 16, ends 1.01 dB above, with its final taps
+  0.29 dB above under ideal feedback. The preconditioner is symbol-spaced, so
+  at two samples per symbol it approximates the inverse of the sample
+  correlation less closely, and the slowest modes are left further from the
+  optimum.
+- `converge_op_d0_step4`: the LMS at the largest step of the range, 2^-4,
+  without the schedule loses the lock 19 times. With eight gradient
+  positions the loop gain at exponent 4 exceeds the stable range of the
+  24-word loop whatever the input level (design review PC-4). The documented
+  schedule starts at 2^-6.
 - `atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c` and `atc_asym_short`:
   without a label, the mirrored estimate ends 3 to 6 bins from the ideal
   threshold. An inner level's far side is seen only out to the next
@@ -513,8 +510,11 @@ not figures from a floor plan of the top.
   build was still converging in the counted half, and `mlse_vs_dfe_op` lost
   172 against 154. That run was made once and is not kept as a test.
 - `mlse_vs_dfe_nrz_long_op`: the DFE build, with its levels scaled to the
-  received level, is above 1% symbol errors (1,630 of 65,434), so the pair
+  received level, is above 1% symbol errors (1,205 of 65,434), so the pair
   cannot pass.
+- `mlse_vs_dfe` and `mlse_vs_dfe_nrz_op`: both builds make the same number
+  of decision errors over the counted half of `cd_mlse_pam4` (none) and of
+  `cd_mlse_nrz_op` (14), so the pairs cannot show the MLSE build ahead.
 - `mlse_vs_dfe_strong` and `mlse_vs_dfe_strong_op`: neither build acquires
   `cd_strong_pam4`, and the ideal-feedback Wiener receiver does not reach
   2.4e-4 at any OSNR up to 46 dB, so no operating-point record exists.
