@@ -394,10 +394,11 @@ We chose the values as follows:
   the table. At 27 the whole table takes 162 words, and point 5 comes up again
   soon after the 512 cycles.
 - ``START`` 4 is the largest start that stays stable. A start of 5 (2^-5)
-  diverged on both one-symbol records, and at 4 the adaptation loop is close
-  to its stability limit, so 12.5% more amplitude at the adaptation input
-  makes it oscillate (``converge_op_d05_gain72``, ``converge_op_d1_gain72``,
-  known issues).
+  loses the lock 10 and 8 times on ``op_g05_d1`` and ``op_rc_g05_d1``
+  (``converge_train`` with ``+gear_start=5``). The preconditioner scales the
+  FFE step with the inverse of the input power, so 12.5% more amplitude at
+  the adaptation input keeps the lock (``converge_op_d05_gain72``,
+  ``converge_op_d1_gain72``).
 - ``WORDS`` 350 ends the schedule before the measured quarter on every record,
   so the quarter is measured at the steps of ``STEP``.
 - ``TRAIN_WORDS`` stays at 1500. Training for the whole run made no material
@@ -429,27 +430,27 @@ are from the present RTL:
      - 45,200, then 50,800
      - 0
      - 0.01 dB
-     - 7.5e-4
+     - 7.0e-4
    * - ``converge_op_d05``
      - 41,700, then 41,600
      - 2
-     - 0.07 dB
-     - 6.0e-4
+     - 0.06 dB
+     - 7.0e-4
    * - ``converge_op_d075``
      - 53,400, then 41,400
      - 2
      - 0.10 dB
-     - 9.3e-4
+     - 1.0e-3
    * - ``converge_op_d1``
      - 72,400, then 47,900
      - 5
-     - 0.64 dB
-     - 2.9e-3
+     - 0.41 dB
+     - 2.4e-3
    * - ``converge_op_d1_b``
      - 72,300, then 47,700
      - 5
-     - 0.81 dB
-     - 4.0e-3
+     - 0.52 dB
+     - 3.1e-3
 
 Every run's Wiener bit error ratio lay inside the record window (2.3e-4 to
 2.4e-4).
@@ -460,15 +461,14 @@ the first cycle after ``rst_n``, which changes where the search stands when
 the checker may first lock (point 0 on ``op_g05_d05``, where the gapped run
 locks at point 2). At the operating point ``converge_train`` also fails when
 the checker loses the lock after its first lock, because a lost lock is a
-dropped link. ``make test-long`` gave 0.01, 0.12, 0.11, 0.69 and 0.80 dB on
-the five records above and 0.03 and 0.03 dB on ``op_rc_g05_d05`` and
-``op_rc_g05_d075``, one lock each, and 3.91 dB on ``op_rc_g05_d1`` (known
-issue).
+dropped link. ``make test-long`` gave 0.01, 0.13, 0.12, 0.46 and 0.54 dB on
+the five records above and 0.04, 0.04 and 0.89 dB on ``op_rc_g05_d05``,
+``op_rc_g05_d075`` and ``op_rc_g05_d1``, one lock each.
 
 ``converge_op_d1_fast`` and ``converge_op_d1_b_fast`` keep the bring-up of
 release 1.0 at one symbol without the schedule: the reset hold of 64,
 training for the reset ``TRAIN_WORDS`` (4096, longer than the run) and FFE and
-DFE tap steps of 2^-8.
+DFE tap steps of 2^-8. They end 0.56 and 0.59 dB above.
 
 Each test prints the Wiener bit error ratio of the run it made and fails when
 it lies outside 1e-4 to 5e-4, so the record rule is checked on every run. It
@@ -554,57 +554,58 @@ final FFE and DFE taps, which ``converge_train`` prints after the MSE:
      - 41,100
      - 2
      - 0
-     - 0.04 dB
-     - 5.5e-4
-     - 0.06 dB
+     - 0.05 dB
+     - 5.6e-4
+     - 0.07 dB
    * - ``converge_op_rc_d075``
      - 42,300
      - 3
      - 0
      - 0.03 dB
-     - 7.5e-4
-     - 0.01 dB
+     - 7.9e-4
+     - 0.02 dB
    * - ``converge_op_rc_d1``
      - 53,700
      - 1
      - 0
-     - 3.92 dB
-     - 2.4e-2
-     - 1.82 dB
+     - 0.87 dB
+     - 4.4e-3
+     - 0.10 dB
    * - ``converge_op_rc_d1_b``
      - 52,900
      - 1
      - 0
-     - 3.96 dB
-     - 2.5e-2
-     - 1.79 dB
+     - 0.79 dB
+     - 4.6e-3
+     - 0.09 dB
    * - ``converge_op_rc_d1_c``
      - 53,300
      - 1
      - 0
-     - 3.83 dB
-     - 2.3e-2
-     - 1.76 dB
+     - 0.98 dB
+     - 5.3e-3
+     - 0.14 dB
    * - ``converge_op_rc_d1_d``
      - 53,900
      - 1
      - 0
-     - 4.07 dB
-     - 2.6e-2
-     - 1.81 dB
+     - 0.63 dB
+     - 3.3e-3
+     - 0.09 dB
    * - ``converge_op_d1_split``
      - 55,200
      - 1
-     - 11
-     - 12.74 dB
-     - 0.41
-     - 11.81 dB
+     - 3
+     - 0.83 dB
+     - 4.7e-3
+     - 0.05 dB
 
 On the four one-symbol records of the second filter set the checker locks
-at point 1 and keeps the lock, but the MSE ends 3.83 to 4.07 dB above the
-Wiener MMSE, so the four tests are known issues. On ``op_g05_d1_split``
-point 1 locks but does not fit the project's channel, and the lock is lost
-eleven times. ``tme_start_points.py --check CASE`` gives the symbol error
+at point 1, keeps the lock, and the MSE ends 0.63 to 0.98 dB above the
+Wiener MMSE. On ``op_g05_d1_split`` point 1 locks but does not fit the
+project's channel, and the lock is lost three times before a lock holds, so
+that test is a known issue although its MSE meets the limit.
+``tme_start_points.py --check CASE`` gives the symbol error
 ratio of each point of the reset table over the noiseless record, and
 ``tme_start_points.py --span RECORD`` fits the FFE and the DFE tap with ideal
 feedback over shorter spans. The five taps around the cursor are 4.30 dB
@@ -636,38 +637,39 @@ gave:
      - final taps, ideal feedback
    * - ``converge_optimum_rc_d1``
      - 0.05 dB
-     - 0.84 dB
-     - 4.4e-3
-     - 0.07 dB
+     - 0.83 dB
+     - 4.2e-3
+     - 0.09 dB
    * - ``converge_optimum_rc_d1_b``
      - 0.05 dB
-     - 0.75 dB
+     - 0.74 dB
      - 4.5e-3
-     - 0.06 dB
+     - 0.08 dB
    * - ``converge_optimum_rc_d1_c``
      - 0.05 dB
-     - 0.82 dB
-     - 4.5e-3
-     - 0.06 dB
+     - 0.88 dB
+     - 4.8e-3
+     - 0.11 dB
    * - ``converge_optimum_rc_d1_d``
      - 0.05 dB
-     - 0.63 dB
-     - 3.4e-3
-     - 0.06 dB
+     - 0.66 dB
+     - 3.5e-3
+     - 0.08 dB
    * - ``converge_optimum_d1_split``
      - none held
-     - 0.83 dB
-     - 4.9e-3
+     - 0.78 dB
+     - 4.6e-3
      - 0.02 dB
 
 So the adaptation holds the optimum, and what remains of the limit at the
 optimum is the cost of decided feedback through a DFE tap of about 0.9. From
-the bring-up the final taps stay 1.76 to 1.82 dB above under ideal feedback.
-What is left lies near half the baud rate, where the received spectrum of
-these records has its null and an LMS update moves in proportion to the
-input power. The adaptation loop is 24 words long, which bounds the step,
-and at the steps of the documented schedule those components do not settle
-within 2^18 symbols.
+the bring-up the final taps end 0.09 to 0.14 dB above under ideal feedback
+on the same records, and the MSE 0.63 to 0.98 dB above. Without the
+preconditioner the LMS left the taps 1.8 dB above under ideal feedback,
+because what is left of the optimum lies near half the baud rate, where the
+received spectrum of these records has its null, and a plain LMS moves
+there in proportion to the input power within a step bounded by the 24-word
+loop (see Preconditioner in ``doc/interface.rst``).
 
 Trained error with reference feedback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
