@@ -715,24 +715,23 @@ records against the limit of a loop with the 24-word latency.
      - Measured again on the new RTL.
      - ``make test``, ``make test-long``
    * - TS-4
-     - After the change ``atc_asym_c`` ends with ``t_0`` 3 bins from the
-       exhaustive error-count optimum over its record (-280 against -269 y
-       units, which decide one symbol wrongly and none). Each window moves a
+     - ``atc_asym_c`` ends with ``t_0`` 3 bins from the exhaustive
+       error-count optimum over its record (-280 against -268 y units, which
+       decide two symbols wrongly and none). Each window moves a
        threshold toward the middle of the lowest stretch of its own estimate,
        and a window of 2^16 leaves too few errors near the optimum for that
        stretch to lie within two bins of the optimum over the record on every
        record. The two lowest levels of this record do not overlap, so each
        window's estimate is flat across the gap between them and its middle
-       follows that window's outermost symbols. On the project's channel the
-       same happens at 2^18 and 2^20 on some noise seeds, where about one or
-       two symbols per window lie on the wrong side at the optimum.
+       follows that window's outermost symbols. On the project's channel
+       about one or two symbols per window lie on the wrong side at the
+       optimum even at 2^18 and 2^20, so the margin of ``t_0`` stays small.
      - medium
      - The acceptance is given at windows of 2^18, which meet the limit on
-       six of seven records. The misses are listed in the known issues.
-     - ``atc_asym_w18``, ``atc_asym_w18_b``, ``atc_asym_w18_c``, and
-       ``atc_asym_rc_w18``, ``atc_asym_rc_w18_b``, ``atc_asym_rc_w18_c``
-       (long suite), ``atc_asym_c``, ``atc_asym_w18_d`` and ``atc_asym_w20``
-       (known issues)
+       all seven records of that length. The miss at 2^16 is listed in the
+       known issues.
+     - ``atc_asym_w18``, ``_b``, ``_c``, ``_d``, ``atc_asym_rc_w18``, ``_b``,
+       ``_c`` and ``atc_asym_w20`` (long suite), ``atc_asym_c`` (known issue)
 
 Preconditioner review
 ---------------------

@@ -85,11 +85,19 @@ Tests
        ``converge_op_d1_b_fast``, ``converge_op_rc_d05``,
        ``converge_op_rc_d075``, ``converge_op_rc_d1`` to
        ``converge_op_rc_d1_d``, ``converge_op_d1_split``,
-       ``converge_optimum_*``
+       ``converge_optimum_*``, ``converge_op_d05_p16_sps2``,
+       ``converge_op_rc_d1_p16_sps2``, ``converge_op_d0_step4``,
+       ``precond_edges``, ``precond_edges_p16_sps2``, ``precond_restart``,
+       ``precond_restart_p8``
      - MSE falls toward the Wiener MMSE for every algorithm, the convergence
-       acceptance on the operating-point records of both filter sets, the
-       34 dB stress records (long suite), and the adaptation held at the
-       Wiener point on the one-symbol records
+       acceptance on the operating-point records of both filter sets (one
+       of the centre-split records in CI), the 34 dB stress records (long
+       suite), the adaptation held at the Wiener point on the one-symbol
+       records, the bring-up at two samples per symbol and at the largest
+       step, and the preconditioner: all-zero and constant input, white
+       PAM4, a low-level record that takes the scaled branch, the response
+       of the filter at three frequencies, and the restart at a freeze and at
+       a gain commit
    * - reconfiguration
      - ``reconfig``, ``reconfig_seed2``, ``commit_cases``, ``matrix_*``
      - commits changing modulation, algorithm, step, tap count and cursor at
@@ -718,11 +726,13 @@ errors near the optimum for that stretch to lie within two bins of the
 optimum over the record on every record. Where two levels do not overlap at
 all, as the two lowest do in ``asym_pam4_long_c``, every window's estimate is
 flat across the gap between them and its middle follows the outermost
-symbols of that window. On the project's channel at OSNR 26 dB the optimum
-of ``t_0`` leaves only about one or two symbols per window on the wrong side,
-even at 2^18 and 2^20, so the same can happen at every window length. We
-made ``asym_pam4_w18_d`` and ``asym_pam4_w20_a`` on noise seeds where it does,
-and their tests are known issues.
+symbols of that window. This is why ``atc_asym_c`` misses at 2^16. On the
+project's channel at OSNR 26 dB the optimum of ``t_0`` leaves only about one
+or two symbols per window on the wrong side, even at 2^18 and 2^20, so the
+margin of ``t_0`` stays small at every window length. ``asym_pam4_w18_d`` and
+``asym_pam4_w20_a`` were made on the noise seeds of a sweep where ``t_0``
+lay furthest from the optimum, and every threshold ends within two bins on
+both (``atc_asym_w18_d``, ``atc_asym_w20``).
 
 The records send PAM4 at 20 dB extinction, so the lowest level carries
 little signal-ASE beat noise. Each is played once and ends about 700 words
@@ -742,11 +752,11 @@ after the eighth window closes.
      - 2^21 + 2^17
      - ``atc_asym_w18``, ``_b``, ``_c``
    * - ``asym_pam4_w18_d``
-     - the project's channel, OSNR 26 dB, a noise seed where ``t_0`` misses
+     - the project's channel, OSNR 26 dB, a noise seed of the sweep
      - 2^21 + 2^17
      - ``atc_asym_w18_d``
    * - ``asym_pam4_w20_a``
-     - the project's channel, OSNR 26 dB, a noise seed where ``t_0`` misses
+     - the project's channel, OSNR 26 dB, a noise seed of the sweep
      - 2^23 + 2^17
      - ``atc_asym_w20`` (long suite)
    * - ``asym_rc_pam4_w18_a``, ``_b``, ``_c``

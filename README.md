@@ -290,10 +290,10 @@ each runs.
 | the operating-point bring-up with continuous words from the first cycle after `rst_n`, DGD 0 / 0.5 / 0.75 / 1 / 1 symbol and the second filter set at 0.5 / 0.75 / 1 symbol | within 1 dB, the lock kept | 0.01 / 0.13 / 0.12 / 0.46 / 0.54 / 0.04 / 0.04 / 0.89 dB above, one lock each | `make test-long` (`converge_op_*_continuous`) |
 | same with the ingress gain 12.5% above unity, DGD 0.5 and 1 symbol | within 1 dB, the lock kept | 0.13 and 0.51 dB above, one lock each | `make test-long` (`converge_op_d05_gain72`, `converge_op_d1_gain72`) |
 | the operating-point bring-up at two samples per symbol, P = 16, DGD 0.5 symbol and the second filter set at one symbol | within 1 dB | 0.14 dB above; 1.01 dB above (known issue) | `make test-long` (`converge_op_d05_p16_sps2`, `converge_op_rc_d1_p16_sps2`) |
-| thresholds against the ideal error-count search after 8 windows of 2^18, labelled, three records of the second filter set and four of the project's channel | within 2 bins | every threshold within 2 bins on the second filter set and on three records of the project's channel (worst 2 bins); on the fourth, made on a noise seed where it misses, `t_0` ends 3 bins off (known issue) | `make test-long` (`atc_asym_rc_w18`, `atc_asym_rc_w18_b`, `atc_asym_rc_w18_c`), `make test` (`atc_asym_w18`, `atc_asym_w18_b`, `atc_asym_w18_c`, `atc_asym_w18_d`) |
-| same, windows of 2^20, the project's channel on a noise seed where `t_0` misses | within 2 bins | `t_0` 3 bins off (known issue) | `make test-long` (`atc_asym_w20`) |
+| thresholds against the ideal error-count search after 8 windows of 2^18, labelled, three records of the second filter set and four of the project's channel | within 2 bins | every threshold within 2 bins on all seven records (worst 2 bins) | `make test` (`atc_asym_w18`, `_b`, `_c`, `_d`), `make test-long` (`atc_asym_rc_w18`, `_b`, `_c`) |
+| same, windows of 2^20, one record of the project's channel | within 2 bins | every threshold within 2 bins (worst 2 bins) | `make test-long` (`atc_asym_w20`) |
 | same, windows of 2^16, three records of the project's channel | within 2 bins | every threshold within 2 bins on two records (worst 2 bins); on the third `t_0` ends 3 bins off (known issue) | `make test` (`atc_asym`, `atc_asym_b`, `atc_asym_c`) |
-| same, decision-directed | within 2 bins | 3, 3 and 6 bins at worst on the three records (known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
+| same, decision-directed, windows of 2^16 | within 2 bins | 2, 3 and 6 bins at worst on the three records (two known issues) | `make test` (`atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c`) |
 | `LEVEL_MON` against the model, both builds, P = 8, P = 16 at two samples per symbol, and P = 100 | all match | every read matches in 5 tests, windows of 2^0 to 2^12 words | `make test` (`level_monitor*`, `mlse_level_monitor*`) |
 | decision errors over symbols 65,536 to 130,969 after the specified bring-up with the level from `LEVEL_MON`, MLSE against DFE, `cd_mlse_pam4` | MLSE fewer, both below 1% | 0 against 0, neither build makes an error (known issue) | `make test` (`mlse_vs_dfe`) |
 | same, `cd_mlse_pam4_op` (operating point, 36.65 dB) | same | 59 against 90 | `make test` (`mlse_vs_dfe_op`) |
@@ -478,27 +478,23 @@ not figures from a floor plan of the top.
   positions the loop gain at exponent 4 exceeds the stable range of the
   24-word loop whatever the input level (design review PC-4). The documented
   schedule starts at 2^-6.
-- `atc_asym_dd`, `atc_asym_dd_b`, `atc_asym_dd_c` and `atc_asym_short`:
-  without a label, the mirrored estimate ends 3 to 6 bins from the ideal
-  threshold. An inner level's far side is seen only out to the next
-  threshold, so its mirrored tail is cut short. Labelled windows of 2^16
-  meet the limit on two of the three records.
-- `atc_asym_c`, `atc_asym_w18_d` and `atc_asym_w20`: after eight labelled
-  windows of 2^16, 2^18 and 2^20 on the project's channel, `t_0` ends 3 bins
-  from the exhaustive error-count optimum (-280 against -269, -284 against
-  -274 and -288 against -277 y units). Over each record these values decide
-  1 against 0, 18 against 8 and 39 against 19 symbols wrongly. Each window
-  moves a threshold toward the middle of the lowest stretch of that window's
-  own estimate, and `ATC.SMOOTH` has no effect on the search. The lowest
-  level carries little beat noise, so at the optimum at most about two
-  symbols per window lie on the wrong side of `t_0`, and none on
-  `atc_asym_c`. Each window's estimate is then flat across most of the gap
-  between the two lowest levels, its middle follows the outermost symbols of
-  that window alone, and on some records it ends more than two bins from the
-  optimum even at the longest window. The records of `atc_asym_w18_d` and
-  `atc_asym_w20` were made on noise seeds where `t_0` misses, so they give no
-  miss rate. Windows of 2^18 meet the limit on the other six records of that
-  length.
+- `atc_asym_dd_b`, `atc_asym_dd_c` and `atc_asym_short`: without a label,
+  the mirrored estimate ends 3 to 6 bins from the ideal threshold. An inner
+  level's far side is seen only out to the next threshold, so its mirrored
+  tail is cut short.
+- `atc_asym_c`: after eight labelled windows of 2^16, `t_0` ends 3 bins from
+  the exhaustive error-count optimum (-280 against -268 y units, which decide
+  2 and 0 symbols of the record wrongly). Each window moves a threshold toward
+  the middle of the lowest stretch of that window's own estimate, and
+  `ATC.SMOOTH` has no effect on the search. The two lowest levels of this
+  record do not overlap, so each window's estimate is flat across the gap
+  between them, and its middle follows the outermost symbols of that window
+  alone. A window of 2^16 leaves too few errors near the optimum for that
+  middle to lie within two bins of the optimum over the record on every
+  record. Windows of 2^18 meet the limit on all seven records of that
+  length. On the project's channel the optimum of `t_0` leaves only one or
+  two symbols per window on the wrong side even at 2^18 and 2^20, so the
+  margin there stays small (2 bins on `atc_asym_w18` and `atc_asym_w20`).
 - The MLSE build beats the DFE build only after the bring-up in the
   specification. From the reset settings it loses on `cd_mlse_pam4` (5,152
   against 3,912 decision errors over the record, `mlse_accept` and
