@@ -791,7 +791,9 @@ recurrence ``b_i = XOR of b_(i-k)`` over the taps k.
   (zero before the first bit after a restart), and the run of matching
   predictions that ends with the last bit of a word is counted. A word n that
   ends a run of at least ``LOCK_RUN`` locks the generator when it is not
-  locked already and ``t_n >= t_r + 512`` for the last restart at ``t_r``.
+  locked already and ``t_n >= t_r + 512`` for the last restart at ``t_r``. In
+  the MLSE build the start-point search can also hold a lock back (see Start
+  points in the MLSE build).
   The generator takes the last 31 decided bits of word n as its state.
 - Generator. Locked, it continues the recurrence from its own bits, one word
   of bits per valid word. Word n+1 passes unused, and from word n+2 on every
@@ -865,9 +867,9 @@ The result is published after that word like any other update, so it
 reaches the datapath at a block start
 under the rules above. Every publish carries the point index of the latest
 load (0 after ``rst_n``), and every word carries the index of the publish
-whose levels it uses (its FFE coefficients in the MLSE build, see Start
-points in the MLSE build). A flagged word keeps the index of the word before
-it. This index is written ``point(m)`` for word m below.
+whose levels it uses (its table in the MLSE build, see Start points in the
+MLSE build). A flagged word keeps the index of the word before it. This index
+is written ``point(m)`` for word m below.
 
 The search state is kept at the slicer and is updated with every valid word
 m, in the cycle ``t_m + 17``. It holds the current point ``cur``, a count of
@@ -880,8 +882,10 @@ change only at a restart.
 Word m is a search word when ``SEARCH.EN`` and ``TRAIN_EN`` and ``HOLD`` are
 set, training has not ended, word m does not use the reference, and the
 generator is not locked after word m-1 (it is never locked at a restart
-word). So a search word is a held word that follows no lock. The rules are
-taken in this order for word m:
+word). So a search word is a held word that follows no lock. In the DFE
+build every search word is counted, and in the MLSE build only a search word
+decided with ``cur`` as it stands after rule 2 (see Start points in the MLSE
+build). The rules are taken in this order for word m:
 
 1. A restart word sets ``cur``, ``count``, ``tried`` and ``last`` to 0,
    drops a pending lock load and sets ``fresh``. Any other flagged word sets
@@ -894,12 +898,12 @@ taken in this order for word m:
    search word in this case.
 4. Otherwise, a search word with ``fresh`` set carries a load of ``cur``,
    clears ``fresh``, sets ``count = 0`` and adds 1 to ``tried``.
-5. Otherwise, a search word with ``count + 1 = HOLD`` sets
+5. Otherwise, a counted search word with ``count + 1 = HOLD`` sets
    ``cur = (cur + 1) mod POINTS``, carries a load of the new ``cur``, sets
    ``count = 0`` and adds 1 to ``tried``.
-6. Otherwise, a search word adds 1 to ``count``.
+6. Otherwise, a counted search word adds 1 to ``count``.
 
-So after its load each point is held for ``HOLD`` search words, the search
+So after its load each point is held for ``HOLD`` counted words, the search
 wraps from the last used entry to entry 0, a relock after a loss starts from
 the point that last locked, and a point's decisions that lock stop the search
 on that point even when later points have already been loaded.
@@ -924,7 +928,9 @@ Threshold control is frozen during the search and kept between the levels:
 The hold must cover the loop delay of a point, which is 25 words at one word
 per cycle, and the lock run, so ``HOLD`` must satisfy
 ``(HOLD - 26) * P >= LOCK_RUN``. ``HOLD_MIN`` is the least such hold (27 for a
-``LOCK_RUN`` of 64 at P = 100, and 34 at P = 8). A write of ``SEARCH`` whose
+``LOCK_RUN`` of 64 at P = 100, and 34 at P = 8). In the MLSE build the count
+starts only when the point's taps and table have arrived, so the same
+``HOLD_MIN`` leaves room for the lock run there. A write of ``SEARCH`` whose
 ``HOLD`` is below ``HOLD_MIN`` of the shadow ``LOCK_RUN``, and a write of
 ``TRAIN`` whose ``LOCK_RUN`` puts the shadow ``HOLD`` below ``HOLD_MIN``, are
 refused with ``PSLVERR``.
@@ -1747,14 +1753,45 @@ gives ``g = 1``. The load comes after any reload of the same flagged word,
 and the loading word is frozen like every search word.
 
 The point's table is published with the word that loads it, like its FFE
-taps, and reaches each word through the table banks below, which drop a
-publish while fewer than two banks are free and never write a bank that a
-word in flight holds. A word's table can therefore be older than its
-coefficients, by up to the time a bank is held, and the point index travels
-with the FFE coefficients. ``point(m)`` is the index of the publish whose
-coefficients the FFE block of word m uses, by the rule ``t_m + 2`` above, and
-a flagged word keeps the index of the word before it, as it keeps its
-coefficients. A lock thus loads the point whose taps made the decisions that
+taps, and reaches each word through the table banks below. Every table
+publish carries the point index of the latest load, and a bank keeps the
+index of the table written into it. A bank loaded from ``TABLE_INIT`` by a
+flagged word holds no point's table and keeps the index of the bank it
+replaces. ``point(m)`` is the index of the bank that word m is decided with.
+Word m is decided with point Q when that bank holds Q's table from a publish
+and the FFE block of word m uses a publish of point Q, by the rule
+``t_m + 2`` above.
+
+The banks drop a publish while fewer than two banks are free, so a point's
+table can reach the detector well after its taps, by an amount that depends
+on when the banks last changed. With one PAM4 word per cycle, the first word
+decided with a point reaches the slicer between ``WL + WIN + 24`` and
+``2*(WL + WIN) + 22`` words after the word that loads it (107 and 188 in the
+product):
+
+- The taps are published at ``s_m + 9`` and reach the FFE block of word k
+  when ``t_k + 2 >= s_m + 9``, so ``s_k >= s_m + WL + WIN + 24``.
+- A write at cycle c replaces the current bank, which the words that took it
+  up to cycle c hold until ``c + WL + WIN + 6``. The write before the point's
+  first publish came at ``s_m + 8`` at the latest, so two banks are free by
+  ``s_m + WL + WIN + 15``. Search words are frozen, so every publish up to the
+  next load carries the point's table, and the one of that cycle is written.
+- A table written at cycle c serves the words with ``t_k + 11 > c``, whose
+  decisions reach the slicer from ``c + WL + WIN + 7``.
+
+The search therefore judges a point only by the words decided with it:
+
+- Only search words decided with ``cur`` count toward the hold, so the hold
+  of a point starts when both its taps and its table have arrived, and the
+  ``HOLD``-th word decided with it loads the next point.
+- A search word that is not decided with ``cur``, as it stands after the rules
+  for that word, does not lock the generator. Its bits still count in the
+  checker's run. The word that steps the search and the words after it that
+  still carry the old point never lock, so no later point is on its way
+  through the banks when a lock load is made, and the words after the lock
+  keep the locked point's table.
+
+A lock thus loads the point whose taps and table made the decisions that
 locked.
 
 Previous decision and slicer input
@@ -1868,8 +1905,8 @@ Table banks
 ~~~~~~~~~~~
 
 Adaptation publishes the whole table once per valid word, at ``s_n + 9``,
-tagged with the word's epoch. The detector keeps three banks and a current
-bank.
+tagged with the word's epoch and the point index of the latest load. The
+detector keeps three banks and a current bank.
 
 - A word holds the bank of its output block from cycle ``t_n + 11`` to cycle
   ``s_n``. A bank is free when it is not current and no word holds it.

@@ -61,9 +61,11 @@ stage over reachable path metrics, and the whole detector at P = 8, 16 and 100
 against a behavioural Viterbi (a forward pass with a traceback over each
 window) and a cycle model of the table banks. The traffic has random valid
 gaps, table publishes of the current and of older epochs, commits that change
-the modulation or reload the table, and ``rst_n`` in mid-traffic. Every word
-is compared at its slicer cycle: decisions, previous decision, slicer inputs,
-levels and tag.
+the modulation or reload the table, start points that change now and then
+on the publishes and on the words' FFE coefficients, and ``rst_n`` in
+mid-traffic. Every word is compared at its slicer cycle: decisions, previous
+decision, slicer inputs, levels, tag, the start point of its table and whether
+its FFE coefficients are of that point.
 
 Tests
 -----
@@ -169,8 +171,10 @@ Tests
        the hold allows (P = 100, 16 and 8), convergence from the reset
        table at 0.75 and one symbol (long suite), and three of the routines
        in the MLSE build at P = 16, where a load sets the table's post-cursor
-       from the point's DFE tap field, the point of a word comes with its FFE
-       coefficients and the clamp takes the word's table diagonal
+       from the point's DFE tap field, the point of a word comes with its
+       table, only words whose FFE coefficients are of the same point count
+       toward the hold, the shortest hold locks before the next load and the
+       clamp takes the word's table diagonal
    * - threshold acceptance and labels
      - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
        ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
@@ -1285,7 +1289,11 @@ now replays the record after ``rst_n``.
 
 The model self-test adds a known ISI channel with a matching
 ``TABLE_INIT``, whose decisions must equal the transmitted symbols, and the
-commit rule of this build with idle input.
+commit rule of this build with idle input. It also runs the start-point
+search at the product size on a channel with a post-cursor of 0.45, which
+only the table of entry 1 of three fits. The search must lock at entry 1
+within one pass of the table after the 512 cycles and keep the lock
+(``make test-units``).
 
 Clock recovery
 --------------

@@ -609,5 +609,6 @@ module tme_adapt #(
   assign level.point = search_point;
 
   assign table_publish.epoch = publish_epoch;
+  assign table_publish.point = search_point;
 
 endmodule

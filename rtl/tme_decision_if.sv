@@ -11,6 +11,8 @@ interface tme_decision_if #(
   logic          [P*X_W-1:0] slicer_in;
   logic          [4*Y_W-1:0] level;  // L_l in [l*Y_W +: Y_W]
   logic          [4*X_W-1:0] feedback;  // b*L_h in [h*X_W +: X_W], zero in the MLSE build
+  logic          [      2:0] table_point;  // start point of the word's table, zero in the DFE build
+  logic                      point_match;  // table and FFE coefficients both of table_point
 
   modport source(
       output valid,
@@ -19,7 +21,9 @@ interface tme_decision_if #(
       output previous,
       output slicer_in,
       output level,
-      output feedback
+      output feedback,
+      output table_point,
+      output point_match
   );
   modport sink(
       input valid,
@@ -28,6 +32,8 @@ interface tme_decision_if #(
       input previous,
       input slicer_in,
       input level,
-      input feedback
+      input feedback,
+      input table_point,
+      input point_match
   );
 endinterface

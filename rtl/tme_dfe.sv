@@ -416,5 +416,7 @@ module tme_dfe #(
   assign out.slicer_in = out_slicer_in;
   assign out.level = out_level;
   assign out.feedback = out_feedback;
+  assign out.table_point = '0;
+  assign out.point_match = 1'b0;
 
 endmodule

@@ -221,10 +221,12 @@ module tme_edc #(
     // verilator lint_off UNUSEDSIGNAL
     logic                        unused_table_valid;  // the table publish has no sink here
     logic [tme_pkg::EPOCH_W-1:0] unused_table_epoch;
+    logic [                 2:0] unused_table_point;
     // verilator lint_on UNUSEDSIGNAL
 
     assign unused_table_valid = table_publish.valid;
     assign unused_table_epoch = table_publish.epoch;
+    assign unused_table_point = table_publish.point;
   end else begin : g_mlse
     tme_mlse #(
         .P         (P),

@@ -44,6 +44,8 @@ module tme_mlse
 
   // BANKS
   logic [ BANKS-1:0][ENTRIES-1:0][Y_W-1:0] banks;
+  logic [ BANKS-1:0][        2:0]          bank_point;
+  logic [ BANKS-1:0]                       bank_published;
   logic [BANK_W-1:0]                       word_bank;
   logic                                    word_pam4;
   logic                                    word_clear;
@@ -64,9 +66,12 @@ module tme_mlse
       .table_valid   (table_publish.valid),
       .table_epoch   (table_publish.epoch),
       .table_entry   (table_publish.table_entry),
+      .table_point   (table_publish.point),
       .release_valid (out.valid),
       .release_bank  (out_bank),
       .banks         (banks),
+      .bank_point    (bank_point),
+      .bank_published(bank_published),
       .word_bank     (word_bank),
       .word_pam4     (word_pam4),
       .word_clear    (word_clear)
@@ -128,6 +133,8 @@ module tme_mlse
   symbol_t                             out_previous;
   logic          [     P-1:0][X_W-1:0] out_slicer_in;
   logic          [STATES-1:0][Y_W-1:0] out_level;
+  logic          [       2:0]          out_table_point;
+  logic                                out_point_match;
   logic                                out_valid;
 
   tme_mlse_output #(
@@ -137,24 +144,28 @@ module tme_mlse
       .MLSE_ACQ  (MLSE_ACQ),
       .MLSE_TB   (MLSE_TB)
   ) u_output (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (in.valid),
-      .in_tag       (in.tag),
-      .in_data      (in.data),
-      .word_bank    (word_bank),
-      .word_clear   (word_clear),
-      .launch_emit  (launch_emit),
-      .done_valid   (done_valid),
-      .done_decision(done_decision),
-      .banks        (banks),
-      .out_valid    (out_valid),
-      .out_tag      (out_tag),
-      .out_decision (out_decision),
-      .out_previous (out_previous),
-      .out_slicer_in(out_slicer_in),
-      .out_level    (out_level),
-      .out_bank     (out_bank)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (in.valid),
+      .in_tag         (in.tag),
+      .in_data        (in.data),
+      .word_bank      (word_bank),
+      .word_clear     (word_clear),
+      .launch_emit    (launch_emit),
+      .done_valid     (done_valid),
+      .done_decision  (done_decision),
+      .banks          (banks),
+      .bank_point     (bank_point),
+      .bank_published (bank_published),
+      .out_valid      (out_valid),
+      .out_tag        (out_tag),
+      .out_decision   (out_decision),
+      .out_previous   (out_previous),
+      .out_slicer_in  (out_slicer_in),
+      .out_level      (out_level),
+      .out_table_point(out_table_point),
+      .out_point_match(out_point_match),
+      .out_bank       (out_bank)
   );
 
   assign out.valid = out_valid;
@@ -164,5 +175,7 @@ module tme_mlse
   assign out.slicer_in = out_slicer_in;
   assign out.level = out_level;
   assign out.feedback = '0;
+  assign out.table_point = out_table_point;
+  assign out.point_match = out_point_match;
 
 endmodule

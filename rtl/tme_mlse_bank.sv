@@ -20,11 +20,14 @@ module tme_mlse_bank
     input logic                        table_valid,
     input logic [tme_pkg::EPOCH_W-1:0] table_epoch,
     input logic [     ENTRIES*Y_W-1:0] table_entry,
+    input logic [                 2:0] table_point,
 
     input logic              release_valid,  // a word leaves the detector
     input logic [BANK_W-1:0] release_bank,
 
     output logic [ BANKS-1:0][ENTRIES-1:0][Y_W-1:0] banks,
+    output logic [ BANKS-1:0][        2:0]          bank_point,      // start point of the table
+    output logic [ BANKS-1:0]                       bank_published,  // not a reload
     output logic [BANK_W-1:0]                       word_bank,
     output logic                                    word_pam4,
     output logic                                    word_clear
@@ -113,6 +116,36 @@ module tme_mlse_bank
       always_ff @(posedge clk) begin
         if (write && lowest_free[k]) begin
           banks[k] <= write_table;
+        end
+      end
+    end
+  end
+
+  // POINT OF EACH TABLE
+  // A reload is no start point's table. It keeps the index of the bank it
+  // replaces, as the FFE keeps its point at a reload.
+  logic [2:0] current_point;
+  logic [2:0] write_point;
+
+  always_comb begin
+    unique case (current_q)
+      2'd1: current_point = bank_point[1];
+      2'd2: current_point = bank_point[2];
+      default: current_point = bank_point[0];
+    endcase
+  end
+
+  assign write_point = reload ? current_point : table_point;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_point <= '0;
+      bank_published <= '0;
+    end else begin
+      for (int k = 0; k < BANKS; k++) begin
+        if (write && lowest_free[k]) begin
+          bank_point[k] <= write_point;
+          bank_published[k] <= !reload;
         end
       end
     end

@@ -33,6 +33,8 @@ module tme_mlse_output
     /* verilator lint_on UNUSEDSIGNAL */
     input symbol_t [   NB-1:0][MLSE_BLOCK-1:0]          done_decision,
     input logic    [BANKS-1:0][   ENTRIES-1:0][Y_W-1:0] banks,
+    input logic    [BANKS-1:0][           2:0]          bank_point,
+    input logic    [BANKS-1:0]                          bank_published,
 
     output logic                                out_valid,
     output tme_pkg::tag_t                       out_tag,
@@ -40,6 +42,8 @@ module tme_mlse_output
     output symbol_t                             out_previous,
     output logic          [     P-1:0][X_W-1:0] out_slicer_in,
     output logic          [STATES-1:0][Y_W-1:0] out_level,
+    output logic          [       2:0]          out_table_point,
+    output logic                                out_point_match,
     output logic          [BANK_W-1:0]          out_bank
 );
 
@@ -143,6 +147,8 @@ module tme_mlse_output
   symbol_t                            carry_q;
   symbol_t                            previous;
   logic    [ENTRIES-1:0][    Y_W-1:0] word_table;
+  logic    [        2:0]              word_point;
+  logic                               word_published;
   logic    [ENTRIES-1:0][DELTA_W-1:0] delta;
 
   assign previous = read_entry.clear ? '0 : carry_q;
@@ -155,11 +161,24 @@ module tme_mlse_output
     end
   end
 
+  // A bank is never written while a word holds it, so its point is read as the word leaves.
   always_comb begin
     unique case (read_entry.bank)
-      2'd1: word_table = banks[1];
-      2'd2: word_table = banks[2];
-      default: word_table = banks[0];
+      2'd1: begin
+        word_table = banks[1];
+        word_point = bank_point[1];
+        word_published = bank_published[1];
+      end
+      2'd2: begin
+        word_table = banks[2];
+        word_point = bank_point[2];
+        word_published = bank_published[2];
+      end
+      default: begin
+        word_table = banks[0];
+        word_point = bank_point[0];
+        word_published = bank_published[0];
+      end
     endcase
   end
 
@@ -181,6 +200,8 @@ module tme_mlse_output
   symbol_t                                  slice_previous;
   logic          [ENTRIES-1:0][DELTA_W-1:0] slice_delta;
   logic          [ STATES-1:0][    Y_W-1:0] slice_level;
+  logic          [        2:0]              slice_table_point;
+  logic                                     slice_point_match;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,6 +218,8 @@ module tme_mlse_output
     slice_decision <= decision;
     slice_previous <= previous;
     slice_delta <= delta;
+    slice_table_point <= word_point;
+    slice_point_match <= word_published && (word_point == read_entry.tag.point);
     for (int l = 0; l < STATES; l++) begin
       slice_level[l] <= word_table[l*STATES+l];
     end
@@ -239,12 +262,14 @@ module tme_mlse_output
   end
 
   always_ff @(posedge clk) begin
-    out_tag       <= slice_tag;
-    out_bank      <= slice_bank;
-    out_decision  <= slice_decision;
-    out_previous  <= slice_previous;
-    out_slicer_in <= slicer_in;
-    out_level     <= slice_level;
+    out_tag         <= slice_tag;
+    out_bank        <= slice_bank;
+    out_decision    <= slice_decision;
+    out_previous    <= slice_previous;
+    out_slicer_in   <= slicer_in;
+    out_level       <= slice_level;
+    out_table_point <= slice_table_point;
+    out_point_match <= slice_point_match;
   end
 
 endmodule

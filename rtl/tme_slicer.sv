@@ -197,6 +197,7 @@ module tme_slicer #(
   logic [2*P-1:0]      gray_bits;
   logic [  P-1:0]      nrz_bits;
   logic                train_restart;
+  logic                lock_allowed;
   logic [2*P-1:0]      decided_bits;
   logic                train_word;
   logic                hold_word;
@@ -241,6 +242,7 @@ module tme_slicer #(
       .count_load        (mon.count_load[1:0]),
       .count_value       (mon.count_value),
       .locked_after      (locked_after),
+      .lock_allowed      (lock_allowed),
       .reference_valid   (reference_valid),
       .search_point      (search_point),
       .search_last       (search_last),
@@ -271,12 +273,14 @@ module tme_slicer #(
       .lock_event        (train.lock_event),
       .loss_event        (train.loss_event),
       .publish_point     (level.point),
-      .word_point        (in.tag.point),
+      .word_point        (in.table_point),
+      .word_match        (in.point_match),
       .arrival           (arrival),
       .swap              (swap),
       .search_en         (search_en),
       .load              (load),
       .load_point        (load_point),
+      .lock_allowed      (lock_allowed),
       .status_point      (search_point),
       .status_last       (search_last),
       .status_tried      (search_tried),

@@ -17,11 +17,13 @@ module tme_slicer_start #(
     input  logic        loss_event,
     input  logic [ 2:0] publish_point,      // point of the level publish from adaptation
     input  logic [ 2:0] word_point,         // point that came with the word
+    input  logic        word_match,         // the word's table and FFE taps are both of word_point
     input  logic        arrival,            // level publish enters the pending set
     input  logic        swap,               // pending levels taken at this block start
     output logic        search_en,          // search enabled for the word at the slicer
     output logic        load,
     output logic [ 2:0] load_point,
+    output logic        lock_allowed,       // the word at the slicer may lock the checker
     output logic [ 2:0] status_point,
     output logic [ 2:0] status_last,
     output logic [ 7:0] status_tried,
@@ -53,6 +55,7 @@ module tme_slicer_start #(
 
   // POINT OF THE WORD
   logic [2:0] point;
+  logic       match;
 
   if (WORD_POINT) begin : g_word_point
     // verilator lint_off UNUSEDSIGNAL
@@ -61,6 +64,7 @@ module tme_slicer_start #(
 
     assign unused_publish = {publish_point, arrival, swap};
     assign point = word_point;
+    assign match = word_match;
   end else begin : g_published_point
     // The index follows the level publish through the same delay and block-start swap as
     // the levels, so it names the point the word was decided with.
@@ -68,11 +72,12 @@ module tme_slicer_start #(
     logic [            2:0]      pending_point_q;
     logic [            2:0]      point_q;
     // verilator lint_off UNUSEDSIGNAL
-    logic [            2:0]      unused_word_point;  // the level publish brings it here
+    logic [            3:0]      unused_word_point;  // the level publish brings it here
     // verilator lint_on UNUSEDSIGNAL
 
-    assign unused_word_point = word_point;
+    assign unused_word_point = {word_point, word_match};
     assign point = swap ? pending_point_q : point_q;
+    assign match = 1'b1;
 
     always_ff @(posedge clk) begin
       delayed_point_q <= {delayed_point_q[LEVEL_DELAY-2:0], publish_point};
@@ -111,7 +116,10 @@ module tme_slicer_start #(
   assign fresh = fresh_q || loss_event || flag;
 
   // SEARCH STEP
+  // Where the word brings its point, only words decided with the current point's own
+  // taps and table count toward its hold, so the hold starts when the table arrives.
   logic        search_word;
+  logic        counted;
   logic [15:0] count_q;
   logic [ 7:0] tried_q;
   logic [ 7:0] tried;
@@ -119,8 +127,9 @@ module tme_slicer_start #(
   logic        step;
 
   assign search_word = hold_word && search_en && (restart || !locked_after);
+  assign counted = search_word && (!WORD_POINT || (match && (point == current)));
   assign next_point = (4'(current) + 4'd1 >= points) ? 3'd0 : current + 3'd1;
-  assign step = search_word && (count_q + 16'd1 == hold);
+  assign step = counted && (count_q + 16'd1 == hold);
 
   // A lock load returns to a point already tried, so only the other loads count.
   always_comb begin
@@ -181,7 +190,7 @@ module tme_slicer_start #(
       tried_q           <= tried;
       if (load && !lock_pending) begin
         count_q <= '0;
-      end else if (search_word) begin
+      end else if (counted) begin
         count_q <= count_q + 16'd1;
       end
     end else begin
@@ -191,6 +200,15 @@ module tme_slicer_start #(
       fresh_q        <= fresh_q || loss_event;
     end
   end
+
+  // LOCK OF THE WORD
+  // A search word locks only with the taps and table of the point current after it. A
+  // lock by an older point's words would load that point while a later one is already
+  // on its way through the table banks.
+  logic [2:0] current_after;
+
+  assign current_after = restart ? 3'd0 : (load ? load_point : current);
+  assign lock_allowed  = !WORD_POINT || !search_word || (match && (point == current_after));
 
   // STATUS
   // Two stages, so the state after word m shows from t_m + 19 as the lock does.

@@ -23,6 +23,7 @@ module tme_slicer_train #(
     input logic [1:0] count_load,  // PRBS_ERRORS, PRBS_BITS
     input logic [31:0] count_value,
     output logic locked_after,  // after the latest word before this cycle
+    input logic lock_allowed,  // the word at the slicer may lock, from the start-point search
     output logic reference_valid,  // word uses the reference
     input logic [2:0] search_point,  // start-point search status, passed to the interface
     input logic [2:0] search_last,
@@ -334,6 +335,7 @@ module tme_slicer_train #(
   logic               second_pam4_q;
   logic               second_use_q;
   logic               second_old_q;
+  logic               second_allowed_q;
   logic               second_found_q;
   logic [INDEX_W-1:0] second_index_q;
   logic [COUNT_W-1:0] second_errors_q;
@@ -351,6 +353,7 @@ module tme_slicer_train #(
     second_pam4_q    <= pam4;
     second_use_q     <= use_reference;
     second_old_q     <= (age == AGE_W'(AGE_LOCK));
+    second_allowed_q <= lock_allowed;
     second_found_q   <= mismatch_found;
     second_index_q   <= mismatch_index;
     second_errors_q  <= errors_now;
@@ -382,7 +385,8 @@ module tme_slicer_train #(
     end
   end
 
-  assign lock = second_valid_q && !locked_before && second_old_q && (run >= lock_run_q);
+  assign lock = second_valid_q && !locked_before && second_old_q && second_allowed_q
+      && (run >= lock_run_q);
 
   // RELOCK WINDOW
   logic [            15:0] window_words_q;

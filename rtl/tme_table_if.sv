@@ -5,7 +5,8 @@ interface tme_table_if #(
   logic valid;
   logic [tme_pkg::EPOCH_W-1:0] epoch;
   logic [16*Y_W-1:0] table_entry;  // T[i][j] in [(4*i+j)*Y_W +: Y_W], held between publishes
+  logic [2:0] point;  // start point of the latest load
 
-  modport source(output valid, output epoch, output table_entry);
-  modport sink(input valid, input epoch, input table_entry);
+  modport source(output valid, output epoch, output table_entry, output point);
+  modport sink(input valid, input epoch, input table_entry, input point);
 endinterface

@@ -21,6 +21,7 @@ module tme_mlse_formal #(
     input logic                                    table_valid,
     input logic [tme_pkg::EPOCH_W-1:0]             table_epoch,
     input logic [16*(ADC_W+4)-1:0]                 table_entry,
+    input logic [2:0]                              table_point,
 
     input logic pick
 );
@@ -78,6 +79,7 @@ module tme_mlse_formal #(
   assign table_publish.valid = table_valid;
   assign table_publish.epoch = table_epoch;
   assign table_publish.table_entry = table_entry;
+  assign table_publish.point = table_point;
 
   tme_mlse #(
       .P         (P),

@@ -311,7 +311,7 @@ struct pending_word {
     int gear_arm;
     int freeze;
     int uses_ref;
-    int point, locked_before, locked_after, lock_event, loss_event;
+    int point, point_match, locked_before, locked_after, lock_event, loss_event;
     int atc_slot;
     int previous, ref_previous;
     int decision[MAX_P];
@@ -338,6 +338,13 @@ struct visible {
     uint32_t search_status;
     uint32_t gear_status;
     int hist_held;
+};
+
+/* Start-point search state, in word order at the slicer */
+struct search_state {
+    int cur, count, tried, last, fresh, pending;
+    int prev_lock, prev_loss, prev_search, prev_point;
+    int lock_load_cur;  /* current point just before the latest lock load */
 };
 
 struct search_change {
@@ -488,13 +495,11 @@ static struct {
     int deferred_head, deferred_count;
 
     /* start-point search, in word order at the slicer */
-    int search_cur, search_count, search_tried, search_last, search_fresh, search_pending;
+    struct search_state search;
     int gear_armed, gear_offset, gear_count;
     struct vector gear_queue;      /* struct search_change, GEAR_STATUS values */
-    int prev_lock, prev_loss, prev_search, prev_point;
     int owner_point;
     long long search_loads;
-    int lock_load_cur;  /* current point just before the latest lock load */
     int lock_event, loss_event;
 
     /* levels at the slicer for the threshold clamp */
@@ -536,7 +541,9 @@ struct word_record {
     long long generation;
     struct config cfg;
     int block_start, flagged, reload_ffe, reload_lvl, mod_change, train_restart, gear_arm, freeze;
-    int point;
+    int point;           /* start point of its FFE coefficients */
+    int table_point;     /* MLSE build: start point of its table */
+    int point_match;     /* MLSE build: table from a publish, and of the same point */
     int block_epoch;     /* epoch and publishing word of the block it starts */
     long long set_word;
     int taken, bank;
@@ -1030,16 +1037,9 @@ static void checker_restart(long long t)
 /* START-POINT SEARCH RESTART */
 static void search_reset(void)
 {
-    m.search_cur = 0;
-    m.search_count = 0;
-    m.search_tried = 0;
-    m.search_last = 0;
-    m.search_fresh = 1;
-    m.search_pending = 0;
-    m.prev_lock = 0;
-    m.prev_loss = 0;
-    m.prev_search = 0;
-    m.prev_point = 0;
+    memset(&m.search, 0, sizeof m.search);
+    m.search.fresh = 1;
+    m.search.lock_load_cur = -1;
 }
 
 /* DATAPATH RESET */
@@ -1111,7 +1111,6 @@ static void datapath_reset(void)
     m.deferred_head = 0;
     m.deferred_count = 0;
     search_reset();
-    m.lock_load_cur = -1;
     m.owner_point = 0;
     m.level_mark_count = 0;
     m.atc_result_clamp = 0;
@@ -1943,8 +1942,10 @@ static int gray_symbol(int first, int second)
 }
 
 /* Checker, generator and counts of one word at its arrival. Returns whether the
-   word uses the reference, with the reference symbols and the one before them. */
-static int prbs_word(long long t, long long n, const int *decision, int *ref_symbol, int *ref_previous)
+   word uses the reference, with the reference symbols and the one before them.
+   A word that ends a long enough run locks only where lock_allowed is set. */
+static int prbs_word(long long t, long long n, const int *decision, int lock_allowed, int *ref_symbol,
+                     int *ref_previous)
 {
     const struct config *cfg = &m.cfg;
     const uint32_t state_mask = 0x7FFFFFFFu;
@@ -2022,7 +2023,8 @@ static int prbs_word(long long t, long long n, const int *decision, int *ref_sym
     }
 
     /* lock */
-    if (!was_locked && m.check_run >= (uint32_t)cfg->lock_run && t >= m.restart_cycle + TME_EDC_LOCK_GAP) {
+    if (!was_locked && lock_allowed && m.check_run >= (uint32_t)cfg->lock_run &&
+        t >= m.restart_cycle + TME_EDC_LOCK_GAP) {
         m.check_locked = 1;
         m.gen_active = 1;
         m.gen_state = m.check_history;
@@ -2097,6 +2099,83 @@ static const struct config *geared(const struct config *cfg, int arm, int load, 
     return &in_use;
 }
 
+/* Rules 1 to 6 of the start-point search for word m, with the lock and loss of
+   word m-1 in the state. Returns whether m is a search word and sets *load to
+   the point that m loads, or -1. In the MLSE build only words decided with the
+   current point's own taps and table count toward its hold. */
+static int search_rules(struct search_state *s, const struct config *cfg, int restart_word, int flagged,
+                        int training, int uses_ref, int locked_before, int point, int point_match, int *load)
+{
+    int search, counted;
+
+    *load = -1;
+    if (restart_word) {
+        s->cur = 0;
+        s->count = 0;
+        s->tried = 0;
+        s->last = 0;
+        s->pending = 0;
+        s->fresh = 1;
+    } else if (flagged) {
+        s->fresh = 1;
+    }
+    if (!restart_word) {
+        if (s->prev_lock && s->prev_search) {
+            s->pending = 1;
+            s->last = s->prev_point;
+        }
+        if (s->prev_loss) {
+            s->cur = s->last;
+            s->fresh = 1;
+        }
+    }
+    search = cfg->search_en && training && cfg->hold && !uses_ref && !locked_before;
+    counted = search && (!ml.enabled || (point_match && point == s->cur));
+    if (s->pending) {
+        s->lock_load_cur = s->cur;
+        *load = s->last;
+        s->cur = s->last;
+        s->pending = 0;
+        search = 0;
+    } else if (search && s->fresh) {
+        *load = s->cur;
+        s->fresh = 0;
+        s->count = 0;
+    } else if (counted && s->count + 1 >= cfg->search_hold) {
+        s->cur = (s->cur + 1) % cfg->search_points;
+        *load = s->cur;
+        s->count = 0;
+    } else if (counted) {
+        s->count++;
+    }
+    if (search && *load >= 0 && s->tried < 255)
+        s->tried++;
+    return search;
+}
+
+/* MLSE build: whether a word may lock the checker. A search word locks only
+   with the taps and table of the point that is current after its own rules,
+   so that no later point is on its way through the table banks. The word is
+   taken at the slicer once the words before it have gone to adaptation, and
+   the rules are run here on a copy of the state. */
+static int search_lock_allowed(const struct word_record *w, long long t)
+{
+    struct search_state copy = m.search;
+    const struct config *cfg = &m.cfg;
+    int restart_word = w->train_restart;
+    long long restart_slicer = restart_word ? t + AT_SLICER : m.restart_slicer;
+    int ended = (!restart_word && m.count_ended) ||
+        (m.dd_now_cycle != NONE && m.dd_now_cycle + AT_DD_NOW >= restart_slicer);
+    int uses = m.gen_active && w->n >= m.ref_first && w->n <= m.ref_last;
+    int search, load;
+
+    if (m.deferred_count != 1)
+        abort();
+    search = search_rules(&copy, cfg, restart_word, w->flagged, cfg->train_en && !ended, uses, m.check_locked,
+                          w->table_point, w->point_match, &load);
+    return !search || (w->point_match && w->table_point == copy.cur);
+}
+
 /* Error words go to adaptation in word order. A word that may still be trained
    waits until every DD_NOW write that reaches the slicer with it is known. */
 static void resolve_words(long long now)
@@ -2125,55 +2204,17 @@ static void resolve_words(long long now)
             break;
 
         /* start-point search */
-        if (restart_word) {
-            m.search_cur = 0;
-            m.search_count = 0;
-            m.search_tried = 0;
-            m.search_last = 0;
-            m.search_pending = 0;
-            m.search_fresh = 1;
-        } else if (w->flagged) {
-            m.search_fresh = 1;
-        }
-        if (!restart_word) {
-            if (m.prev_lock && m.prev_search) {
-                m.search_pending = 1;
-                m.search_last = m.prev_point;
-            }
-            if (m.prev_loss) {
-                m.search_cur = m.search_last;
-                m.search_fresh = 1;
-            }
-        }
-        search = cfg->search_en && training && cfg->hold && !w->uses_ref && !w->locked_before;
-        if (m.search_pending) {
-            m.lock_load_cur = m.search_cur;
-            load = m.search_last;
-            m.search_cur = m.search_last;
-            m.search_pending = 0;
-            search = 0;
-        } else if (search && m.search_fresh) {
-            load = m.search_cur;
-            m.search_fresh = 0;
-            m.search_count = 0;
-        } else if (search && m.search_count + 1 >= cfg->search_hold) {
-            m.search_cur = (m.search_cur + 1) % cfg->search_points;
-            load = m.search_cur;
-            m.search_count = 0;
-        } else if (search) {
-            m.search_count++;
-        }
-        if (search && load >= 0 && m.search_tried < 255)
-            m.search_tried++;
-        m.prev_lock = w->lock_event;
-        m.prev_loss = w->loss_event;
-        m.prev_search = search;
-        m.prev_point = w->point;
+        search = search_rules(&m.search, cfg, restart_word, w->flagged, training, w->uses_ref, w->locked_before,
+                              w->point, w->point_match, &load);
+        m.search.prev_lock = w->lock_event;
+        m.search.prev_loss = w->loss_event;
+        m.search.prev_search = search;
+        m.search.prev_point = w->point;
         {
             struct search_change *change = vector_push(&m.search_queue);
             change->cycle = w->cycle + AT_SEARCH_STATUS;
-            change->value = (uint32_t)(w->point & 7) | (uint32_t)(m.search_last & 7) << 4 |
-                (uint32_t)m.search_tried << 8 | (uint32_t)search << 16 | (uint32_t)w->locked_after << 17;
+            change->value = (uint32_t)(w->point & 7) | (uint32_t)(m.search.last & 7) << 4 |
+                (uint32_t)m.search.tried << 8 | (uint32_t)search << 16 | (uint32_t)w->locked_after << 17;
         }
         {
             struct atc_word *slot = &m.atc_queue[w->atc_slot];
@@ -2344,10 +2385,21 @@ static void slicer_word_at(struct word_record *w, long long t)
         change.training = cfg->train_en;
         train_push(&change);
         m.restart_ahead = t + AT_SLICER;
+
+        /* The MLSE build takes a word at the slicer as late as the cycle before,
+           so a DD_NOW that reaches the slicer with it can be known already. */
+        if (m.dd_now_cycle != NONE && m.dd_now_cycle + AT_DD_NOW >= m.restart_ahead &&
+            m.dd_now_cycle + AT_DD_NOW + 1 < change.cycle) {
+            struct train_change end = no_change(change.cycle);
+            end.training = 0;
+            train_push(&end);
+        }
     }
-    pending->point = w->point;
+    pending->point = ml.enabled ? w->table_point : w->point;
+    pending->point_match = ml.enabled ? w->point_match : 1;
     pending->locked_before = m.check_locked;
-    pending->uses_ref = prbs_word(t, n, decision, pending->ref_symbol, &pending->ref_previous);
+    pending->uses_ref = prbs_word(t, n, decision, ml.enabled ? search_lock_allowed(w, t) : 1, pending->ref_symbol,
+                                  &pending->ref_previous);
     pending->locked_after = m.check_locked;
     pending->lock_event = m.lock_event;
     pending->loss_event = m.loss_event;
@@ -2910,7 +2962,7 @@ int tme_model_pop_obs(long long *cycle, int *samples, int *decisions, int *pam4)
 
 int tme_model_obs_queued(void)
 {
-    return (int)(m.obs_early_queue.count + m.obs_queue.count);
+    return (int)(m.obs_early_queue.count + m.obs_queue.count + mlse_waiting());
 }
 
 int tme_model_block_info(long long cycle, int *epoch, long long *set_word)
@@ -3110,10 +3162,10 @@ void tme_model_train_state(int *locked, int *training, long long *locks, long lo
 void tme_model_search_state(int *point, int *cur, int *last, int *tried, int *cur_at_lock, long long *loads)
 {
     *point = m.consumer.point;
-    *cur = m.search_cur;
-    *cur_at_lock = m.lock_load_cur;
-    *last = m.search_last;
-    *tried = m.search_tried;
+    *cur = m.search.cur;
+    *cur_at_lock = m.search.lock_load_cur;
+    *last = m.search.last;
+    *tried = m.search.tried;
     *loads = m.search_loads;
 }
 

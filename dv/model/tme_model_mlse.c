@@ -46,6 +46,7 @@ struct mlse_totals {
 struct bank_publish {
     long long cycle;
     long long generation;
+    int point;
     int table[4][4];
 };
 
@@ -62,6 +63,8 @@ static struct {
 
     /* detector banks */
     int bank[BANKS][4][4];
+    int bank_point[BANKS];      /* start point of each table */
+    int bank_published[BANKS];  /* written by a publish, not by a reload */
     int current;
     long long generation;
     struct vector publishes;  /* struct bank_publish, by cycle */
@@ -523,6 +526,8 @@ static void bank_take(struct word_record *w, long long c)
                 b = ml.current;
             }
             memcpy(ml.bank[b], w->cfg.table_init, sizeof ml.bank[b]);
+            ml.bank_point[b] = ml.bank_point[ml.current];
+            ml.bank_published[b] = 0;
             ml.current = b;
         }
     }
@@ -531,6 +536,8 @@ static void bank_take(struct word_record *w, long long c)
     else
         w->bank = ring_word(w->n - 1)->bank;
     memcpy(w->table, ml.bank[w->bank], sizeof w->table);
+    w->table_point = ml.bank_point[w->bank];
+    w->point_match = ml.bank_published[w->bank] && w->table_point == w->point;
     w->taken = 1;
 }
 
@@ -544,15 +551,20 @@ static void bank_publish(long long c, struct bank_publish *entry)
     if (free_count < 2)
         return;
     memcpy(ml.bank[b], entry->table, sizeof ml.bank[b]);
+    ml.bank_point[b] = entry->point;
+    ml.bank_published[b] = 1;
     ml.current = b;
 }
 
 /* SEQUENCING */
+/* A word is taken at the slicer once every DD_NOW write that reaches the
+   slicer with it is known. Its search rules are then settled, and whether it
+   may lock the checker depends on them. */
 static void mlse_advance(void)
 {
     while (ml.next < ml.arrived) {
         struct word_record *w = ring_word(ml.next);
-        if (w->slicer == NOT_YET || !w->taken)
+        if (w->slicer == NOT_YET || !w->taken || w->slicer - AT_SLICER + DD_NOW_LAG > m.now)
             break;
         if (w->flagged) {
             m.flag_end = w->slicer + AT_BANK_PUBLISH;
@@ -583,6 +595,17 @@ static void mlse_cycle(long long c)
     while (ml.first < ml.next && ring_word(ml.first)->slicer < c)
         ml.first++;
     mlse_advance();
+}
+
+/* Words whose decisions are complete but that the slicer has not taken yet */
+static long long mlse_waiting(void)
+{
+    long long waiting = 0;
+
+    for (long long k = ml.next; k < ml.arrived; k++)
+        if (ring_word(k)->slicer != NOT_YET)
+            waiting++;
+    return waiting;
 }
 
 static struct word_record *mlse_new_word(long long n)
@@ -619,6 +642,7 @@ static void mlse_queue_publish(long long cycle, long long generation, const stru
     entry = vector_push(&ml.publishes);
     entry->cycle = cycle;
     entry->generation = generation;
+    entry->point = state->point;
     memcpy(entry->table, state->table, sizeof entry->table);
 }
 
@@ -631,6 +655,8 @@ static void mlse_datapath_reset(void)
     memset(ml.y, 0, sizeof ml.y);
     memset(ml.bank, 0, sizeof ml.bank);
     memcpy(ml.bank[0], m.cfg.table_init, sizeof ml.bank[0]);
+    memset(ml.bank_point, 0, sizeof ml.bank_point);
+    memset(ml.bank_published, 0, sizeof ml.bank_published);
     ml.current = 0;
     ml.generation = m.generation;
     vector_clear(&ml.publishes);
@@ -698,5 +724,5 @@ long long tme_model_mlse_flag_cycle(void)
 
 int tme_model_blocks_queued(void)
 {
-    return (int)m.block_queue.count;
+    return (int)(m.block_queue.count + mlse_waiting());
 }

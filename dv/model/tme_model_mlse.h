@@ -25,7 +25,8 @@ long long tme_model_mlse_flag_cycle(void);
 /* The table of the adaptation owner, entry T[i][j] at 4i + j. */
 void tme_model_mlse_table(int *table);
 
-/* Blocks the model still has to put out, whatever their cycle. */
+/* Blocks the model still has to put out, whatever their cycle, with the words
+   whose decisions are complete but not yet taken at the slicer. */
 int tme_model_blocks_queued(void);
 
 #ifdef __cplusplus

@@ -1205,6 +1205,101 @@ static void test_mlse_commit_wait(void)
     (void)flagged_cycle;
 }
 
+/* Start-point search in the MLSE build at the product size. The channel has a
+   post-cursor of 0.45, which only entry 1's table holds. Every point's table
+   must decide for the whole of its hold, so entry 1 locks within one pass of
+   the table after the 512 cycles, and its lock is kept. */
+#define SEARCH_P 100
+#define SEARCH_POINTS 3
+#define SEARCH_HOLD 30
+#define SEARCH_TABLE_DELAY 188  /* words from a load to the first word decided with its table */
+
+static void test_mlse_search(void)
+{
+    static const int level[4] = {-72, -24, 24, 72};
+    static const int post_cursor[SEARCH_POINTS] = {-5, 230, -18};
+    struct prbs gen = {0x7FFFFFFFu, TME_EDC_PRBS_POLY_PRBS31};
+    int samples[256] = {0}, symbols[128] = {0};
+    int previous = 0, locked, training, point, cur, last, tried, cur_at_lock;
+    long long locks, losses, trained, errors, bits, loads, lock_cycle = -1, restart_slicer, bound;
+    int last_at_lock = -1;
+    uint32_t status;
+
+    tme_model_init(SEARCH_P, 31, ADC_W, COEF_W, 1, 8);
+    tme_model_mlse_init(50, 16, 16);
+    now = 0;
+    rst_n = 0;
+    presetn = 0;
+    tme_model_cycle(now, rst_n, presetn);
+    idle(3);
+    rst_n = 1;
+    presetn = 1;
+    idle(2);
+    random_state = 4242u;
+
+    for (int q = 0; q < SEARCH_POINTS; q++) {
+        check(write_reg(TME_EDC_SP_OFFSET(q, 0), 0, 0xF) == 0, "mlse search: entry A");
+        check(write_reg(TME_EDC_SP_OFFSET(q, 1), 1024u, 0xF) == 0, "mlse search: entry B");
+        check(write_reg(TME_EDC_SP_OFFSET(q, 2), ((uint32_t)post_cursor[q] & 0xFFFFu) << 16, 0xF) == 0,
+              "mlse search: entry C");
+    }
+    for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++)
+            check(write_reg(TABLE_INIT(i, j), (uint32_t)(4 * level[j]) & 0xFFFFu, 0xF) == 0,
+                  "mlse search: TABLE_INIT");
+    check(write_reg(TME_EDC_TRAIN_OFFSET, 0x01143A03u, 0xF) == 0, "mlse search: TRAIN");
+    check(write_reg(TME_EDC_SEARCH_OFFSET, 0x001E0301u, 0xF) == 0, "mlse search: SEARCH");
+    check(write_reg(TME_EDC_GEAR_OFFSET, 0x80001602u, 0xF) == 0, "mlse search: GEAR");
+    check(write_reg(TME_EDC_RELOCK_OFFSET, 0x01900010u, 0xF) == 0, "mlse search: RELOCK");
+    check(write_reg(TME_EDC_LEVEL01_OFFSET, (-288 & 0xFFFF) | ((uint32_t)(-96 & 0xFFFF) << 16), 0xF) == 0,
+          "mlse search: LEVEL01");
+    check(write_reg(TME_EDC_LEVEL23_OFFSET, 96u | (288u << 16), 0xF) == 0, "mlse search: LEVEL23");
+    check(write_reg(TME_EDC_THR01_OFFSET, (uint32_t)(-192 & 0xFFFF), 0xF) == 0, "mlse search: THR01");
+    check(write_reg(TME_EDC_THR2_OFFSET, 192u, 0xF) == 0, "mlse search: THR2");
+    check(write_reg(TME_EDC_MODE_OFFSET, 0x0F01u, 0xF) == 0, "mlse search: MODE");
+    check(write_reg(TME_EDC_ATC_OFFSET, 0x01081210u, 0xF) == 0, "mlse search: ATC");
+    check(write_reg(TME_EDC_IRQ_ENABLE_OFFSET, 0x30u, 0xF) == 0, "mlse search: IRQ_ENABLE");
+    check(write_reg(TME_EDC_COMMIT_OFFSET, 0x7u, 0xF) == 0, "mlse search: COMMIT");
+
+    /* a word in every cycle, a_k + 0.45 a_(k-1) with noise of 1.5 codes */
+    for (int n = 0; n < 2500; n++) {
+        for (int k = 0; k < SEARCH_P; k++) {
+            int first = prbs_next(&gen);
+            double y;
+            symbols[k] = symbol_of_bits(first, prbs_next(&gen));
+            y = level[symbols[k]] + 0.45 * level[previous] + 1.5 * gaussian();
+            samples[k] = (int)lround(y < -128.0 ? -128.0 : y > 127.0 ? 127.0 : y);
+            previous = symbols[k];
+        }
+        tick();
+        tme_model_word(now, samples, symbols);
+        tme_model_train_state(&locked, &training, &locks, &losses, &trained, &errors, &bits);
+        if (locks > 0 && lock_cycle < 0)
+            lock_cycle = now;
+        if (lock_cycle >= 0 && last_at_lock < 0 && now > lock_cycle + 20) {
+            tme_model_search_state(&point, &cur, &last, &tried, &cur_at_lock, &loads);
+            last_at_lock = last;
+        }
+    }
+    idle(200);
+    tme_model_train_state(&locked, &training, &locks, &losses, &trained, &errors, &bits);
+    tme_model_search_state(&point, &cur, &last, &tried, &cur_at_lock, &loads);
+    status = read_now(TME_EDC_SEARCH_STATUS_OFFSET);
+
+    /* The model takes a word one cycle before its slicer cycle. */
+    restart_slicer = tme_model_mlse_flag_cycle() + 17;
+    bound = restart_slicer + 512 + SEARCH_POINTS * (SEARCH_TABLE_DELAY + SEARCH_HOLD) + 2;
+    printf("mlse search: lock at cycle %lld, %lld after the restart's slicer cycle (bound %lld), point %d, "
+           "%lld locks, %lld losses, %d tried\n", lock_cycle, lock_cycle - restart_slicer, bound - restart_slicer,
+           last_at_lock, locks, losses, tried);
+    check(lock_cycle >= 0, "mlse search: locks");
+    check(last_at_lock == 1, "mlse search: the lock loads entry 1, the channel's post-cursor");
+    check(lock_cycle >= 0 && lock_cycle + 1 >= restart_slicer + 512 && lock_cycle + 1 <= bound,
+          "mlse search: lock within one pass of the table after the 512 cycles");
+    check(locks == 1 && losses == 0 && locked, "mlse search: the lock is kept");
+    check(((status >> 4) & 7u) == 1u && (status & (1u << 17)) != 0, "mlse search: SEARCH_STATUS shows the lock at 1");
+}
+
 /* A schedule at offset o steps exactly as STEP - o without one, and
    GEAR_STATUS counts the words that adapt. */
 static void schedule_run(uint32_t step, uint32_t gear, int words, int *state, uint32_t *status)
@@ -1274,6 +1369,7 @@ int main(void)
     test_monitors();
     test_mlse_isi();
     test_mlse_commit_wait();
+    test_mlse_search();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }

@@ -6,6 +6,7 @@ dv/checkers/tme_ffe_checker.sv
 dv/checkers/tme_dfe_checker.sv
 dv/checkers/tme_slicer_checker.sv
 dv/checkers/tme_slicer_level_checker.sv
+dv/checkers/tme_slicer_start_checker.sv
 dv/checkers/tme_adapt_checker.sv
 dv/checkers/tme_mon_csr_checker.sv
 dv/checkers/tme_cdr_loop_checker.sv

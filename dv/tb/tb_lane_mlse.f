@@ -5,6 +5,7 @@ dv/checkers/tme_ingress_checker.sv
 dv/checkers/tme_ffe_checker.sv
 dv/checkers/tme_mlse_checker.sv
 dv/checkers/tme_mlse_lane_checker.sv
+dv/checkers/tme_slicer_start_checker.sv
 dv/checkers/tme_mon_csr_checker.sv
 dv/checkers/tme_cdr_loop_checker.sv
 dv/checkers/tme_cdr_lock_checker.sv

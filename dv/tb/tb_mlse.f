@@ -4,6 +4,7 @@ dv/checkers/tme_ingress_checker.sv
 dv/checkers/tme_ffe_checker.sv
 dv/checkers/tme_mlse_checker.sv
 dv/checkers/tme_mlse_lane_checker.sv
+dv/checkers/tme_slicer_start_checker.sv
 dv/checkers/tme_mon_csr_checker.sv
 dv/checkers/tme_mlse_cover.sv
 dv/tb/tme_tb_if.sv

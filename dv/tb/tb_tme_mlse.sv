@@ -241,6 +241,8 @@ module tb_tme_mlse;
       int            leave;    // cycle at the slicer, -1 until known
       tme_pkg::tag_t tag;
       table_t        entry;
+      int            point;      // start point of its table
+      bit            published;  // table from a publish, not a reload
       bit            pam4;
       bit            clear;
     } word_t;
@@ -252,6 +254,8 @@ module tb_tme_mlse;
       logic [1:0]            previous;
       logic [P-1:0][X_W-1:0] slicer_in;
       logic [3:0][Y_W-1:0]   level;
+      logic [2:0]            table_point;
+      logic                  point_match;
     } expect_t;
 
     logic rst_n = 1'b0;
@@ -288,6 +292,8 @@ module tb_tme_mlse;
     logic          [      1:0] seen_previous;
     logic          [P*X_W-1:0] seen_slicer_in;
     logic          [4*Y_W-1:0] seen_level;
+    logic          [      2:0] seen_table_point;
+    logic                      seen_point_match;
 
     assign seen_valid = decision_word.valid;
     assign seen_tag = decision_word.tag;
@@ -295,6 +301,8 @@ module tb_tme_mlse;
     assign seen_previous = decision_word.previous;
     assign seen_slicer_in = decision_word.slicer_in;
     assign seen_level = decision_word.level;
+    assign seen_table_point = decision_word.table_point;
+    assign seen_point_match = decision_word.point_match;
 
     // MODEL STATE
     word_t words[$];  // every word since rst_n, by word number
@@ -302,11 +310,16 @@ module tb_tme_mlse;
     int symbols[$];  // FFE outputs since rst_n, by symbol number
     expect_t expected[$];
     table_t bank[3];
+    int bank_point[3];
+    bit bank_published[3];
     int current;
     int epoch;
     bit pam4;
     int block_bank;
     table_t block_entry;
+    int block_point;
+    bit block_published;
+    int latest_point;  // point of the latest load in adaptation
     int last_decision;
     bit expect_end;
     int last_flag;  // word number of the last flagged word, -1 for none
@@ -426,6 +439,8 @@ module tb_tme_mlse;
         preceding = symbol[k];
       end
       for (int l = 0; l < 4; l++) result.level[l] = Y_W'(entry[5*l]);
+      result.table_point = 3'(words[n].point);
+      result.point_match = words[n].published && (words[n].point == int'(words[n].tag.point));
       last_decision = symbol[P-1];
       expected.push_back(result);
     endfunction
@@ -435,6 +450,9 @@ module tb_tme_mlse;
       symbols.delete();
       expected.delete();
       bank[0] = default_table();
+      bank_point = '{0, 0, 0};
+      bank_published = '{0, 0, 0};
+      latest_point = 0;
       current = 0;
       epoch = 0;
       pam4 = 1'b1;
@@ -465,9 +483,11 @@ module tb_tme_mlse;
         end else if (seen_decision !== want.decision ||
                      seen_previous !== want.previous ||
                      seen_slicer_in !== want.slicer_in ||
-                     seen_level !== want.level || seen_tag !== want.tag) begin
+                     seen_level !== want.level || seen_tag !== want.tag ||
+                     seen_table_point !== want.table_point ||
+                     seen_point_match !== want.point_match) begin
           report($sformatf(
-                 "P=%0d cycle %0d: decisions %h previous %0d, expected %h previous %0d%s%s%s",
+                 "P=%0d cycle %0d: decisions %h previous %0d, expected %h previous %0d%s%s%s%s",
                  P,
                  cycle,
                  seen_decision,
@@ -476,7 +496,10 @@ module tb_tme_mlse;
                  want.previous,
                  (seen_slicer_in !== want.slicer_in) ? ", slicer inputs differ" : "",
                  (seen_level !== want.level) ? ", levels differ" : "",
-                 (seen_tag !== want.tag) ? ", tag differs" : ""
+                 (seen_tag !== want.tag) ? ", tag differs" : "",
+                 (seen_table_point !== want.table_point || seen_point_match !== want.point_match) ?
+                     $sformatf(", table point %0d match %0d, expected %0d and %0d", seen_table_point,
+                               seen_point_match, want.table_point, want.point_match) : ""
                  ));
         end else begin
           passed++;
@@ -507,6 +530,7 @@ module tb_tme_mlse;
       table_publish.valid = 1'b0;
       table_publish.epoch = '0;
       table_publish.table_entry = '0;
+      table_publish.point = '0;
       model_reset();
       word_bank.delete();
       valid_percent = 100;
@@ -523,6 +547,8 @@ module tb_tme_mlse;
         tme_pkg::tag_t tag;
         int            arriving_bank;
         table_t        arriving_entry;
+        int            arriving_point;
+        bit            arriving_published;
         int            publish_epoch;
         table_t        publish_entry;
         int            lowest;
@@ -591,7 +617,8 @@ module tb_tme_mlse;
           tag.flag   = flag;
           tag.epoch  = 2'(epoch);
           tag.freeze = 1'($urandom_range(7) == 0);
-          tag.point  = '0;
+          // The word's coefficients mostly carry the latest point, as after a load.
+          tag.point  = ($urandom_range(3) == 0) ? 3'($urandom_range(7)) : 3'(latest_point);
           if (flag) pam4 = cfg_pam4;
           tag.block_end = pam4 || expect_end;
           expect_end = !pam4 && !expect_end;
@@ -611,6 +638,7 @@ module tb_tme_mlse;
         take_publish  = (cycle < CYCLES) && ($urandom_range(9) == 0);
         publish_entry = random_table();
         publish_epoch = ($urandom_range(7) == 0) ? (epoch + 3) % 4 : epoch;
+        if ($urandom_range(19) == 0) latest_point = $urandom_range(7);
         if (flag) publish_epoch = (epoch + 3) % 4;
 
         // BANK RULES IN THIS CYCLE
@@ -630,6 +658,8 @@ module tb_tme_mlse;
             report($sformatf("P=%0d cycle %0d: no free bank for a reload", P, cycle));
           end else begin
             bank[lowest] = init_entry;
+            bank_point[lowest] = bank_point[current];
+            bank_published[lowest] = 1'b0;
             current = lowest;
             arriving_bank = lowest;
             reloads++;
@@ -639,14 +669,20 @@ module tb_tme_mlse;
         end
         if (valid) begin
           arriving_entry = tag.block_start ? bank[arriving_bank] : block_entry;
+          arriving_point = tag.block_start ? bank_point[arriving_bank] : block_point;
+          arriving_published = tag.block_start ? bank_published[arriving_bank] : block_published;
           if (tag.block_start) begin
             block_bank  = arriving_bank;
             block_entry = arriving_entry;
+            block_point = arriving_point;
+            block_published = arriving_published;
           end
         end
         if (take_publish) begin
           if (!reload && publish_epoch == epoch_now && free_count >= 2) begin
             bank[lowest] = publish_entry;
+            bank_point[lowest] = latest_point;
+            bank_published[lowest] = 1'b1;
             current = lowest;
             truth = publish_entry;
             publishes_taken++;
@@ -660,6 +696,7 @@ module tb_tme_mlse;
         word.tag = tag;
         table_publish.valid = take_publish;
         table_publish.epoch = 2'(publish_epoch);
+        table_publish.point = 3'(latest_point);
         for (int e = 0; e < 16; e++) table_publish.table_entry[e*Y_W+:Y_W] = Y_W'(publish_entry[e]);
         if (valid) begin
           word_t record;
@@ -685,6 +722,8 @@ module tb_tme_mlse;
           record.leave = -1;
           record.tag = tag;
           record.entry = arriving_entry;
+          record.point = arriving_point;
+          record.published = arriving_published;
           record.pam4 = pam4;
           record.clear = flag && cfg_mod_change;
           words.push_back(record);

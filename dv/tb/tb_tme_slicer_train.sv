@@ -44,6 +44,7 @@ module tb_tme_slicer_train;
       .count_load        (2'b00),
       .count_value       ('0),
       .locked_after      (locked_after),
+      .lock_allowed      (1'b1),
       .reference_valid   (reference_valid),
       .search_point      ('0),
       .search_last       ('0),

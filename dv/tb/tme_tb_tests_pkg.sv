@@ -2837,7 +2837,8 @@ package tme_tb_tests_pkg;
     // The shortest legal hold in NRZ at P = 8 with the longest lock run, where
     // the lock run ends after the next point has been loaded. The lock must
     // load the point whose decisions locked, and the equalizer then trains
-    // from it.
+    // from it. In the MLSE build a search word locks only with the point that
+    // is current after it, so there the lock must come before the next load.
     task search_short_hold();
       int unsigned status;
       int unsigned values[$];
@@ -2876,7 +2877,13 @@ package tme_tb_tests_pkg;
         return;
       end
       if (last_at_lock != 1) sb.fail($sformatf("the lock took point %0d, only point 1 can lock", last_at_lock));
-      if (cur_at_lock == last_at_lock) sb.fail("the lock came before the next point was loaded, the case was not reached");
+      if (prm.mlse) begin
+        if (cur_at_lock != last_at_lock) begin
+          sb.fail($sformatf("the lock took point %0d with point %0d current", last_at_lock, cur_at_lock));
+        end
+      end else if (cur_at_lock == last_at_lock) begin
+        sb.fail("the lock came before the next point was loaded, the case was not reached");
+      end
       centre = (prm.ntaps - 1) / 2;
       if (int'(signed'(values[5 + centre][15:0])) < (1 << (prm.coef_w - 3))) begin
         sb.fail($sformatf("cursor tap 0x%08h after the lock, point 1 is unity", values[5 + centre]));

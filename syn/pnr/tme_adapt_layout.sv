@@ -49,6 +49,7 @@ module tme_adapt_layout #(
     output logic                        table_valid,
     output logic [tme_pkg::EPOCH_W-1:0] table_epoch,
     output logic [          16*Y_W-1:0] table_entry,
+    output logic [                 2:0] table_point,
 
     output logic                   obs_valid,
     output logic [P*SPS*ADC_W-1:0] obs_samples,
@@ -132,5 +133,6 @@ module tme_adapt_layout #(
   assign table_valid = table_publish.valid;
   assign table_epoch = table_publish.epoch;
   assign table_entry = table_publish.table_entry;
+  assign table_point = table_publish.point;
 
 endmodule

@@ -36,7 +36,9 @@ module tme_dfe_layout #(
     output logic          [      1:0] out_previous,
     output logic          [P*X_W-1:0] out_slicer_in,
     output logic          [4*Y_W-1:0] out_level,
-    output logic          [4*X_W-1:0] out_feedback
+    output logic          [4*X_W-1:0] out_feedback,
+    output logic          [      2:0] out_table_point,
+    output logic                      out_point_match
 );
 
   tme_cfg_if cfg ();
@@ -93,5 +95,7 @@ module tme_dfe_layout #(
   assign out_slicer_in = decision_word.slicer_in;
   assign out_level = decision_word.level;
   assign out_feedback = decision_word.feedback;
+  assign out_table_point = decision_word.table_point;
+  assign out_point_match = decision_word.point_match;
 
 endmodule

@@ -26,6 +26,7 @@ module tme_mlse_layout #(
     input logic                        table_valid,
     input logic [tme_pkg::EPOCH_W-1:0] table_epoch,
     input logic [          16*Y_W-1:0] table_entry,
+    input logic [                 2:0] table_point,
 
     output logic                     out_valid,
     output tme_pkg::tag_t            out_tag,
@@ -33,7 +34,9 @@ module tme_mlse_layout #(
     output logic          [      1:0] out_previous,
     output logic          [P*X_W-1:0] out_slicer_in,
     output logic          [4*Y_W-1:0] out_level,
-    output logic          [4*X_W-1:0] out_feedback
+    output logic          [4*X_W-1:0] out_feedback,
+    output logic          [      2:0] out_table_point,
+    output logic                      out_point_match
 );
 
   tme_cfg_if cfg ();
@@ -63,6 +66,7 @@ module tme_mlse_layout #(
   assign table_publish.valid = table_valid;
   assign table_publish.epoch = table_epoch;
   assign table_publish.table_entry = table_entry;
+  assign table_publish.point = table_point;
 
   tme_mlse #(
       .P         (P),
@@ -86,5 +90,7 @@ module tme_mlse_layout #(
   assign out_slicer_in = decision_word.slicer_in;
   assign out_level = decision_word.level;
   assign out_feedback = decision_word.feedback;
+  assign out_table_point = decision_word.table_point;
+  assign out_point_match = decision_word.point_match;
 
 endmodule

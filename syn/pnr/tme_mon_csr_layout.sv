@@ -53,6 +53,7 @@ module tme_mon_csr_layout #(
     input logic                        table_valid,
     input logic [tme_pkg::EPOCH_W-1:0] table_epoch,
     input logic [          16*Y_W-1:0] table_entry,
+    input logic [                 2:0] table_point,
 
     input logic                        thr_valid,
     input logic [tme_pkg::EPOCH_W-1:0] thr_epoch,
@@ -125,6 +126,7 @@ module tme_mon_csr_layout #(
   assign table_publish.valid = table_valid;
   assign table_publish.epoch = table_epoch;
   assign table_publish.table_entry = table_entry;
+  assign table_publish.point = table_point;
   assign thr_publish.valid = thr_valid;
   assign thr_publish.epoch = thr_epoch;
   assign thr_publish.thr = thr_thr;

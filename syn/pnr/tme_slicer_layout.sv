@@ -24,6 +24,8 @@ module tme_slicer_layout #(
     input logic          [P*X_W-1:0] in_slicer_in,
     input logic          [4*Y_W-1:0] in_level,
     input logic          [4*X_W-1:0] in_feedback,
+    input logic          [      2:0] in_table_point,
+    input logic                      in_point_match,
 
     input logic                        level_valid,
     input logic [tme_pkg::EPOCH_W-1:0] level_epoch,
@@ -100,6 +102,8 @@ module tme_slicer_layout #(
   assign decision_word.slicer_in = in_slicer_in;
   assign decision_word.level = in_level;
   assign decision_word.feedback = in_feedback;
+  assign decision_word.table_point = in_table_point;
+  assign decision_word.point_match = in_point_match;
   assign level_publish.valid = level_valid;
   assign level_publish.epoch = level_epoch;
   assign level_publish.tap = level_tap;

@@ -515,9 +515,11 @@ not figures from a floor plan of the top.
   threshold at the near edge of such a valley stopped `atc_approach` 13 bins
   short of the ideal.
 - The MLSE table of a start point takes its scale from row 0 of
-  `TABLE_INIT`, which gives `g*L_l` only for symmetric outer levels, and it
-  reaches the detector through the table banks, so it can trail the word's
-  FFE coefficients by up to one bank-hold time.
+  `TABLE_INIT`, which gives `g*L_l` only for symmetric outer levels. It
+  reaches the detector through the table banks, so at the product size the
+  first word decided with a point reaches the slicer 107 to 188 words after
+  the load. The search counts the hold only from then, so in the MLSE build
+  each point takes that delay plus the hold.
 - The DFE proof takes each word's settings from the unit's own selection and
   cuts the tap-times-level products, so those are covered by simulation only.
 - The MLSE proof is bounded at depth 15 at P = 8 with one traceback word, and
