@@ -31,6 +31,8 @@ REQUIRED_KEYS = {
 DISPERSION_KEYS = {"cd_ps_nm", "beta2l_ps2"}
 NOISE_KEYS = {"osnr_db", "target_ber", "operating_point"}
 OPTIONAL_KEYS = {"description", "kind", "osnr_margin_db", "payload", "training_symbols", "tx_rise", "reference"}
+SYMBOL_KEYS = {"kind", "pam4", "symbols", "seed", "prbs_taps", "prbs_state", "levels", "response", "noise_codes",
+               "sps", "adc_w"}
 
 # OPERATING POINT
 # The Wiener receiver of the product build (31 taps, reset cursor) over the whole record.
@@ -73,6 +75,9 @@ def load_cases(path):
 
 
 def check_params(name, params):
+    if params.get("kind") == "symbol":
+        check_symbol_params(name, params)
+        return
     keys = set(params)
     missing = REQUIRED_KEYS - keys
     unknown = keys - REQUIRED_KEYS - DISPERSION_KEYS - NOISE_KEYS - OPTIONAL_KEYS
@@ -116,6 +121,23 @@ def check_params(name, params):
             raise ValueError(f"case {name}: a waveform record needs oversample {WAVEFORM_MIN_OVERSAMPLE} or more")
     elif "operating_point" in keys:
         raise ValueError(f"case {name}: operating_point is for waveform records")
+
+
+def check_symbol_params(name, params):
+    keys = set(params)
+    missing = SYMBOL_KEYS - keys
+    unknown = keys - SYMBOL_KEYS - {"description"}
+    if missing or unknown:
+        raise ValueError(f"case {name}: missing {sorted(missing)}, unknown {sorted(unknown)}")
+    if params["sps"] != 1:
+        raise ValueError(f"case {name}: a symbol record holds one sample per symbol")
+    if not 6 <= params["adc_w"] <= 8:
+        raise ValueError(f"case {name}: adc_w must be 6 to 8")
+    levels = params["levels"]
+    if len(levels) != 4 or any(low >= high for low, high in zip(levels[:-1], levels[1:])):
+        raise ValueError(f"case {name}: levels must be four rising codes")
+    if not params["response"] or params["noise_codes"] < 0:
+        raise ValueError(f"case {name}: give a response and a noise that is not negative")
 
 
 def beta2_length(params):
@@ -634,10 +656,33 @@ def choose_osnr(params, receiver, symbols_count=None, adc_w=None, sps=None, log=
 
 
 def make_case(params, symbols_count=None, adc_w=None, sps=None, log=None):
+    if params.get("kind") == "symbol":
+        return make_symbol_record(params, symbols_count, adc_w, sps)
     if "target_ber" not in params:
         return make_record(params, symbols_count, adc_w, sps)
     with tempfile.TemporaryDirectory() as folder:
         return choose_osnr(params, WienerReceiver(folder), symbols_count, adc_w, sps, log)
+
+
+# SYMBOL RECORD
+# Samples a_k + r_1 a_(k-1) + ... on the level codes with Gaussian noise, without
+# the optical channel and the front end. Levels and noise are codes at the
+# case's adc_w and scale with another ADC_W. The response wraps with the record.
+
+def make_symbol_record(params, symbols_count=None, adc_w=None, sps=None):
+    scale = 2.0 ** ((adc_w or params["adc_w"]) - params["adc_w"])
+    params = override(params, symbols_count, adc_w, sps)
+    check_symbol_params("override", params)
+    pam4 = bool(params["pam4"])
+    count = params["symbols"]
+    bits = prbs_bits(count * (2 if pam4 else 1), params["prbs_taps"], params["prbs_state"])
+    symbols = symbols_from_bits(bits, pam4)
+
+    levels = scale * np.array(params["levels"], dtype=float)[symbols]
+    clean = sum(tap * np.roll(levels, delay) for delay, tap in enumerate(params["response"]))
+    noise = scale * params["noise_codes"] * np.random.default_rng(params["seed"]).standard_normal(count)
+    codes = [quantize(clean + noise, params["adc_w"])]
+    return params, symbols, codes, eye_figures(params, symbols, clean)
 
 
 # WAVEFORM RECORD
@@ -939,6 +984,20 @@ def self_test(cases):
             target = -outer + 2 * outer * symbols / 3
             error = np.abs(codes[0] - target).max()
             check(error <= 1.0, f"ideal channel pam4={pam4} adc_w={width} within one code ({error:.2f})")
+
+    # symbol record on its levels, and its noise
+    case = {"kind": "symbol", "pam4": 1, "symbols": 65536, "seed": 5, "prbs_taps": [31, 28],
+            "prbs_state": 0x2AAAAAAB, "levels": [-72, -24, 24, 72], "response": [1.0, 0.45],
+            "noise_codes": 0.0, "sps": 1, "adc_w": 8}
+    _, symbols, codes, _ = make_case(case)
+    levels = np.array(case["levels"])[symbols]
+    expected = np.rint(levels + 0.45 * np.roll(levels, 1))
+    check(np.array_equal(codes[0], expected), "symbol record without noise is the response on the levels")
+    _, _, narrow, _ = make_case(case, adc_w=6)
+    check(np.abs(narrow[0] - expected / 4).max() <= 0.5, "symbol record at adc_w 6 is scaled by 1/4")
+    _, _, noisy, _ = make_case(dict(case, noise_codes=1.5))
+    measured = np.std(noisy[0] - levels - 0.45 * np.roll(levels, 1))
+    check(abs(measured / math.sqrt(1.5**2 + 1 / 12) - 1) < 0.03, f"symbol record noise rms {measured:.3f} codes")
 
     # eye centre of a symmetric pulse
     symmetric = dict(base, osnr_db=math.inf, afe_filter="gaussian", afe_bw=0.6, symbols=16384)
