@@ -157,7 +157,9 @@ Tests
        ``converge_d1_train``, ``converge_d1_train_b``,
        ``converge_d075_train``, ``mlse_search_last_point_p16``,
        ``mlse_search_short_hold_p16``, ``mlse_search_thresholds_p16``,
-       ``mlse_search_thresholds_clean_p16``
+       ``mlse_search_thresholds_clean_p16``, ``search_post_cursor``,
+       ``search_post_cursor_commit``, ``search_post_cursor_long_hold`` and
+       their ``mlse_`` copies
      - a lock at the last point only, no lock at all with the search wrapping
        and adaptation held, the shortest hold where the lock run ends after
        the next load, relock from the last locked point, commits and each
@@ -170,7 +172,10 @@ Tests
        table at 0.75 and one symbol (long suite), and three of the routines
        in the MLSE build at P = 16, where a load sets the table's post-cursor
        from the point's DFE tap field, the point of a word comes with its FFE
-       coefficients and the clamp takes the word's table diagonal
+       coefficients and the clamp takes the word's table diagonal, and the
+       first lock of the one entry that opens a post-cursor of 0.45, within
+       one pass of the table after the 512 words that follow the restart, in
+       both builds at P = 100 (see below)
    * - threshold acceptance and labels
      - ``atc_asym``, ``atc_asym_b``, ``atc_asym_c``, ``atc_asym_dd``,
        ``atc_asym_dd_b``, ``atc_asym_dd_c``, ``atc_asym_short``,
@@ -286,6 +291,42 @@ carries the reference there and a decision-directed word its own decisions.
 The test fails when the window after the lock holds no decision error, since
 the two could not then be told apart. It runs at P = 100 and 16 in the DFE
 build and at P = 100 and 8 in the MLSE build.
+
+``search_post_cursor`` plays ``isi045_pam4``, a record of one sample per
+symbol made by ``dv/scripts/tme_channel.py`` without the optical channel. The
+PAM4 symbols come from PRBS31, the sample is ``a_k + 0.45 a_(k-1)`` on the
+level codes -72, -24, 24 and 72, and Gaussian noise of 1.5 codes is added.
+The noiseless eye of the unity equalizer is closed by 16.8 codes. Every entry
+of the table has the unity taps about the cursor, and only the good entry
+carries the post-cursor (230 of 512) in its DFE-tap field, so only it opens
+the eye, through the DFE tap in one build and the table in the other. The
+others carry -30 to 20. The settings are those of the product bring-up with
+``LOCK_RUN`` 58 and ``TRAIN_WORDS`` 276, a word comes in every cycle and the
+commit that restarts training is taken at word 0.
+
+No word may lock before word 512. From then on the points reach the datapath
+in a fixed order, ``HOLD`` words each, so any ``POINTS * HOLD`` words hold
+the good entry, and the first lock must be decided by a word below
+``512 + POINTS * HOLD``. The routine takes the word of a lock or a loss from
+the decided port in the cycle before ``irq`` rises (the interrupt bit is set
+with that word's port and ``irq`` follows a cycle later), and clears the bit
+after each event. It also requires the good entry as the locked point in
+``SEARCH_STATUS`` 20 words after the lock and as the point in use at the end,
+training in ``STATUS`` after the lock, the DFE tap or the table's post-cursor
+``(T[3][0] - T[0][0]) / (T[0][3] - T[0][0])`` within 0.1 of 0.45 at the end,
+no loss and no second lock, ``TRAIN_WORDS`` trained words, and ``STATUS``
+locked and decision-directed at the end. The run is ``512 + POINTS * HOLD +
+676`` words, inside the record, whose wrap would break the PRBS.
+
+The three cases are three points at ``HOLD`` 30 with the good entry at 1, and
+eight points at ``HOLD`` 34 and 120 with the good entry at 6 and a commit
+without a restart (a bare ``GO``) taken at word 375. ``+hold`` sets the hold,
+which must be one that the specification allows in the build. In the DFE
+build (``make test``, ``search_post_cursor*``) the lock came by word 512 at
+the two shorter holds and by word 759 at 120. At the shorter holds the next
+point is loaded just before the lock, and its 3 and 2 words reach the
+datapath ahead of the lock load. They gave 109 and 75 bit errors, well inside
+``RELOCK.LIMIT``, and the lock held.
 
 Every test runs with random valid gaps, except those that set ``+gap=0``. The parameter matrix covers P = 8, 16,
 100 and 128 at 5, 15 and 31 taps, two samples per symbol, ADC_W 6 and 7,

@@ -91,6 +91,7 @@ package tme_tb_tests_pkg;
         "search_regs": search_regs();
         "search_hold_limit": search_hold_limit();
         "search_clamp": search_clamp();
+        "search_post_cursor": search_post_cursor();
         "gear_halving": gear_halving();
         "gear_train": gear_train();
         "gear_commit": gear_commit();
@@ -3355,6 +3356,224 @@ package tme_tb_tests_pkg;
       env.write_ok(REG_SEARCH, search_value(0, 6, 64));
       read_all_documented();
     endtask
+
+    // START POINTS ON A POST-CURSOR
+    // The record's post-cursor of 0.45 closes the eye of the unity equalizer
+    // without feedback. Every entry has the unity taps, and only the good one
+    // has the post-cursor in its DFE-tap field (230 of 512), which is the DFE
+    // tap in the DFE build and the table's post-cursor in the MLSE build.
+    // Words come in every cycle, and the commit that restarts training is taken
+    // at word 0. +commit_word adds a commit without a restart at that word.
+    localparam int POST_CURSOR_TAP = 230;
+    localparam int POST_CURSOR_LOCK_RUN = 58;
+    localparam int POST_CURSOR_TRAIN_WORDS = 276;
+    localparam int POST_CURSOR_GATE = 512;  // words after the restart before a lock, one word per cycle
+
+    longint irq_rise_words[$];  // word whose decided port came just before irq rose
+
+    // The interrupt bit of a lock or a loss by word n is set from the cycle of
+    // word n's decided port, and irq follows one cycle later.
+    task watch_irq_rises();
+      bit last_irq = 1'b0;
+      longint previous_index = 0;
+      while (!traffic_done) begin
+        env.cycles(1);
+        if (sb.irq_now && !last_irq) irq_rise_words.push_back(previous_index - 1);
+        last_irq = sb.irq_now;
+        previous_index = sb.obs_index;
+      end
+    endtask
+
+    task search_post_cursor();
+      int points = 3;
+      int hold = 30;
+      int good = 1;
+      int commit_word = -1;
+      int others[8] = '{-5, 12, -18, -30, 20, -12, 6, -24};
+      int levels[4] = '{-288, -96, 96, 288};
+      int unit[5];
+      longint total;
+      longint gate;
+      longint bound;
+      longint first_lock = -1;
+      longint lock_words[$];
+      longint loss_words[$];
+      longint commit_taken = -1;
+      int handled = 0;
+      int unsigned status;
+      int unsigned search_status;
+      int unsigned search_after_lock;
+      int unsigned status_after_lock;
+      int unsigned irq;
+      int unsigned errors;
+      int unsigned bits;
+      int unsigned values[$];
+      bit after_lock_read;
+      void'($value$plusargs("points=%d", points));
+      void'($value$plusargs("hold=%d", hold));
+      void'($value$plusargs("good=%d", good));
+      void'($value$plusargs("commit_word=%d", commit_word));
+      if (record == "") $fatal(1, "%s needs a record", name);
+      if (good >= points) $fatal(1, "%s: good entry %0d outside %0d points", name, good, points);
+      use_source("pam4");
+      // From the gate on, the points reach the datapath in a fixed order for
+      // HOLD words each, so any POINTS * HOLD words hold the good one.
+      gate = POST_CURSOR_GATE;
+      bound = gate + points * hold;
+      total = words_or(bound + POST_CURSOR_TRAIN_WORDS + 400);
+      // A wrap of the record breaks the PRBS and would lose the lock.
+      if (total + prm.mlse_wl + 1 > env.words.source.record_symbols / prm.p) begin
+        $fatal(1, "%s: %0d words do not fit the record of %0d symbols", name, total,
+               env.words.source.record_symbols);
+      end
+      env.words.gap_percent = 0;
+      sb.count_errors = 1'b1;
+
+      // settings
+      env.write_ok(REG_MODE, mode_value(1, ALG_LMS, 1, 1, 1, 1));
+      env.write_ok(REG_SEARCH, search_value(1, points, hold));
+      env.write_ok(REG_TRAIN, train_value(1, 1, POST_CURSOR_LOCK_RUN, POST_CURSOR_TRAIN_WORDS));
+      env.write_ok(REG_GEAR, gear_value(1, 2, 22));
+      env.write_ok(REG_RELOCK, relock_value(16, 400));
+      env.write_ok(REG_LEVEL01, pair_value(levels[0], levels[1]));
+      env.write_ok(REG_LEVEL23, pair_value(levels[2], levels[3]));
+      env.write_ok(REG_THR01, pair_value(-192, 0));
+      env.write_ok(REG_THR2, pair_value(192, 0));
+      if (prm.mlse) begin
+        for (int e = 0; e < 16; e++) env.write_ok(REG_TABLE_INIT + 4 * e, 32'(levels[e % 4]) & 'hFFFF);
+      end
+      env.write_ok(REG_ATC, atc_value(16, 2, 1, 8, 1'b0));
+      env.write_ok(REG_IRQ_ENABLE, IRQ_LOCK | IRQ_LOCK_LOST);
+      unit = '{0, 0, 1024 >>> (12 - prm.coef_w), 0, 0};
+      for (int q = 0; q < points; q++) write_point(q, unit, (q == good) ? POST_CURSOR_TAP : others[q]);
+      $display("%s: POINTS %0d HOLD %0d, good entry %0d, LOCK_RUN %0d, TRAIN_WORDS %0d, %0d words%0s", name, points,
+               hold, good, POST_CURSOR_LOCK_RUN, POST_CURSOR_TRAIN_WORDS, total,
+               (commit_word >= 0) ? $sformatf(", commit without a restart at word %0d", commit_word) : "");
+      $display("%s: first lock allowed from word %0d, due before word %0d (one pass of %0d words)", name, gate,
+               bound, points * hold);
+
+      env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL);
+      fork
+        play_words(total);
+        watch_irq_rises();
+        begin
+          env.wait_not_pending();
+          while (!traffic_done) begin
+            longint word;
+            if (sb.irq_now) begin
+              // A lock and a loss in the same read are both kept.
+              word = (irq_rise_words.size() > handled) ? irq_rise_words[$] : sb.obs_index - 1;
+              handled = irq_rise_words.size();
+              env.read(REG_IRQ_STATUS, irq);
+              if ((irq & IRQ_LOCK) != 0) lock_words.push_back(word);
+              if ((irq & IRQ_LOCK_LOST) != 0) loss_words.push_back(word);
+              if (first_lock < 0 && lock_words.size() > 0) first_lock = lock_words[0];
+              env.write_ok(REG_IRQ_STATUS, irq & (IRQ_LOCK | IRQ_LOCK_LOST));
+              env.cycles(3);
+            end else if (commit_word >= 0 && commit_taken < 0 && sb.words >= commit_word - 40) begin
+              // A write started in the cycle of word w completes two cycles
+              // later, so the commit is taken at word w + 3.
+              bit err;
+              int unsigned data;
+              longint closed;
+              longint taken;
+              bit open;
+              while (sb.words < commit_word - 3) env.cycles(1);
+              env.bus.transfer(1'b1, REG_COMMIT, COMMIT_GO, 'hF, data, err, 0);
+              if (err) sb.fail("the commit without a restart was refused");
+              env.cycles(4);
+              env.atc_times(closed, taken, open);
+              commit_taken = sb.word_at(taken);
+              $display("%s: commit without a restart taken at word %0d", name, commit_taken);
+              if (commit_taken != commit_word) begin
+                sb.fail($sformatf("the commit was taken at word %0d, not at word %0d", commit_taken, commit_word));
+              end
+            end else if (first_lock >= 0 && !after_lock_read && sb.obs_index > first_lock + 20) begin
+              read_search(search_after_lock);
+              env.read(REG_STATUS, status_after_lock);
+              after_lock_read = 1'b1;
+            end else begin
+              env.cycles(rng.range(2, 12));
+              if (rng.chance(20)) read_search(search_status);
+            end
+          end
+        end
+      join
+      train_close(status, irq, errors, bits);
+      if ((irq & IRQ_LOCK) != 0) lock_words.push_back(sb.obs_index - 1);
+      if ((irq & IRQ_LOCK_LOST) != 0) loss_words.push_back(sb.obs_index - 1);
+      read_search(search_status);
+      checkpoint(values);
+      search_report(search_status);
+      $display("%s: locks by words%0s, losses by words%0s", name, word_list(lock_words), word_list(loss_words));
+      print_decisions();
+
+      // lock within one pass after the gate
+      if (first_lock < 0) begin
+        sb.fail($sformatf("the checker never locked in %0d words, the good entry %0d was due to lock before word %0d",
+                          total, good, bound));
+      end else begin
+        $display("%s: first lock by word %0d, allowed from word %0d, due before word %0d", name, first_lock, gate,
+                 bound);
+        if (first_lock < gate) sb.fail($sformatf("lock by word %0d, before the %0d words after the restart", first_lock,
+                                                 gate));
+        if (first_lock >= bound) begin
+          sb.fail($sformatf("first lock by word %0d, not within one pass of %0d words after word %0d", first_lock,
+                            points * hold, gate));
+        end
+      end
+
+      // the good entry locked and stays loaded
+      if (after_lock_read) begin
+        if (((search_after_lock >> 4) & 7) != good) begin
+          sb.fail($sformatf("SEARCH_STATUS 0x%05h after the first lock: entry %0d locked, entry %0d is the good one",
+                            search_after_lock, (search_after_lock >> 4) & 7, good));
+        end
+        if ((status_after_lock & STATUS_TRAINING) == 0) sb.fail("STATUS shows no training after the lock");
+      end else if (first_lock >= 0) begin
+        sb.fail("SEARCH_STATUS was not read after the lock");
+      end
+      if ((search_status & 7) != good || ((search_status >> 4) & 7) != good || (search_status & (1 << 17)) == 0) begin
+        sb.fail($sformatf("SEARCH_STATUS 0x%05h at the end, entry %0d in use and locked expected", search_status,
+                          good));
+      end
+      if (prm.mlse) begin
+        int table_entry[16];
+        real post;
+        foreach (table_entry[e]) table_entry[e] = int'(signed'(values[5 + prm.ntaps + e][15:0]));
+        post = real'(table_entry[12] - table_entry[0]) / real'(table_entry[3] - table_entry[0]);
+        $display("%s: table post-cursor at the end %.3f (T[3][0] %0d, T[0][0] %0d, T[0][3] %0d)", name, post,
+                 table_entry[12], table_entry[0], table_entry[3]);
+        if (post < 0.35 || post > 0.55) begin
+          sb.fail($sformatf("table post-cursor %.3f at the end, the channel's is 0.45", post));
+        end
+      end else begin
+        int tap;
+        tap = int'(signed'(values[0][15:0]));
+        $display("%s: DFE tap at the end %0d", name, tap);
+        if (tap < POST_CURSOR_TAP - 50 || tap > POST_CURSOR_TAP + 50) begin
+          sb.fail($sformatf("DFE tap %0d at the end, the channel's post-cursor is %0d", tap, POST_CURSOR_TAP));
+        end
+      end
+
+      // lock kept, and training ran to its end
+      if (loss_words.size() > 0) begin
+        sb.fail($sformatf("the lock was lost %0d times after the first lock", loss_words.size()));
+      end
+      if (lock_words.size() > 1) sb.fail($sformatf("%0d locks, the first must hold", lock_words.size()));
+      if (train_words_done != POST_CURSOR_TRAIN_WORDS) begin
+        sb.fail($sformatf("%0d words trained, TRAIN_WORDS %0d", train_words_done, POST_CURSOR_TRAIN_WORDS));
+      end
+      if ((status & STATUS_LOCKED) == 0 || (status & STATUS_TRAINING) != 0) begin
+        sb.fail($sformatf("STATUS 0x%02h at the end, locked and decision-directed expected", status));
+      end
+    endtask
+
+    function string word_list(longint list[$]);
+      string text = "";
+      foreach (list[i]) text = {text, $sformatf(" %0d", list[i])};
+      return (text == "") ? " none" : text;
+    endfunction
 
     // STEP SCHEDULE
     // The scoreboard checks every GEAR_STATUS read and every coefficient against
