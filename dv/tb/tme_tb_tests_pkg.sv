@@ -3545,9 +3545,11 @@ package tme_tb_tests_pkg;
       if (good >= points) $fatal(1, "%s: good entry %0d outside %0d points", name, good, points);
       use_source("pam4");
       // From the gate on, the points reach the datapath in a fixed order for
-      // HOLD words each, so any POINTS * HOLD words hold the good one.
+      // HOLD words each, so any POINTS * HOLD words hold the good one. In the
+      // MLSE build a point's hold starts only with the first word decided with
+      // its own table, at most 2*(WL + WIN) + 22 words after its load.
       gate = POST_CURSOR_GATE;
-      bound = gate + points * hold;
+      bound = gate + points * (hold + (prm.mlse ? 2 * (prm.mlse_wl + prm.mlse_win) + 22 : 0));
       total = words_or(bound + POST_CURSOR_TRAIN_WORDS + 400);
       // A wrap of the record breaks the PRBS and would lose the lock.
       if (total + prm.mlse_wl + 1 > env.words.source.record_symbols / prm.p) begin
@@ -3578,7 +3580,7 @@ package tme_tb_tests_pkg;
                hold, good, POST_CURSOR_LOCK_RUN, POST_CURSOR_TRAIN_WORDS, total,
                (commit_word >= 0) ? $sformatf(", commit without a restart at word %0d", commit_word) : "");
       $display("%s: first lock allowed from word %0d, due before word %0d (one pass of %0d words)", name, gate,
-               bound, points * hold);
+               bound, bound - gate);
 
       env.write_ok(REG_COMMIT, COMMIT_GO | COMMIT_RELOAD_FFE | COMMIT_RELOAD_LVL);
       fork
@@ -3647,7 +3649,7 @@ package tme_tb_tests_pkg;
                                                  gate));
         if (first_lock >= bound) begin
           sb.fail($sformatf("first lock by word %0d, not within one pass of %0d words after word %0d", first_lock,
-                            points * hold, gate));
+                            bound - gate, gate));
         end
       end
 
