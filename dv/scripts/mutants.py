@@ -66,6 +66,7 @@ UNIT_TESTS = {
     "tme_cdr_lock": "cdr_smoke",
     "tme_cdr_csr": "cdr_regs",
     "tme_adapt_gear": "gear_commit",
+    "tme_adapt_precond": "precond_edges",
     "tme_adapt_search_table": "mlse_search_thresholds_p16",
     "tme_ingress_level": "level_monitor",
     "tme_rsfec": "rsfec_smoke",
@@ -105,6 +106,7 @@ UNIT_BENCHES = {
 # Equivalence proofs a row may name as its test
 PROOFS = {
     "eqy_slicer": ROOT / "dv" / "formal" / "tme_slicer_equiv.eqy",
+    "eqy_precond": ROOT / "dv" / "formal" / "tme_adapt_precond_equiv.eqy",
 }
 
 # The wrapper each proof reads with both copies
@@ -118,6 +120,7 @@ FILE_TESTS = {
     "tme_csr_apb.sv": "regs_access",
     "tme_csr_irq.sv": "regs_access",
     "tme_csr_snapshot.sv": "reconfig",
+    "tme_slicer_start.sv": "mlse_search_post_cursor",
 }
 
 
@@ -313,7 +316,7 @@ def run_row(row, args):
         config = folder / f"{row['test']}.eqy"
         config.write_text(text.replace("{gold}", str(ROOT / "rtl")).replace(
             "{gate}", str(folder / "rtl")).replace(
-            "{wrapper}", str(PROOF_WRAPPERS[row["test"]])))
+            "{wrapper}", str(PROOF_WRAPPERS.get(row["test"], ""))))
         # Under make -j the partitions of eqy take their slots from the job server.
         # The wall-clock limit is the two hours allowed for all of CI, because on a
         # loaded machine an hour ran out with more than half of the partitions unproved.
