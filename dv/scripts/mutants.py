@@ -107,6 +107,7 @@ UNIT_BENCHES = {
 PROOFS = {
     "eqy_slicer": ROOT / "dv" / "formal" / "tme_slicer_equiv.eqy",
     "eqy_precond": ROOT / "dv" / "formal" / "tme_adapt_precond_equiv.eqy",
+    "eqy_start": ROOT / "dv" / "formal" / "tme_slicer_start_equiv.eqy",
 }
 
 # The wrapper each proof reads with both copies
