@@ -305,6 +305,7 @@ each runs.
 | `PRBS_ERRORS` and `PRBS_BITS` against a recount from `rx_bits` over the reference words, across restarts, lost locks, loads and saturation | all match | all match in 17 training tests, both builds | `make test` (`train_*`, `mlse_train_*`, `cov_train_*`) |
 | flat labelled histogram, both builds | threshold kept | no threshold moves | `make test` (`atc_flat_labelled`, `mlse_atc_flat_labelled`) |
 | MLSE start-point search from the reset table on `pmd_g05_d075`, P = 16 | locks | locks at point 2 after 10 points | `make test` (`mlse_search_thresholds_p16`) |
+| first lock of the start-point search on a post-cursor of 0.45 that only one entry opens, P = 100, words from the first cycle after `rst_n` | within one pass of the table after the 512 cycles, at the good entry, the lock kept | MLSE build: by words 819, 1,194 and 1,734 (3 points at `HOLD` 30; 8 points at `HOLD` 34 with a commit in mid-search; 8 points at `HOLD` 120), against bounds of 1,166, 2,288 and 2,976 that count the table's delay, no loss; DFE build: by words 512, 512 and 759, no loss | `make test` (`mlse_search_post_cursor*`, `search_post_cursor*`) |
 | observation ports against the model, both builds, P = 8 and 100, PAM4 and NRZ, gaps and `rst_n` | every word matches | every word matches; early port at `t_n + 4`, decided port at `t_n + 19` (DFE) and `s_n + 2` (MLSE, 102 cycles at P = 100 without gaps) | `make test` (`obs_ports*`, `mlse_obs_ports*`) |
 | clock recovery: codes, lock, irq and registers against its model, open loop and in the closed lane | all match | all match in every cycle of every `cdr_*` and `lane_*` run | `make test` |
 | clock recovery: latency from an observation word to the code | at most 6 cycles | 6 cycles, compared cycle by cycle with the model | `make test` (`cdr_*`) |
