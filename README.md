@@ -338,10 +338,10 @@ each runs.
 | decoder: `rst_n` low in the cycle after the result that loses lock | no loss counted, no interrupt | `LOCK_LOST` 0 and no interrupt, and with `rst_n` low in R + 2 the loss is counted | `make test` (`rsfec_loss_reset_r0`, `_r1`, `_r2`) |
 | `DD_NOW` reaching the slicer with the flagged word of a training restart, and one cycle before and after, both builds, P = 100, 16 and 8 | training ends with the restart word, `STATUS` bit 7 clear from `t_c + 3` | as specified in all three cases, every later word decision-directed | `make test` (`train_dd_now_restart`, `train_dd_now_restart_p16`, `mlse_train_dd_now_restart`, `mlse_train_dd_now_restart_p8`) |
 | start-point search with the clamp on equal or crossed inner levels, P = 100 and 16 | the clamp rule, no assertion | first publish (99, 99, 256) and (150, 99, 256) as the rule gives, checker quiet | `make test` (`search_clamp_equal`, `search_clamp_crossed`, `_p16`) |
-| synthesis, DFE build, P = 100, 31 taps, observation ports and resets timed | 1882 ps | met, 7 ps to spare by the layout estimate, 1,417,204 cells | `make synth-p100` |
-| synthesis, DFE build, P = 8, 31 taps, observation ports and resets timed | 1882 ps | met, 81 ps to spare by the layout estimate, 367,458 cells | `make synth-p8` |
-| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16, observation ports and resets timed | 1882 ps | met, 40 ps to spare by the layout estimate, 2,221,664 cells | `make synth-mlse-p100` |
-| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16, observation ports and resets timed | 1882 ps | met, 55 ps to spare by the layout estimate, 664,334 cells | `make synth-mlse-p8` |
+| synthesis, DFE build, P = 100, 31 taps, observation ports and resets timed | 1882 ps | met, 39 ps to spare by the layout estimate, 1,587,304 cells | `make synth-p100` |
+| synthesis, DFE build, P = 8, 31 taps, observation ports and resets timed | 1882 ps | met, 68 ps to spare by the layout estimate, 431,904 cells | `make synth-p8` |
+| synthesis, MLSE build, P = 100, 31 taps, MLSE 50/16/16, observation ports and resets timed | 1882 ps | met, 37 ps to spare by the layout estimate, 2,385,163 cells | `make synth-mlse-p100` |
+| synthesis, MLSE build, P = 8, 31 taps, MLSE 4/16/16, observation ports and resets timed | 1882 ps | met, 12 ps to spare by the layout estimate, 720,458 cells | `make synth-mlse-p8` |
 | synthesis, clock-recovery block, P = 100, resets timed | 1882 ps | met, 12 ps to spare by the layout estimate, 46,177 cells | `make synth-cdr-p100` |
 | synthesis, clock-recovery block, P = 8, resets timed | 1882 ps | met, 34 ps to spare by the layout estimate, 7,063 cells | `make synth-cdr-p8` |
 | synthesis, decoder, P = 100, buffer on register-file macros, resets timed | 1882 ps | met, 24 ps to spare by the layout estimate, 163,695 cells | `make synth-rsfec-p100` |
@@ -384,20 +384,22 @@ Cells per unit (`make synth`, units kept as modules):
 
 | unit | DFE, P = 8 | DFE, P = 100 | MLSE, P = 8 | MLSE, P = 100 |
 |---|---|---|---|---|
-| tme_ingress | 3,161 | 29,995 | 3,149 | 30,166 |
-| tme_ffe | 66,310 | 749,280 | 66,226 | 759,728 |
-| tme_dfe | 8,099 | 52,364 | | |
-| tme_mlse | | | 277,620 | 836,664 |
-| tme_slicer | 145,088 | 385,097 | 141,045 | 387,435 |
-| tme_adapt | 127,451 | 137,318 | 146,987 | 145,261 |
-| tme_mon_csr | 20,947 | 45,103 | 22,794 | 44,583 |
-| registers | 62,353 | 178,879 | 102,602 | 339,221 |
+| tme_ingress | 3,183 | 29,599 | 3,127 | 28,197 |
+| tme_ffe | 64,031 | 750,450 | 63,864 | 752,784 |
+| tme_dfe | 8,192 | 52,704 | | |
+| tme_mlse | | | 285,824 | 858,610 |
+| tme_slicer | 143,139 | 401,669 | 137,190 | 384,274 |
+| tme_adapt | 191,884 | 305,575 | 207,027 | 311,546 |
+| tme_mon_csr | 21,166 | 44,736 | 23,182 | 47,236 |
+| registers | 70,885 | 198,155 | 110,249 | 359,697 |
 
 Synthesis trades spare time for area, so a met clock ends close to zero slack.
-Every synthesis figure above was measured on the final RTL with `make synth`.
-The cells per unit in the table were measured on the RTL with the level
-monitor, before the step schedule, the MLSE start-point tables and the halved
-NRZ branch metric, and the MLSE column at P = 100 on the release RTL.
+Every synthesis figure above, and the cells per unit, were measured on the
+final RTL with `make synth`. The preconditioned LMS is the only change of the
+DFE build since its previous synthesis, and the design grew with it from
+1,417,204 to 1,587,304 cells at P = 100 and from 367,458 to 431,904 at
+P = 8, because the filter works on every sample of the word and the
+filtered regressor is 12 bits wide where the plain one is 8.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
 (BC) corners (`make pnr`, slack in ps, area in um²), on the final RTL of all
