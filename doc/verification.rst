@@ -1388,36 +1388,37 @@ partners, MLSE run, in y units):
    * - ``cd_mlse_pam4``
      - 327.1
      - 329.1
-     - 0 against 1 (0 against 3 before)
+     - 0 against 0
    * - ``cd_mlse_pam4_op``
      - 323.7
      - 322.6
-     - 62 against 93 (63 against 86)
+     - 59 against 90
    * - ``cd_strong_pam4``
      - 181.8
      - 134.3
-     - 32,139 against 32,937 (31,543 against 32,431)
+     - 32,636 against 33,377
    * - ``cd_mlse_nrz``
      - 335.5
      - 352.4
-     - 0 against 0 (0 against 0)
+     - 0 against 0
    * - ``cd_mlse_nrz_op``
      - 307.7
      - 305.8
-     - 13 against 16 (66 against 17)
+     - 14 against 14
    * - ``cd_long_nrz``
      - 192.5
      - 198.1
-     - 0 against 0 (0 against 0)
+     - 0 against 0
    * - ``cd_long_nrz_op``
      - 196.2
      - 169.5
-     - 57 against 1,630 (109 against 2,117)
+     - 55 against 1,205
 
 Where the noisy or dispersed samples cross zero the mean magnitude rises, so
 ``A`` lies 16% above the label estimate on ``cd_long_nrz_op`` and 35% above on
-``cd_strong_pam4``. The pairs keep their status: ``mlse_vs_dfe`` and
-``mlse_vs_dfe_op`` pass, and the others stay known issues.
+``cd_strong_pam4``. ``mlse_vs_dfe_op`` passes, and the other pairs are
+known issues, where neither build acquires, neither makes an error or both
+make the same number.
 
 We first let the record run on after the measurement and committed in
 mid-record, as the specified sequence allows. The commit then came at word 322
