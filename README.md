@@ -374,11 +374,11 @@ acceptance uses bins of 4 y units and a step limit of 8, and its records are
 described in `doc/verification.rst`.
 
 The synthesis, layout, netlist, coverage and CI figures were measured on the
-final RTL, with the resets timed in synthesis. After the DFE tap took half
-the FFE step, both equalizer builds were synthesized again, `tme_adapt` (the
-only unit whose RTL changed) was laid out and proved again, and every netlist
-test ran again. The clock-recovery and decoder rows come from the same RTL
-of those blocks.
+final RTL, with the resets timed in synthesis. Both equalizer builds were
+synthesized on it, the five units whose RTL or layout shell changed were laid
+out and proved again, and every netlist test of `make gls` ran on the new
+netlists. The clock-recovery and decoder rows come from the same RTL of those
+blocks.
 
 Cells per unit (`make synth`, units kept as modules):
 
@@ -403,20 +403,23 @@ filtered regressor is 12 bits wide where the plain one is 8.
 
 Layout of each unit alone at P = 8 on ASAP7, 1882 ps, slow (WC) and fast
 (BC) corners (`make pnr`, slack in ps, area in um²), on the final RTL of all
-three blocks (`tme_adapt` by `make pnr-tme_adapt pnr-equiv-tme_adapt` after
-the tap step change, the other units unchanged since their layout). An equalizer unit past 40,000 cells at full size is laid out
-with its own size parameters reduced. The decoder's solver and Chien search
+three blocks. `tme_adapt`, `tme_dfe`, `tme_slicer`, `tme_mlse` and
+`tme_mon_csr`, whose RTL or layout shell changed with the preconditioner and
+the MLSE search, were laid out and proved again by `make pnr-tme_<unit>
+pnr-equiv-tme_<unit>`, and the other units are unchanged since their layout.
+An equalizer unit past 40,000 cells at full size is laid out with its own size
+parameters reduced. The decoder's solver and Chien search
 have no size parameter and are laid out at their one size:
 
 | unit | parameters | cells after routing | area | WC setup / hold | BC setup / hold | router DRC | nets routed | routed netlist equal to the RTL |
 |---|---|---|---|---|---|---|---|---|
 | tme_ingress | P = 8, full size | 3,820 | 496 | 189.2 / 28.2 | 1057.8 / 17.1 | 0 | 4,456 of 4,456 | proved |
 | tme_ffe | P = 8, 15 taps | 36,353 | 5,151 | 318.2 / 52.1 | 997.2 / 16.7 | 0 | 43,658 of 43,658 | proved |
-| tme_dfe | P = 8, full size | 11,960 | 1,767 | 226.1 / 41.0 | 884.6 / 13.4 | 0 | 12,902 of 12,902 | proved |
-| tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 44,578 | 6,063 | 517.1 / 48.8 | 1032.9 / 18.5 | 0 | 48,892 of 48,892 | proved |
-| tme_slicer | P = 8, 6-bit samples | 155,067 | 21,691 | 25.6 / 37.0 | 734.5 / 10.5 | 0 | 167,270 of 167,270 | proved |
-| tme_adapt | P = 8, 15 taps, 2 gradient positions | 44,658 | 5,779 | 66.1 / 43.3 | 843.2 / 15.8 | 0 | 49,178 of 49,178 | proved |
-| tme_mon_csr | P = 8, full size | 30,740 | 3,915 | 149.8 / 46.5 | 693.6 / 14.9 | 0 | 32,518 of 32,518 | proved |
+| tme_dfe | P = 8, full size | 12,266 | 1,780 | 233.6 / 41.0 | 896.4 / 12.8 | 0 | 13,208 of 13,208 | proved |
+| tme_mlse | P = 8, 6-bit samples, one block of 8, acquisition and traceback 1 | 45,207 | 6,091 | 613.3 / 52.1 | 1082.2 / 21.6 | 0 | 49,524 of 49,524 | proved |
+| tme_slicer | P = 8, 6-bit samples | 155,374 | 21,676 | 35.2 / 42.0 | 650.2 / 13.6 | 0 | 167,584 of 167,584 | proved |
+| tme_adapt | P = 8, 15 taps, 2 gradient positions | 81,510 | 11,032 | 58.4 / 51.3 | 826.7 / 20.7 | 0 | 90,446 of 90,446 | proved |
+| tme_mon_csr | P = 8, full size | 30,414 | 3,884 | 143.1 / 46.6 | 696.7 / 19.4 | 0 | 32,202 of 32,202 | proved |
 | tme_cdr | P = 8, whole block | 7,700 | 1,023 | 149.6 / 32.5 | 866.9 / 17.9 | 0 | 8,611 of 8,611 | proved |
 | tme_rsfec_align | P = 8 | 6,075 | 758 | 258.8 / 58.4 | 690.9 / 31.7 | 0 | 6,135 of 6,135 | proved |
 | tme_rsfec_syndrome | full size | 25,929 | 3,688 | 518.2 / 65.2 | 1044.1 / 23.8 | 0 | 26,301 of 26,301 | proved |
@@ -427,8 +430,10 @@ have no size parameter and are laid out at their one size:
 | tme_rsfec_mon | 48-bit counters | 10,720 | 1,361 | 147.1 / 75.3 | 846.2 / 33.4 | 0 | 10,816 of 10,816 | proved |
 | tme_rsfec_csr | P = 8, 48-bit counters | 3,085 | 329 | 193.7 / 34.8 | 853.7 / 25.5 | 0 | 4,249 of 4,249 | proved |
 
-The FFE at 31 taps has 66,172 cells and adaptation at full size 127,669, so
-both drop to 15 taps, and adaptation to two gradient positions. The MLSE
+The FFE at 31 taps has 64,031 cells and adaptation at full size 191,884, so
+both drop to 15 taps, and adaptation to two gradient positions. Adaptation
+still has 81,510 cells there, because the preconditioner's solver has no size
+parameter. The MLSE
 detector is smallest with one 8-symbol block per word, one symbol of
 acquisition and of traceback and 6-bit samples. The slicer's histogram bins depend on none of its parameters, so it
 stays near 140,000 cells. None of these units has an array over 4,096 bits at
@@ -548,8 +553,9 @@ not figures from a floor plan of the top.
 - The one-cycle reset tests (`irq_power_up`, `irq_power_up_random_init`,
   `mlse_irq_power_up_p8`) run in the simulator only, not in Verilator.
 - Two deliberate test bugs are waived with their reasons in `dv/mutants.tsv`.
-- The slicer was laid out at 154,147 cells, past the 40,000-cell guide,
-  because no parameter of its own shrinks its histogram bins.
+- The slicer was laid out at 155,374 cells and adaptation at 81,510, past
+  the 40,000-cell guide, because no parameter shrinks the slicer's histogram
+  bins or the preconditioner's solver.
 - The MLSE detector was laid out at the shortest legal window, far from the
   product window, because that is the only setting under 40,000 cells. Only
   `make pnr-macro` puts an array on the register-file macros, and it was run
