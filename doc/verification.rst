@@ -2028,7 +2028,7 @@ Lock times are in symbols from the end of the lane reset.
    * - jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b,
        2^18 symbols each
      - bit error ratio at most 2.4e-4, no cycle slip
-     - 6.1e-5, 5.5e-4 and 6.9e-5, no slip (known issue)
+     - 6.1e-5, 5.9e-4 and 6.1e-5, no slip (known issue)
      - ``make test-lane-long`` (``lane_jitter_tolerance_long``)
    * - same, 2^14 symbols each
      - same
@@ -2106,7 +2106,7 @@ Known issues
   of 64 in the MLSE build missed, by up to 0.061 and 0.098 UI. At 0 ppm all 32
   starts meet the limit.
 - ``lane_jitter_tolerance_long``: 0.2 UI at f_b gives a bit error ratio of
-  5.5e-4 over 2^18 symbols, against 2.4e-4 (3.2e-4 with windows of 128
+  5.9e-4 over 2^18 symbols, against 2.4e-4 (3.2e-4 with windows of 128
   words). The CI form over 2^14 symbols gave 1.2e-4. Tracking gains of KP 10,
   KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over 2^14 symbols.
 - ``lane_jitter_transfer_nrz_long``: after the far end and both blocks

@@ -323,7 +323,7 @@ each runs.
 | freeze, LOS and a 64-cycle observation gap at ±200 ppm | no slip, lock kept | no slip, no new acquisition | `make test` (`lane_track`) |
 | MSE in lock against the record sampled at its best fixed phase | within 0.5 dB | +0.07 dB | `make test` (`lane_mse`) |
 | jitter transfer at the product gains against the linear loop model, PAM4 and NRZ, with a modulation change | within 1 dB, peaking at most 2 dB | CI form within 0.91 dB; long sweep within 0.47 dB in PAM4 with 0.65 dB of peaking, and within 0.6 dB in NRZ but 1.05 dB at 10 f_b after the change to PAM4 (known issue) | `make test` (`lane_jitter_transfer`), `make test-lane-long` |
-| jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 6.1e-5, 5.5e-4 and 6.9e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
+| jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 6.1e-5, 5.9e-4 and 6.1e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
 | bring-up with training after lock, each reset alone with an access right after it, random start, P = 8 and 16 | no slip, models match | pass | `make test` (`lane_bring_up`, `lane_random_init_p8`, `lane_track_p8`, `lane_track_p16`) |
 | decoder: throughput at P = 8, 16, 100 and 128, with and without gaps | 2P input bits every cycle, no loss, no stall | every input bit delivered, every output word equal to the model | `make test` (`rsfec_throughput_*`) |
 | decoder: first output word after the cycle of the codeword's last input bit | at most 64 cycles, the same for every codeword | 62 cycles for every codeword, measured by the testbench from its own stream at P = 8, 100 and 128 | `make test` (`rsfec_latency_*`) |
@@ -572,7 +572,7 @@ not figures from a floor plan of the top.
   (`lane_acquire_grid_p100`, `_p200`, `_m200`, `_mlse_m200`), measured on
   the final RTL with the specified lock settings.
 - Clock recovery, jitter tolerance: 0.2 UI at f_b gives a bit error ratio of
-  5.5e-4 over 2^18 symbols against 2.4e-4 (`lane_jitter_tolerance_long`).
+  5.9e-4 over 2^18 symbols against 2.4e-4 (`lane_jitter_tolerance_long`).
   Tracking gains of KP 10, KI 7 and KP 11, KI 8 were worse.
 - Clock recovery, jitter transfer: after a change from NRZ to PAM4 under
   traffic, |H| at 10 f_b is 1.05 dB above the loop model, where the code
