@@ -2106,9 +2106,9 @@ Known issues
   of 64 in the MLSE build missed, by up to 0.061 and 0.098 UI. At 0 ppm all 32
   starts meet the limit.
 - ``lane_jitter_tolerance_long``: 0.2 UI at f_b gives a bit error ratio of
-  5.9e-4 over 2^18 symbols, against 2.4e-4 (3.2e-4 with windows of 128
-  words). The CI form over 2^14 symbols gave 1.2e-4. Tracking gains of KP 10,
-  KI 7 and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over 2^14 symbols.
+  5.9e-4 over 2^18 symbols, against 2.4e-4. Tracking gains of KP 10, KI 7
+  and of KP 11, KI 8 gave 1.2e-3 and 1.3e-3 at f_b over 2^14 symbols on the
+  RTL before the preconditioned LMS.
 - ``lane_jitter_transfer_nrz_long``: after the far end and both blocks
   change from NRZ to PAM4, ``|H|`` at 10 f_b is 1.05 dB above the loop model
   (-19.62 against -20.67 dB). The code's response there is about 1.3 steps,
