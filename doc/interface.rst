@@ -460,9 +460,10 @@ for the words of window w + 2. Words of windows 0 and 1 use ``h0 = 256``,
 A word with its freeze tag set (LOS or ``CTRL.FREEZE``) or a flagged word
 restarts the estimation. It uses ``256, 0, 0``, its samples are not counted,
 the sums and any computation in progress are dropped, and the next valid word
-starts window 0 again. ``rst_n`` does the same for the first word after it.
-So a level or configuration change never meets coefficients estimated before
-it, because an estimate lags the input by two windows.
+starts window 0 again. ``rst_n`` clears the sums, the computation and the
+coefficients in the same way, and the first valid word after it starts
+window 0. So a level or configuration change never meets coefficients
+estimated before it, because an estimate lags the input by two windows.
 
 Computation. With ``div(a, b)`` the quotient of a by b rounded toward zero
 and ``sat_W`` the signed clamp, the coefficients are:
