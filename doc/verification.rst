@@ -1991,12 +1991,12 @@ Lock times are in symbols from the end of the lane reset.
        (``lane_holdover_long_m200``)
    * - MSE in lock against the best phase, same training length, DFE build
      - within 0.5 dB
-     - +0.07 dB after 600 words (982.0 against 965.9), +0.00 dB after 2,622
-       words (970.7 against 970.4)
+     - +0.04 dB after 600 words (976.5 against 968.0), +0.00 dB after 2,622
+       words (967.9 against 967.2)
      - ``make test`` (``lane_mse``), ``make test-lane-long`` (``lane_mse_long``)
    * - same, MLSE build, 2,622 words
      - within 0.5 dB
-     - +0.02 dB (965.2 against 961.5)
+     - +0.02 dB (961.2 against 956.0)
      - ``make test-lane-long`` (``lane_mse_long_mlse``)
    * - jitter transfer, PAM4, 0.1, 0.3, 1, 3 and 10 f_b (f_b 0.768 MHz)
      - within 1 dB of the loop model, at most 2 dB
@@ -2006,8 +2006,8 @@ Lock times are in symbols from the end of the lane reset.
    * - jitter transfer, NRZ, the same five frequencies (f_b 0.714 MHz), then
        PAM4 after the far end and both blocks change modulation under traffic
      - same, lock held with no slip across the change
-     - NRZ +0.57, +0.71, -3.29, -10.35 and -20.93 dB against +0.55, +0.71,
-       -3.01, -10.95 and -21.35 dB, at most 0.60 dB apart. After the change
+     - NRZ +0.57, +0.71, -3.29, -10.40 and -20.90 dB against +0.55, +0.71,
+       -3.01, -10.95 and -21.35 dB, at most 0.56 dB apart. After the change
        to PAM4, at most 0.55 dB apart up to 3 f_b and 1.05 dB at 10 f_b
        (-19.62 against -20.67 dB, known issue). Lock held with no slip
      - ``make test-lane-long`` (``lane_jitter_transfer_nrz_long``)
@@ -2021,9 +2021,9 @@ Lock times are in symbols from the end of the lane reset.
    * - jitter transfer at 1 and 10 f_b in NRZ, then in PAM4 after the
        modulation change
      - same
-     - NRZ -2.10 and -21.03 dB against -3.01 and -21.35 dB (0.91 and 0.32 dB
-       apart), PAM4 -2.44 and -19.95 dB against -2.61 and -20.67 dB, lock held
-       with no slip
+     - NRZ -2.69 and -20.87 dB against -3.01 and -21.35 dB (0.32 and 0.49 dB
+       apart), PAM4 -2.44 and -19.91 dB against -2.61 and -20.67 dB (0.17 and
+       0.76 dB apart), lock held with no slip
      - ``make test`` (``lane_jitter_transfer``)
    * - jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b,
        2^18 symbols each
@@ -2032,11 +2032,11 @@ Lock times are in symbols from the end of the lane reset.
      - ``make test-lane-long`` (``lane_jitter_tolerance_long``)
    * - same, 2^14 symbols each
      - same
-     - 0, 1.2e-4 and 9.2e-5, no slip
+     - 0, 9.2e-5 and 1.5e-4, no slip
      - ``make test`` (``lane_jitter_tolerance``)
    * - bring-up at +100 ppm: lock, training, decided port
      - no slip, lock held, mean offset within ±0.05 UI
-     - lock after 51,500 symbols, MSE 1194 frozen and 969 after 600 words of
+     - lock after 51,500 symbols, MSE 1194 frozen and 972 after 600 words of
        training, on the decided port mean offset +0.023 UI, no slip, no lock
        loss
      - ``make test`` (``lane_bring_up``)

@@ -319,13 +319,13 @@ each runs.
 | clock recovery from its reset settings, only enabled, ±200 ppm | acquires | locks, no slip | `make test` (`cdr_reset_settings`, `cdr_acquire_reset_lock`, `lane_reset_settings`) |
 | override release, `PHASE_OFFSET` change in lock | no slip | at most 3 steps pending after a release, worst 0.052 UI during an offset change, no slip | `make test` (`cdr_override_release`, `cdr_offset_change`) |
 | random mixes of the code-moving writes that the operating rules allow, slip monitor on throughout | no slip | slips (known issues) | `make test` (`cdr_stress`, `cdr_stress_p16_sps2`, `cdr_override_drift`) |
-| modulation change under traffic, both directions, both builds | no slip, transfer within 1 dB | no slip; transfer within 0.85 dB after the change | `make test` (`cdr_modulation`, `lane_modulation`, `lane_modulation_mlse`, `lane_jitter_transfer_pam4_nrz`) |
+| modulation change under traffic, both directions, both builds | no slip, transfer within 1 dB | no slip; transfer within 0.65 dB after the change | `make test` (`cdr_modulation`, `lane_modulation`, `lane_modulation_mlse`, `lane_jitter_transfer_pam4_nrz`) |
 | MLSE build tracking on the early port at ±200 ppm, decided source refused | no slip | no slip, `CTRL.SRC` refused | `make test` (`lane_track_mlse`) |
 | two samples per symbol in the closed lane, P = 16 | no slip | no slip | `make test` (`lane_track_sps2`) |
 | freeze, LOS and a 64-cycle observation gap at ±200 ppm | no slip, lock kept | no slip, no new acquisition | `make test` (`lane_track`) |
-| MSE in lock against the record sampled at its best fixed phase | within 0.5 dB | +0.07 dB | `make test` (`lane_mse`) |
-| jitter transfer at the product gains against the linear loop model, PAM4 and NRZ, with a modulation change | within 1 dB, peaking at most 2 dB | CI form within 0.91 dB; long sweep within 0.47 dB in PAM4 with 0.65 dB of peaking, and within 0.6 dB in NRZ but 1.05 dB at 10 f_b after the change to PAM4 (known issue) | `make test` (`lane_jitter_transfer`), `make test-lane-long` |
-| jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 1.2e-4 and 9.2e-5; long form (2^18 symbols) 6.1e-5, 5.9e-4 and 6.1e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
+| MSE in lock against the record sampled at its best fixed phase | within 0.5 dB | +0.04 dB | `make test` (`lane_mse`) |
+| jitter transfer at the product gains against the linear loop model, PAM4 and NRZ, with a modulation change | within 1 dB, peaking at most 2 dB | CI form within 0.76 dB; long sweep within 0.47 dB in PAM4 with 0.65 dB of peaking, and within 0.56 dB in NRZ but 1.05 dB at 10 f_b after the change to PAM4 (known issue) | `make test` (`lane_jitter_transfer`), `make test-lane-long` |
+| jitter tolerance, 1 UI at f_b/10, 0.2 UI at f_b, 0.05 UI at 10 f_b | bit error ratio at most 2.4e-4, no slip | CI form (2^14 symbols) 0, 9.2e-5 and 1.5e-4; long form (2^18 symbols) 6.1e-5, 5.9e-4 and 6.1e-5, no slip (known issue at f_b) | `make test` (`lane_jitter_tolerance`), `make test-lane-long` |
 | bring-up with training after lock, each reset alone with an access right after it, random start, P = 8 and 16 | no slip, models match | pass | `make test` (`lane_bring_up`, `lane_random_init_p8`, `lane_track_p8`, `lane_track_p16`) |
 | decoder: throughput at P = 8, 16, 100 and 128, with and without gaps | 2P input bits every cycle, no loss, no stall | every input bit delivered, every output word equal to the model | `make test` (`rsfec_throughput_*`) |
 | decoder: first output word after the cycle of the codeword's last input bit | at most 64 cycles, the same for every codeword | 62 cycles for every codeword, measured by the testbench from its own stream at P = 8, 100 and 128 | `make test` (`rsfec_latency_*`) |
@@ -334,7 +334,7 @@ each runs.
 | decoder: lock from the worst offset at a bit error ratio of 2.4e-4, P = 100 | within 2^19 cycles, at the true offset | 148,241 cycles, at the true offset | `make test` (`rsfec_rf1_hunt_worst_p100`) |
 | same, P = 8 | within 2^22 cycles, at the true offset | 1,851,698 cycles, at the true offset; in CI from a nearer offset, 53,109 cycles | `make test-long` (`rsfec_hunt_worst_p8`), `make test` (`rsfec_rf2_hunt_near_p8`) |
 | decoder: false lock on clean and noisy all-zero streams and on random bits | never, over at least 20,000 codewords | never, over 20,000 codewords each (2,000 each in CI) | `make test-long` (`rsfec_no_lock_*_long`), `make test` (`rsfec_no_lock_*`, `rsfec_rf4_zero_noisy_p128`) |
-| decoder behind the DFE build and the clock recovery, P = 100 and 8, codewords after training | every codeword corrected, monitor counts equal to the errors found on `rx_bits` | every delivered codeword corrected (66 and 74), lock at the true offset, `SYMBOLS` and `BITS` 108 / 108 and 132 / 132 as counted, histogram equal | `make test` (`fec_lane_p100`, `fec_lane_p8`) |
+| decoder behind the DFE build and the clock recovery, P = 100 and 8, codewords after training | every codeword corrected, monitor counts equal to the errors found on `rx_bits` | every delivered codeword corrected (66 and 74), lock at the true offset, `SYMBOLS` and `BITS` 113 / 113 and 131 / 131 as counted, histogram equal | `make test` (`fec_lane_p100`, `fec_lane_p8`) |
 | decoder: ports, status, lock, degraded, irq and registers against its model | all match | all match in every cycle of the 50 CI tests and 4 long tests | `make test`, `make test-long` |
 | decoder: `RESTART` written in W with `presetn` low in W + 1, W + 2 or later, from LOCKED and from CONFIRM | lock low from W + 2, HUNT | lock low from W + 2 and HUNT in every case | `make test` (`rsfec_restart_presetn`, `rsfec_restart_presetn_p8`) |
 | decoder: `rst_n` low in the cycle after the result that loses lock | no loss counted, no interrupt | `LOCK_LOST` 0 and no interrupt, and with `rst_n` low in R + 2 the loss is counted | `make test` (`rsfec_loss_reset_r0`, `_r1`, `_r2`) |
