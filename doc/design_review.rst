@@ -805,3 +805,71 @@ symbol through it with short Python models, and reported five faults.
      - The errors of the previous word count as zero for a flagged word.
      - ``gear_commit``, ``reconfig_mix`` (model comparison in every word)
 
+MLSE start-point search review
+------------------------------
+
+In the MLSE build a start point's table reaches the detector through the
+table banks, up to 188 words after its load at the product size. The point
+index now travels with the table, only search words decided with the current
+point's own taps and table count toward its hold, and a search word that is
+not decided with the point current after it does not lock the checker (see
+Start points in the MLSE build in ``doc/interface.rst``). A reviewer who had
+no part in the change got the requirements and the specification's sections
+on the search, the start points of the MLSE build and the table banks. They
+worked the bank timing, losses and relocks, commits, restarts, ``rst_n``,
+``POINTS`` 1, ``HOLD`` at ``HOLD_MIN``, NRZ and gaps in ``adc_valid``
+through it with short Python models, and reported four faults. None stalls
+the search under steady traffic or changes the DFE build. None is fixed in
+this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - The index names the point loaded, not the load, and publishes after a
+       lock keep it while training moves the taps. After a loss at word 500
+       with ``HOLD`` 27 and point 3 locked, word 502 reloads point 3, but
+       words 503 to 529, still decided with the trained taps, carry index 3
+       and count, so word 529 loads point 4 before point 3's own start values
+       arrive at words 609 to 690. The relock comes after a full pass of the
+       table (word 1,539 instead of 639), and a lock on the trained taps would
+       load start values that did not make the decisions.
+     - medium
+     - None in this release, listed in the known issues. The fix is a tag of
+       the load, cleared by any word that adapts and by an FFE reload, that
+       a word must carry in both its coefficients and its table to count.
+     - none, not tested
+   * - SR-2
+     - The specification does not say whether words of a new epoch count
+       before that epoch's first publish or after the flagged word reloads
+       the FFE from ``COEF_INIT``. Counting them lets unity taps after a
+       cursor change count and lock; not counting them stops the search from
+       ever stepping when commits come every 150 words at ``HOLD`` 64.
+     - medium
+     - None in this release, listed in the known issues. The tag of SR-1
+       settles it.
+     - none, not tested
+   * - SR-3
+     - Words not decided with the current point still add to the checker's
+       run, so at P = 8 with ``LOCK_RUN`` 64, or in NRZ with ``LOCK_RUN``
+       above P, the first word decided with point Q can lock on a run that
+       the words of point Q-1 built. At P = 100 in PAM4 one word's 200 bits
+       exceed every legal ``LOCK_RUN``, so the product is not affected.
+     - medium
+     - None in this release, listed in the known issues. Such a word should
+       restart the run after its last bit.
+     - none, not tested
+   * - SR-4
+     - The table delay is given for PAM4 only. In NRZ at the product size
+       the reviewer's model gives 189 words, when a block-end word carries
+       the load.
+     - low
+     - None in this release, listed in the known issues.
+     - none, not tested
+

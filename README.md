@@ -533,6 +533,14 @@ not figures from a floor plan of the top.
   range still takes the middle of its lowest run of edges, because holding the
   threshold at the near edge of such a valley stopped `atc_approach` 13 bins
   short of the ideal.
+- MLSE start-point search (design review SR-1 to SR-4, none tested): the
+  point index names the point loaded, not the load, so after a lost lock the
+  words decided with the trained taps still count toward the reloaded
+  point's hold, and the relock can take a full pass of the table. Whether
+  the words of a new epoch before its first publish count is not specified.
+  At P = 8, or in NRZ with `LOCK_RUN` above P, a point can lock on a run
+  that the previous point's words built. The table delay is given for PAM4
+  only (189 words in NRZ at the product size by the reviewer's model).
 - The MLSE table of a start point takes its scale from row 0 of
   `TABLE_INIT`, which gives `g*L_l` only for symmetric outer levels. It
   reaches the detector through the table banks, so at the product size the
