@@ -359,12 +359,12 @@ each runs.
 | decoder netlist, P = 8, against the model | all match | `gls_rsfec_p8` passes, 41 of 46 codewords delivered and equal to the model | `make gls` (`gls-rsfec-p8`) |
 | `out_valid`, `lock`, `degraded`, `pready`, `pslverr` and `irq` of the decoder known after reset from X, one- and two-cycle resets, then each alone | all known | all known in about 32,000 checked cycles, netlist and RTL | `make gls` (`gls-rsfec-p8`) |
 | DFE and clock-recovery netlists, P = 8, in the closed lane against both models | all match | `gls_lane_track_p8` passes on both netlists and on the RTL, with the same lane figures, no slip | `make gls` (`gls-lane-p8`) |
-| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.5% (3,593 of 3,647), branches 97.7% (3,483 of 3,565), 104 of 104 cover points hit | `make coverage` |
+| RTL lines and branches covered, with the test plan's cover points | 90% | lines 98.4% (3,932 of 3,996), branches 97.4% (3,886 of 3,991), 104 of 104 cover points hit | `make coverage` |
 | same, clock-recovery block alone | 90% | lines 99.7% (384 of 385), branches 98.7% (153 of 155) | `make coverage` |
 | same, decoder alone, with cover points for every histogram bin, lock transition, word of an error, return distance, solver, error list and a snapshot meeting a codeword's count | 90% | lines 98.1% (656 of 669), branches 98.0% (445 of 454), no exclusion, 53 of 53 decoder cover points hit | `make coverage` |
-| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 114 of 116 killed or proved equivalent, 2 waived as before. The row that puts the full DFE tap step back (M119) is killed by `reconfig` | `make mutants` |
+| deliberate test bugs, each on a copy of the RTL against its test | every row killed or proved equivalent, at most two waived | 120 of 122 killed or proved equivalent, 2 waived as before. Of the rows drawn in the preconditioner and the MLSE search step, four are killed (`precond_edges`, `mlse_search_post_cursor`) and two proved equivalent at their outputs (M120, M125) | `make mutants` |
 | decoder proofs at small sizes: no bit lost or duplicated through the gearbox and the buffer, every result from the offset of its 17 words, output in codeword order, no correction of an uncorrectable codeword | proved, each also as concurrent assertions in the simulator | 5 proofs by k-induction at depth 4 at P = 8 and 64 with 4 covers, all pass; the 5 simulator benches pass | `make formal` |
-| CI on a clean clone with an empty HOME, 8 cores | half an hour | 1724 s (29 minutes), 6 of 6 stages passed, 302 tests passed and 0 failed, 14 known issues failing as listed, 207 minutes of user time | `.ci/run` (`make ci`) |
+| CI on a clean clone with an empty HOME, 8 cores | half an hour | 1125 s (19 minutes), 6 of 6 stages passed, 316 tests passed and 0 failed, 15 known issues failing as listed, 132 minutes of user time | `.ci/run` (`make ci`) |
 
 The MSE is measured against the transmitted symbols over the last quarter of
 each record. The OSNR of each operating-point record is chosen by the rule in
